@@ -1,0 +1,1169 @@
+.. ===========================================================================
+.. interface.rst : Amble-LBIST interface specification
+.. ===========================================================================
+
+=====================================
+Amble-LBIST Interface Specification
+=====================================
+
+1 Design
+========
+
+Amble-LBIST is a logic BIST and scan-compression controller that sits beside
+one CPU cluster or accelerator tile and tests the tile's scan chains. It runs
+in one clock, ``clk_i`` (320 MHz, the tile's capture clock), with one
+asynchronous active-low reset, ``rst_ni``, whose deassertion is synchronous to
+``clk_i``. There is no other clock domain. Handshake inputs from other
+domains and the TAP's test-data-register signals pass through two-flop
+synchronizers.
+
+A session is either a BIST session or a top-up session. A BIST session drives
+pseudo-random patterns from a ring generator through a phase shifter and the
+low-toggle shaper into the chains, holds a rotating fraction of the chains
+during shift, compacts the responses into a MISR and compares one signature
+per interval with a golden value from the store. A top-up session injects
+deterministic channel data into the ring, which then works as a
+continuous-flow decompressor. Shift runs at 320, 160, 80 or 40 MHz because a
+shift tick is issued every 1, 2, 4 or 8 cycles (the divider ``d``).
+
+1.1 Parameters
+--------------
+
+The block parameters are listed below. Every parameter is tested at both ends
+of its range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``CHAINS``
+     - 8 to 1,024
+     - 256
+     - scan chains
+   * - ``MAX_LEN``
+     - 16 to 4,096
+     - 512
+     - longest chain the build supports
+   * - ``PRPG_W``
+     - 24 to 128
+     - 64
+     - ring generator cells
+   * - ``MISR_W``
+     - 16 to 128
+     - 64
+     - MISR cells
+   * - ``GROUPS``
+     - 1 to 8
+     - 8
+     - capture groups
+   * - ``CHANNELS``
+     - 1 to 16
+     - 8
+     - tester channels
+   * - ``SEEDS``
+     - 1 to 256
+     - 64
+     - seeds the store region may hold
+   * - ``INTERVALS``
+     - 1 to 256
+     - 64
+     - intervals, goldens and dumped signatures
+   * - ``STORE_WORDS``
+     - 512, 1,024, 2,048, 4,096
+     - 512
+     - 64-bit store words
+   * - ``GROUP_FIRST_CHAIN``
+     - ascending, group 0 at chain 0
+     - ``even_group_first``
+     - first chain of each capture group
+
+Capture groups are contiguous ranges of chains. Group ``g`` covers chains
+``GROUP_FIRST_CHAIN[g]`` up to ``GROUP_FIRST_CHAIN[g+1]-1`` (the last group up
+to ``CHAINS-1``). The default split puts group ``g`` at chain
+``floor(g*CHAINS/GROUPS)``. A group may hold one chain.
+
+2 Ports
+=======
+
+All outputs leave flops. Every input is synchronous to ``clk_i`` except the
+three handshake acknowledges and the TDR inputs, which are synchronized
+inside the block. The port list of ``amb_top`` is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 320 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 ready and error
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``tck_i``, ``tdi_i``
+     - in
+     - 1
+     - TAP clock and serial data, oversampled
+   * - ``tdr_select_i``
+     - in
+     - 1
+     - the TAP has selected this TDR
+   * - ``capture_dr_i``, ``shift_dr_i``, ``update_dr_i``
+     - in
+     - 1
+     - TAP controller states, TCK domain
+   * - ``tap_reset_i``
+     - in
+     - 1
+     - TAP in Test-Logic-Reset, active high
+   * - ``tdo_o``
+     - out
+     - 1
+     - TDR serial output
+   * - ``quiesce_req_o``, ``quiesce_ack_i``
+     - out, in
+     - 1
+     - tile quiesce handshake, 4-phase
+   * - ``isolate_o``
+     - out
+     - 1
+     - tile isolated from the SoC
+   * - ``test_mode_o``
+     - out
+     - 1
+     - tile in scan test mode
+   * - ``tile_reset_req_o``, ``tile_reset_ack_i``
+     - out, in
+     - 1
+     - post-test tile reset handshake, 4-phase
+   * - ``pwr_req_o``, ``pwr_grant_i``
+     - out, in
+     - 1
+     - test-power request to the PMU, 4-phase
+   * - ``scan_en_o``
+     - out
+     - 1
+     - scan enable of every chain
+   * - ``scan_in_o``
+     - out
+     - ``CHAINS``
+     - chain scan inputs
+   * - ``scan_out_i``
+     - in
+     - ``CHAINS``
+     - chain scan outputs
+   * - ``chain_shift_en_o``
+     - out
+     - ``CHAINS``
+     - per-chain shift clock enable
+   * - ``capture_en_o``
+     - out
+     - ``GROUPS``
+     - per-group capture clock enable
+   * - ``chan_in_i``
+     - in
+     - ``CHANNELS``
+     - tester channel data
+   * - ``chan_in_req_o``
+     - out
+     - 1
+     - a channel word is sampled two cycles later
+   * - ``chan_out_o``
+     - out
+     - ``CHANNELS``
+     - channel compactor output or signature word
+   * - ``chan_out_valid_o``
+     - out
+     - 1
+     - ``chan_out_o`` holds a word
+   * - ``chan_sig_o``
+     - out
+     - 1
+     - the word on ``chan_out_o`` is part of a signature
+   * - ``sm_start_i``, ``sm_abort_i``
+     - in
+     - 1
+     - safety-manager requests, acted on at a rising level
+   * - ``sm_busy_o``
+     - out
+     - 1
+     - a session is in progress
+   * - ``sm_done_o``
+     - out
+     - 1
+     - a result is posted
+   * - ``sm_pass_o``, ``sm_fail_o``, ``sm_error_o``
+     - out
+     - 1
+     - result of the last session
+   * - ``sm_fail_interval_o``
+     - out
+     - 8
+     - first failing interval of the last session
+   * - ``sm_source_o``
+     - out
+     - 2
+     - start source of the last session
+   * - ``sm_refused_o``
+     - out
+     - 1
+     - one-cycle pulse when an ``sm_start_i`` is refused
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, level
+
+2.1 Integration rule
+--------------------
+
+The tile ORs ``chain_shift_en_o[c]`` with ``capture_en_o[group(c)]`` into the
+enable of the clock gate of chain ``c``. ``scan_en_o`` selects the scan path
+in every scan cell. A chain therefore shifts at a clock edge when its shift
+enable was high in the cycle ending at that edge and ``scan_en_o`` was high,
+and captures when its group's capture enable was high and ``scan_en_o`` was
+low. ``rst_ni`` clears every output, so the SoC must reset the tile together
+with the block.
+
+3 Session flow
+==============
+
+3.1 Starts
+----------
+
+A session starts from the CTRL register (``start``), the TDR (a TDR write of
+CTRL) or a rising level of ``sm_start_i``. Starts that meet in one cycle give
+one session, and its source is recorded with the priority ``sm_start_i``,
+then APB, then TDR. A start while the sequencer is not idle is refused. A
+refused start is logged (``ERR_START_REFUSED``, its source in the log entry),
+sets the ``refused`` interrupt bit, and pulses ``sm_refused_o`` when it came
+from ``sm_start_i``. It never changes the running session or the posted
+result.
+
+An accepted start clears the posted result, ``sm_done_o``, the fail map and
+the first failing interval, and records the source (``STATUS.source`` and
+``sm_source_o``).
+
+3.2 Steps
+---------
+
+The sequencer then performs the steps below in order.
+
+1. It checks the configuration (section 3.5). An invalid configuration ends
+   the session at once with the result incomplete and ``ERR_CONFIG``, and
+   nothing is asserted at the ports.
+2. It copies the programming registers into the shadow that the units use.
+3. It waits until the previous power, quiesce and tile-reset handshakes have
+   completed (section 3.3), then raises ``pwr_req_o`` and waits for
+   ``pwr_grant_i``, then raises ``quiesce_req_o`` and waits for
+   ``quiesce_ack_i``.
+4. It asserts ``isolate_o``, and ``test_mode_o`` in the next cycle. It loads
+   the static mask and seed 0 from the store, fills the CSR, raises
+   ``scan_en_o`` and starts the pattern loop after ``SETTLE`` cycles.
+5. It runs the pattern loop (section 4).
+6. After the final unload, and once the last interval has been compared and
+   dumped, it drops ``scan_en_o`` and ``test_mode_o``, raises
+   ``tile_reset_req_o``, waits for ``tile_reset_ack_i``, drops
+   ``tile_reset_req_o`` and ``isolate_o`` in the same cycle.
+7. It drops ``quiesce_req_o`` and ``pwr_req_o``, posts the result and
+   returns to idle.
+
+``isolate_o`` never falls before ``tile_reset_ack_i`` has been seen high
+after the session's ``tile_reset_req_o`` rose.
+
+3.3 Handshakes
+--------------
+
+The three handshakes are 4-phase. A request is never withdrawn before its
+acknowledge has been seen high, even when the session gives up waiting for
+it. Once seen, the request falls when the session no longer needs it, and the
+handshake is complete when the acknowledge has been seen low. This
+completion runs on in the background after the session has posted its result
+and returned to idle. A new session waits at step 3 until all three
+handshakes are complete, for at most the power timeout, and ends incomplete
+with ``ERR_HANDSHAKE_BUSY`` if they are not.
+
+3.4 Results
+-----------
+
+Every accepted start ends with exactly one posted result. The result is:
+
+- fail, when at least one compared interval mismatched its golden value;
+- incomplete, when no interval failed and the session ended before all
+  ``N`` intervals were compared (invalid configuration, abort, watchdog,
+  any timeout);
+- pass, when all ``N`` intervals were compared and matched.
+
+``sm_error_o`` is high when the session ended early for any of the reasons
+listed for incomplete, whether the result is fail or incomplete. The result
+is posted at step 7, except after a tile-reset timeout (section 3.6). When a
+result is posted, ``sm_done_o`` rises, exactly one of ``sm_pass_o``,
+``sm_fail_o`` and incomplete holds (incomplete shows as ``sm_pass_o`` and
+``sm_fail_o`` both low), and the ``done`` interrupt bit is set. The result
+is held until the next accepted start. CTRL ``clear`` clears it only while
+the sequencer is idle.
+
+3.5 Configuration check
+-----------------------
+
+The checks are listed below. The first failing check, in the order of the
+table, is reported as the detail of ``ERR_CONFIG``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check
+   * - 0
+     - ``16 <= LENGTH <= MAX_LEN``
+   * - 1
+     - ``HOLD <= floor(CHAINS/2)``, and ``HOLD = 0`` in a top-up session is not required (hold is ignored there)
+   * - 2
+     - ``1 <= STRIDE <= CHAINS-1`` when ``HOLD > 0``
+   * - 3
+     - ``k <= 4`` for every existing group
+   * - 4
+     - ``INTERVAL_LENGTH >= 1``
+   * - 5
+     - ``1 <= INTERVALS <= INTERVALS parameter``
+   * - 6
+     - ``1 <= SEED_COUNT <= SEEDS``
+   * - 7
+     - seed region inside the store: ``SEED_BASE + SEED_COUNT*SW <= STORE_WORDS``
+   * - 8
+     - golden region inside the store: ``GOLD_BASE + INTERVALS*MW <= STORE_WORDS``
+   * - 9
+     - dump region inside the store when dumping is enabled: ``DUMP_BASE + INTERVALS*MW <= STORE_WORDS``
+   * - 10
+     - static mask region inside the store when enabled: ``SMASK_BASE + CW <= STORE_WORDS``
+   * - 11
+     - mask list inside the store when enabled: ``PMASK_BASE + PMASK_COUNT*(CW+1) <= STORE_WORDS``
+   * - 12
+     - ``SETTLE >= 1``
+   * - 13
+     - at least one existing group enabled in ``GROUP_ENABLE``
+   * - 14
+     - ``POLY[PRPG_W-1] = 1``
+   * - 15
+     - top-up only: ``1 <= CHANNELS field <= min(CHANNELS, PRPG_W-16)``
+   * - 16
+     - top-up from the store only: ``STREAM_WORDS >= 1`` and ``STREAM_BASE + STREAM_WORDS <= STORE_WORDS``
+
+``SW = ceil(PRPG_W/64)``, ``MW = ceil(MISR_W/64)`` and ``CW = ceil(CHAINS/64)``
+are the store words of a seed, a signature and a chain mask.
+
+3.6 Errors, abort and timeouts
+------------------------------
+
+Every wait has a timeout in units of 16 cycles, and a value of 0 disables it.
+The session watchdog counts in units of 1,024 cycles from the accepted start,
+and 0 disables it. The action for each event is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - invalid configuration
+     - start refused, result incomplete, ``ERR_CONFIG``, nothing asserted
+   * - power-grant or quiesce timeout
+     - requests left to complete in the background (section 3.3), ``isolate_o`` never asserted, idle, incomplete
+   * - grant withdrawn during the pattern loop
+     - pause before the next load, resume when the grant returns, ``ERR_GRANT_TIMEOUT`` and abort when the power timeout expires
+   * - abort (CTRL, TDR, ``sm_abort_i``) or watchdog before ``isolate_o``
+     - requests left to complete in the background, no tile reset, idle, incomplete
+   * - abort or watchdog after ``isolate_o``
+     - ``scan_en_o``, ``chain_shift_en_o`` and ``capture_en_o`` low from the second cycle after the request, also inside a double pulse, then steps 6 and 7, incomplete
+   * - abort during steps 6 and 7
+     - ignored, the sequence completes
+   * - abort while idle or in the cycle the result is posted
+     - ignored
+   * - tile-reset timeout
+     - result incomplete posted at once with ``ERR_RESET_TIMEOUT``, ``tile_reset_req_o`` and ``isolate_o`` stay high, the sequencer halts (``STATUS.halted``)
+
+In the halted state only ``tile_reset_ack_i`` or ``rst_ni`` releases
+``isolate_o``. CTRL ``clear`` restarts the wait with a fresh timeout. When the
+acknowledge arrives, step 6 and step 7 complete without posting a second
+result. A start while halted is refused.
+
+An abort reaches idle within 64 cycles of the request when the tile
+acknowledges reset within 16 cycles and the power and quiesce
+acknowledges are already high. The request cycle is the cycle in which
+``sm_abort_i`` rises, or the last cycle of the APB or TDR write.
+
+4 Pattern loop
+==============
+
+4.1 Patterns and intervals
+--------------------------
+
+A BIST session has ``P = I*N`` patterns, where ``I`` is ``INTERVAL_LENGTH`` and
+``N`` is ``INTERVALS``. The load of pattern ``p`` unloads the responses of
+pattern ``p-1``, so the loop runs ``P`` loads and one final unload, called
+load ``P``. The unload during load 0 is not observed.
+
+Interval ``k`` covers the responses of patterns ``k*I`` to ``k*I+I-1``, so its
+last responses are unloaded during load ``(k+1)*I``. Its signature is the MISR
+value after the last observed slice of that load, and the MISR starts the
+next interval from zero.
+
+The ring is loaded with seed 0 before load 0. Before load ``p`` with
+``0 < p < P`` and ``p mod R = 0`` it is reloaded with seed
+``(p/R) mod SEED_COUNT``, where ``R`` is ``RESEED_PERIOD`` (0 for never). A
+reseed may fall on any pattern, an interval's last one included.
+
+4.2 Loads and ticks
+-------------------
+
+Each load has ``L`` ticks (``L`` is ``LENGTH``) issued ``d`` cycles apart. A
+tick is the cycle in which ``chain_shift_en_o`` has its bits set for that
+tick. Every bit of ``chain_shift_en_o`` is low outside ticks. In a tick the
+chains that shift have their bit high, ``scan_in_o`` holds the bit they take,
+and ``scan_out_i`` is sampled at the clock edge that ends the tick. Between
+ticks ``scan_in_o`` is stable.
+
+When ``HOLD > 0``, load 0 and the final unload are split loads of two passes
+of ``L`` ticks each, so that no load shifts more than ``CHAINS - HOLD``
+chains. The first (outer) pass shifts the chains outside the CSR set of
+section 7, the second (inner) pass shifts the chains inside it, and the
+second pass follows the first with no gap (``d`` cycles from its last tick).
+When ``HOLD = 0`` every load is one pass of ``L`` ticks.
+
+4.3 Capture window
+------------------
+
+The cycles from one load to the next are shown below for a load whose
+first tick is in cycle ``F``. ``S`` is ``SETTLE``, ``D`` is ``DEAD`` and
+``G`` is ``GAP``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - ``scan_en_o``
+     - Activity
+   * - ``F`` to ``F + (L-1)*d``
+     - 1
+     - ticks, one every ``d`` cycles
+   * - ``F + (L-1)*d + 1`` to ``F + L*d - 1``
+     - 1
+     - rest of the last tick slot
+   * - next ``S`` cycles from ``F + L*d``
+     - 0
+     - settle, no enable
+   * - next ``span`` cycles
+     - 0
+     - capture pulses
+   * - next ``D`` cycles
+     - 0
+     - dead, no enable
+   * - next ``S`` cycles
+     - 1
+     - settle, no enable
+   * - next ``2`` cycles
+     - 1
+     - boundary overhead
+   * - next cycle
+     - 1
+     - first tick of the next load
+
+A stuck-at capture is one cycle of ``capture_en_o`` per group (one pulse)
+and a launch-on-capture capture is two consecutive cycles (two pulses).
+With simultaneous groups every enabled group has its pulses in the same
+cycles and ``span`` is the pulse count. With staggered groups the enabled
+groups take their pulses in ascending group order with ``G`` cycles between
+one group's last pulse and the next group's first, so
+``span = n*pulses + (n-1)*G`` for ``n`` enabled groups. Groups not enabled
+never see ``capture_en_o``. No ``capture_en_o`` bit is high while
+``scan_en_o`` is high or within ``S`` cycles of a change of ``scan_en_o``.
+
+The per-pattern overhead is the number of cycles from the first tick of one
+load to the first tick of the next, minus ``L*d`` (``2*L*d`` for a split
+load), minus ``2*S + D + span``. It is 2 at every boundary (reseed, interval
+end and masked patterns included) unless a prefetch is late or the grant is
+withdrawn. Every extra cycle increments ``STALLS``. The requirement limit is
+6 cycles.
+
+The final unload is followed by the end of the session: ``scan_en_o`` falls
+``d`` cycles after its last tick and no capture follows.
+
+5 Ring generator and phase shifter
+==================================
+
+5.1 Ring generator
+------------------
+
+The ring has ``W = PRPG_W`` cells ``r[0]`` to ``r[W-1]`` and a feedback mask
+``POLY`` (register POLY0 to POLY3). At every tick it advances as
+
+``r'[i] = r[i+1] XOR (POLY[i] AND r[0]) XOR inj[i]``, with ``r[W] = 0``.
+
+The characteristic polynomial is ``x^W + sum(POLY[i] * x^(W-1-i))``, so
+``POLY[W-1]`` is its constant term and must be 1. ``inj`` is zero in a BIST
+session. A seed load replaces the whole ring in a cycle that is not a tick.
+Seed ``j`` is read from store words ``SEED_BASE + j*SW`` upward, word ``w``
+holding ring cells ``64*w`` to ``64*w+63`` (cell ``64*w`` in bit 0).
+
+The default ``POLY`` of each width is the lexicographically smallest
+primitive polynomial of that degree with the fewest terms (a trinomial
+where one exists). The tables in ``amb_pkg`` hold it for widths 16 to 128,
+and it is the reset value of POLY0 to POLY3. The MISR uses the same table.
+
+5.2 Phase shifter
+-----------------
+
+Each chain ``c`` has a data output ``data[c]`` and a control output
+``ctrl[c]``, each the XOR of ``T`` ring cells taken before the tick's
+advance. Output ``j`` is ``data[j/2]`` for even ``j`` and ``ctrl[(j-1)/2]``
+for odd ``j``, for ``j = 0`` to ``2*CHAINS-1``. The taps are fixed at
+elaboration by ``amb_pkg::ps_vector`` as follows.
+
+1. ``T`` is the smallest of 3, 5 and 7 for which ``C(W-8, T-1) >= 2*CHAINS``.
+2. ``m`` is the smallest value with ``C(m, T-1) >= 2*CHAINS``, and the tap
+   span is ``M = m + 7``.
+3. A shape is a set of ``T-1`` offsets ``0 < o1 < ... < o(T-1) <= m``. Output
+   ``j`` takes the shape of colex rank ``j`` (ranks count from 0, and
+   ``rank = sum C(o_i - 1, i)``), so no two outputs share a shape.
+4. The class of ``data[c]`` is 7. The class of ``ctrl[c]`` is ``c mod 4``
+   for ``c < 4*floor(CHAINS/4)`` and ``4 + c - 4*floor(CHAINS/4)`` above.
+5. The top cell is ``h = M - class - 8*((j/2) mod s)``, where
+   ``s = floor((M - class - o(T-1))/8) + 1``. The taps are
+   ``h - o(T-1)``, ``h - o(T-1) + o1``, ... up to ``h``.
+
+Two properties follow. Every window ``data[c]``, ``ctrl[c]`` to ``ctrl[c+3]``
+(indices mod ``CHAINS``) has five distinct classes, so five distinct top
+cells, and its tap vectors are linearly independent (rank ``k + 1`` for every
+``k`` up to 4). And because shapes are unique and all taps lie at or below
+cell ``M``, no output equals another output delayed by 1 to
+``SEP = W - 1 - M`` ticks. The minimum channel separation is therefore at
+least ``SEP + 1`` with any polynomial. Values for the tested builds are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PRPG_W``
+     - ``CHAINS``
+     - ``T``
+     - ``M``
+     - ``SEP``
+   * - 24
+     - 8
+     - 3
+     - 14
+     - 9
+   * - 24
+     - 1,024
+     - 7
+     - 21
+     - 2
+   * - 64
+     - 256
+     - 3
+     - 40
+     - 23
+   * - 128
+     - 8
+     - 3
+     - 14
+     - 113
+   * - 128
+     - 1,024
+     - 3
+     - 72
+     - 55
+
+Note that ``SEP`` is smaller than ``MAX_LEN`` in every build, so two outputs
+may repeat each other at a delay within one load. The reference model
+measures the actual minimum separation with the default polynomial.
+
+6 Shaper
+========
+
+Every chain has a scan-in register ``si[c]``, driven on ``scan_in_o[c]``. At
+every tick of a BIST session, for every chain (shifting or not):
+
+``si[c] <= gate[c] ? data[c] : si[c]``
+
+``gate[c] = force OR (k = 0) OR AND(ctrl[c], ..., ctrl[c+k-1])``, with chain
+indices mod ``CHAINS`` and ``k`` the value of the group of chain ``c``.
+
+``force`` is high on the first tick of the session only. In plain mode and in
+a top-up session every gate is 1. A shifting scan input therefore toggles
+with probability ``0.5 * 2^-k``. ``si`` is cleared by ``rst_ni`` and holds its
+value between sessions.
+
+7 Hold rotation
+===============
+
+The cyclic non-shift register (CSR) has one bit per chain. At the start of a
+BIST session it is loaded with ``H = HOLD`` ones at chains 0 to ``H-1``. That
+value, ``csr(1)``, applies to load 1. Before every later load it rotates by
+the stride ``s``: ``csr(p+1)[(c + s) mod CHAINS] = csr(p)[c]``, so
+``csr(p)`` is ``csr(1)`` rotated by ``(p-1)*s``.
+
+During load ``p`` with ``1 <= p <= P-1`` chain ``c`` is held (no shift
+enable) when ``csr(p)[c] = 1`` and the chain is not masked for the unload in
+progress (section 8.1). During split loads the CSR set is ``csr(1)`` for load
+0 and ``csr(P)`` for the final unload, and the passes shift its complement
+and then the set itself. Held chains keep their captured responses, which
+become part of the next pattern. No chain is held in a top-up session.
+
+The effective held fraction is the mean, over loads 1 to ``P-1``, of the held
+chain count divided by ``CHAINS``. It is ``H/CHAINS`` less the masked chains
+inside the CSR set. With an adjacent-bit toggle rate ``r`` of the responses
+and ``s_k = 0.5 * 2^-k`` of the stimulus, the scan-cell toggles per shift
+cycle relative to plain mode are expected near
+``(1 - h_eff) * (r + s_k) / (r + 0.5)``, where ``h_eff`` is the effective
+held fraction. A contiguous CSR set of at most ``CHAINS/2`` chains rotated by
+a stride not a multiple of ``CHAINS`` leaves every chain unheld in at least
+one of any ``CHAINS`` consecutive loads.
+
+8 Observation
+=============
+
+8.1 Drop vector and masks
+-------------------------
+
+At the edge that ends a tick, ``scan_out_i`` is sampled for every chain and
+ANDed with the inverse of the drop vector. Chain ``c`` is dropped when:
+
+- it did not shift in this tick (held, or in the other pass of a split
+  load);
+- it is set in the static mask and ``STATIC_MASK_ENABLE`` is set;
+- it is set in the per-pattern mask of the pattern being unloaded and
+  ``PATTERN_MASK_ENABLE`` is set;
+- the load is load 0, whose unload is not observed (no slice is produced).
+
+The static mask is ``CW`` words from ``SMASK_BASE``, bit ``c mod 64`` of word
+``c/64`` for chain ``c``. The per-pattern mask list has ``PMASK_COUNT``
+entries from ``PMASK_BASE``. An entry is a header word whose bits 23 to 0
+hold a pattern number, followed by ``CW`` mask words. Entries are sorted by
+strictly ascending pattern number. An entry for pattern ``q`` applies to the
+unload of the responses of pattern ``q`` (load ``q+1``). Patterns with no
+entry have no per-pattern mask.
+
+8.2 Space compactors
+--------------------
+
+Each observed slice (one bit per chain) is compacted by a fixed XOR matrix
+into ``MISR_W`` bits for the MISR and into ``CHANNELS`` bits for
+``chan_out_o``. Output ``i`` is the XOR of the slice bits of the chains whose
+column has bit ``i`` set. ``amb_pkg::compactor_column`` gives the column of
+each chain, for ``n`` outputs, as follows.
+
+1. The columns of each odd weight ``w = 3, 5, 7, ...`` up to ``n``, then
+   ``w = 1``, are taken in that order.
+2. Within one weight, the sets of ``w`` bits that contain bit 0 are taken in
+   increasing numeric value. A set is kept only if it is the numerically
+   smallest of its cyclic rotations (bit ``b`` to bit ``(b + r) mod n``).
+   Each kept set contributes its distinct rotations, in increasing ``r``
+   from 0.
+3. Chain ``c`` takes entry ``c mod 2^(n-1)`` of the resulting list when
+   ``2^(n-1) < CHAINS``, and entry ``c`` otherwise.
+
+Every column has odd weight, so an error in one chain of a slice always
+reaches the outputs. The MISR columns are all distinct in every build (at
+least ``2^15`` odd columns exist), so any two chains in error in one slice
+reach the MISR. The channel columns are distinct when
+``CHAINS <= 2^(CHANNELS-1)``. Otherwise chains ``c`` and
+``c + 2^(CHANNELS-1)`` share a column and two errors on them cancel on
+``chan_out_o``, so a top-up verdict also uses the MISR. With the default
+build (256 chains, 8 channels) the repeat distance is 128 chains.
+
+8.3 MISR and intervals
+----------------------
+
+The MISR has ``V = MISR_W`` cells, uses the default polynomial mask ``Q`` of
+its width and absorbs one compacted slice ``x`` per observed slice:
+
+``m'[i] = m[i+1] XOR (Q[i] AND m[0]) XOR x[i]``, with ``m[V] = 0``.
+
+It is zero at the start of every session and after every interval
+signature. Slices are absorbed in tick order, and within a split load the
+outer pass comes before the inner pass.
+
+At the end of interval ``k`` the signature is compared with the golden value
+at ``GOLD_BASE + k*MW`` (word ``w`` holding bits ``64*w`` to ``64*w+63``).
+A mismatch sets bit ``k`` of the fail map, records ``k`` as the first failing
+interval if none is recorded, and sets the ``fail`` interrupt bit. When
+``DUMP_ENABLE`` is set the signature is written to ``DUMP_BASE + k*MW`` in the
+same format. The session continues after a mismatch.
+
+9 Top-up sessions
+=================
+
+A top-up session uses ``C`` active channels (the TOPUP ``CHANNELS`` field),
+channel ``ch`` injecting into ring cell ``floor(ch*PRPG_W/CHANNELS)``. Before
+each pattern's load the ring is cleared, and ``WARMUP = ceil(PRPG_W/C)``
+injection ticks advance the ring with the chains stopped (no shift enable,
+no sample, no shaper update). Every one of the ``L`` ticks of the load then
+also injects. Each injection tick consumes one channel word, bit ``ch`` of
+the word going to channel ``ch`` for ``ch < C``. The shaper is in plain mode,
+no chain is held and the ring is never reseeded. The responses enter the
+MISR as in a BIST session and also leave on ``chan_out_o``.
+
+Channel words come from the pins or, when ``STREAM_FROM_STORE`` is set, from
+the store region of ``STREAM_WORDS`` words at ``STREAM_BASE``. A store word
+holds ``floor(64/C)`` channel words from bit 0 upward, and the region is
+read cyclically. If the stream buffer runs empty inside a load, ticks are
+withheld until it refills, each withheld cycle counts in ``STALLS``, and the
+data is unchanged.
+
+9.1 Channel protocol
+--------------------
+
+A high ``chan_in_req_o`` in cycle ``x`` means that ``chan_in_i`` is sampled
+at the edge that ends cycle ``x + 2``, for exactly one channel word per
+high cycle. It covers warm-up and load ticks alike, in tick order.
+
+``chan_out_valid_o`` is high for one cycle per observed slice and per
+signature word. For a slice, ``chan_out_o`` is the channel compactor output
+of that slice, ``CHAN_LAT`` cycles after the tick, where ``CHAN_LAT`` is 3, or
+4 when the deepest channel compactor output has more than 256 chains. When
+MODE ``SIG_UNLOAD`` is set, each interval signature follows as
+``ceil(MISR_W/CHANNELS)`` words with ``chan_sig_o`` high, least significant
+bits first. ``chan_out_o`` is zero when ``chan_out_valid_o`` is low.
+
+10 Store
+========
+
+The store holds ``STORE_WORDS`` 64-bit words on single-port SRAM macros of
+256 words by 32 bits, behind the ``amb_sram_sp`` wrapper. Even words are in
+bank 0 and odd words in bank 1, and each bank has a low and a high lane of
+32 bits. Any two consecutive words are in different banks, so the
+sequencer side can read two in one cycle. The store keeps its contents
+through ``rst_ni``.
+
+Each bank grants one access per cycle. The sequencer-side clients are served
+by fixed priority in the order dump write, golden read, stream read, seed
+read, mask read. APB gets every slot that no client uses and, after it has
+waited three cycles, the next slot. A read returns its data
+``MEM_LATENCY = 2`` cycles after its grant.
+
+10.1 APB window
+---------------
+
+The store appears at byte addresses ``0x8000`` to ``0x8000 + 8*STORE_WORDS - 1``.
+Byte address ``A`` selects word ``(A - 0x8000)/8``, low lane for
+``A[2] = 0`` and high lane for ``A[2] = 1``. A store access completes with
+between 1 and 7 wait states. A write must have ``PSTRB = 4'b1111``, else it
+ends with PSLVERR and writes nothing. A write while a session is in progress
+ends with PSLVERR and writes nothing. Reads are always allowed, and a read of
+a word that the sequencer writes in the same cycle returns the old or the
+new value.
+
+11 Registers
+============
+
+Registers are 32 bits at word-aligned byte addresses (``PADDR[1:0]`` is
+ignored). A register access completes with exactly one wait state. An
+access to an unmapped address below ``0x8000`` or a write to a read-only
+register ends with PSLVERR and has no effect. Reserved bits read as zero.
+
+Programming registers (``0x080`` to ``0x1FF``) are locked from the accepted
+start until the sequencer is idle again. A write while locked ends with
+PSLVERR and leaves the register unchanged. CTRL, IRQ_STATUS and IRQ_ENABLE
+stay writable.
+
+11.1 Map
+--------
+
+The register map is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (bit range: name)
+     - Reset
+   * - 0x000
+     - ID
+     - RO
+     - 31:0 identifier
+     - 0x414D4201
+   * - 0x004
+     - BUILD0
+     - RO
+     - 15:0 CHAINS, 31:16 MAX_LEN
+     - build
+   * - 0x008
+     - BUILD1
+     - RO
+     - 7:0 PRPG_W, 15:8 MISR_W, 19:16 GROUPS, 24:20 CHANNELS
+     - build
+   * - 0x00C
+     - BUILD2
+     - RO
+     - 8:0 SEEDS, 24:16 INTERVALS, 31:28 log2(STORE_WORDS)
+     - build
+   * - 0x010
+     - CTRL
+     - WO
+     - 0: start, 1: abort, 2: clear (each acts when written 1, reads 0)
+     - 0
+   * - 0x014
+     - STATUS
+     - RO
+     - 0: busy, 1: done, 3:2 result (0 none, 1 pass, 2 fail, 3 incomplete), 5:4 source (0 none, 1 SM, 2 APB, 3 TDR), 6: halted, 7: paused, 8: error, 16:12 state
+     - 0
+   * - 0x018
+     - FAIL_INTERVAL
+     - RO
+     - 7:0 first failing interval, 31: valid
+     - 0
+   * - 0x01C
+     - PROGRESS
+     - RO
+     - 23:0 current load, 31:24 current interval
+     - 0
+   * - 0x020
+     - STALLS
+     - RO
+     - 15:0 stall cycles of the last session, saturating
+     - 0
+   * - 0x024
+     - IRQ_STATUS
+     - W1C
+     - 0: done, 1: fail, 2: error, 3: refused
+     - 0
+   * - 0x028
+     - IRQ_ENABLE
+     - RW
+     - 3:0 enables of the IRQ_STATUS bits
+     - 0
+   * - 0x02C
+     - ERR_STATUS
+     - RO
+     - 3:0 entries, 4: overflow
+     - 0
+   * - 0x030 to 0x04C
+     - ERR_LOG0 to ERR_LOG7
+     - RO
+     - 7:0 code, 9:8 source, 31:16 detail
+     - 0
+   * - 0x050 to 0x06C
+     - FAIL_MAP0 to FAIL_MAP7
+     - RO
+     - bit ``k mod 32`` of FAIL_MAP ``k/32`` for interval ``k``
+     - 0
+   * - 0x080
+     - MODE
+     - RW, locked
+     - 0: TOPUP, 1: PLAIN, 3:2 DIVIDER (d = 2^value), 4: DOUBLE_PULSE, 5: STAGGER, 8: STATIC_MASK_ENABLE, 9: PATTERN_MASK_ENABLE, 10: DUMP_ENABLE, 11: STREAM_FROM_STORE, 12: SIG_UNLOAD, 23:16 GROUP_ENABLE
+     - GROUP_ENABLE all existing groups, rest 0
+   * - 0x084
+     - LENGTH
+     - RW, locked
+     - 12:0 shift length ``L``
+     - 16
+   * - 0x088
+     - CAPTURE
+     - RW, locked
+     - 3:0 SETTLE, 7:4 DEAD, 11:8 GAP
+     - 0x112
+   * - 0x08C
+     - SHAPE
+     - RW, locked
+     - 3 bits per group from bit 0: ``k`` of group ``g`` in ``3g+2:3g``
+     - 0x249249 (k = 1)
+   * - 0x090
+     - HOLD
+     - RW, locked
+     - 10:0 HOLD, 26:16 STRIDE
+     - 0x00010000
+   * - 0x094
+     - PATTERNS
+     - RW, locked
+     - 15:0 INTERVAL_LENGTH, 24:16 INTERVALS
+     - 0x00010001
+   * - 0x098
+     - RESEED
+     - RW, locked
+     - 15:0 RESEED_PERIOD, 24:16 SEED_COUNT
+     - 0x00010000
+   * - 0x09C
+     - TOPUP
+     - RW, locked
+     - 4:0 CHANNELS (active channels ``C``)
+     - 1
+   * - 0x0A0
+     - TIMEOUT0
+     - RW, locked
+     - 15:0 power timeout, 31:16 quiesce timeout
+     - 0x01000100
+   * - 0x0A4
+     - TIMEOUT1
+     - RW, locked
+     - 15:0 tile-reset timeout
+     - 0x0100
+   * - 0x0A8
+     - WATCHDOG
+     - RW, locked
+     - 31:0 watchdog
+     - 0
+   * - 0x0B0
+     - SEED_BASE
+     - RW, locked
+     - 11:0 word address
+     - 0
+   * - 0x0B4
+     - GOLD_BASE
+     - RW, locked
+     - 11:0 word address
+     - 0
+   * - 0x0B8
+     - DUMP_BASE
+     - RW, locked
+     - 11:0 word address
+     - 0
+   * - 0x0BC
+     - SMASK_BASE
+     - RW, locked
+     - 11:0 word address
+     - 0
+   * - 0x0C0
+     - PMASK_BASE
+     - RW, locked
+     - 11:0 word address
+     - 0
+   * - 0x0C4
+     - PMASK_COUNT
+     - RW, locked
+     - 11:0 entries
+     - 0
+   * - 0x0C8
+     - STREAM_BASE
+     - RW, locked
+     - 11:0 word address
+     - 0
+   * - 0x0CC
+     - STREAM_WORDS
+     - RW, locked
+     - 11:0 words
+     - 0
+   * - 0x100 to 0x10C
+     - POLY0 to POLY3
+     - RW, locked
+     - bits ``32n+31`` to ``32n`` of the ring feedback mask, bits at or above ``PRPG_W`` read 0
+     - default polynomial
+   * - 0x8000 up
+     - store window
+     - RW
+     - section 10.1
+     - kept
+
+11.2 Commands
+-------------
+
+A CTRL write acts in the cycle after its last APB cycle. When one write sets
+several bits, clear acts first, then start, then abort. ``clear`` clears the
+posted result, ``sm_done_o``, the fail map, the first failing interval, the
+error log and STALLS while the sequencer is idle, and restarts the tile-reset
+wait while it is halted. Otherwise it has no effect.
+
+12 Test-data register
+=====================
+
+The TDR is 50 bits, shifted least significant bit first. Bits 31 to 0 hold
+data, bits 47 to 32 an APB byte address, bit 48 the write flag and bit 49
+the error flag on capture (ignored on update).
+
+On Update-DR a command is performed as an APB access at that address (write
+when bit 48 is set, else read), with the same locks and errors. On the next
+Capture-DR the register loads the data read by the last read (zero after a
+write), the address of the last command and its error flag. Update-DR is
+acted on only when Capture-DR has been seen since the last ``rst_ni`` or
+``tap_reset_i``, so a reset in mid-shift never performs a partial command.
+
+``tck_i``, ``tdi_i`` and the four state inputs are synchronized by two flops
+and TCK edges are detected in ``clk_i``, which requires TCK at most
+``clk_i/8``. ``tdo_o`` changes after each synchronized falling edge of TCK,
+presenting the next bit a whole TCK period before the TAP samples it, and
+presents bit 0 of the captured value while Capture-DR is seen. An APB access
+and a TDR access performed in the same cycle are both performed, APB first.
+``tap_reset_i`` clears the TDR alone.
+
+13 Status and safety manager
+============================
+
+13.1 Error log
+--------------
+
+The error log holds the first eight errors since the last clear. A further
+error sets the overflow flag and is not stored. The codes are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Detail
+   * - 0x01
+     - ERR_CONFIG
+     - failing check (section 3.5)
+   * - 0x02
+     - ERR_PWR_TIMEOUT
+     - 0
+   * - 0x03
+     - ERR_QUIESCE_TIMEOUT
+     - 0
+   * - 0x04
+     - ERR_GRANT_TIMEOUT
+     - load number, bits 15:0
+   * - 0x05
+     - ERR_ABORT
+     - abort source in bits 1:0, 0 when idle
+   * - 0x06
+     - ERR_WATCHDOG
+     - load number, bits 15:0
+   * - 0x07
+     - ERR_RESET_TIMEOUT
+     - 0
+   * - 0x08
+     - ERR_START_REFUSED
+     - 0
+   * - 0x09
+     - ERR_HANDSHAKE_BUSY
+     - 0
+   * - 0x0A
+     - ERR_STREAM_EMPTY
+     - load number, bits 15:0
+
+13.2 Outputs
+------------
+
+``sm_busy_o`` is high from the accepted start until the sequencer is idle.
+``sm_done_o``, ``sm_pass_o``, ``sm_fail_o``, ``sm_error_o``,
+``sm_fail_interval_o`` and ``sm_source_o`` show the posted result and hold
+until the next accepted start. ``sm_fail_interval_o`` is zero when no
+interval failed. ``irq_o`` is the OR of the IRQ_STATUS bits whose enable is
+set, registered.
+
+14 Reset
+========
+
+``rst_ni`` returns every output to zero (``test_mode_o``, ``isolate_o``,
+``scan_en_o``, every enable, every request) and clears every control state,
+the registers and the error log. The store keeps its contents. While
+``rst_ni`` is low ``pready_o`` is low, so no APB transfer completes, and the
+TDR ignores the TAP. Acknowledges that are high when ``rst_ni`` rises are
+treated as handshakes in progress (section 3.3). The first APB access after
+``rst_ni`` rises is served normally.
+
+``tap_reset_i`` clears the TDR shift register, its captured value and its
+Capture-DR flag, and has no other effect.
+
+15 Requests that meet
+=====================
+
+The outcome where two requests meet on one register, store word or
+resource is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - starts from two or three sources in one cycle
+     - one session, source by priority ``sm_start_i``, APB, TDR
+   * - start while not idle
+     - refused, logged, no effect on the session
+   * - APB and TDR access in one cycle
+     - both performed, APB first
+   * - abort and result posting in one cycle
+     - the result stands, the abort is ignored
+   * - clear while busy
+     - no effect on the result, restarts the reset wait when halted
+   * - APB and the sequencer on one store bank
+     - the sequencer client wins unless APB has waited three cycles
+   * - APB read of a word being dumped
+     - old or new value
+   * - APB write to the store or a programming register in a session
+     - PSLVERR, no effect
+
+16 Unit boundaries
+==================
+
+The units and the signals between them are fixed in ``amb_pkg``. The main
+ones are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Type
+     - From, to
+     - Meaning
+   * - ``cfg``
+     - ``cfg_t``
+     - amb_regs to all
+     - shadow configuration, stable in a session
+   * - ``cmd``
+     - ``cmd_t``
+     - amb_regs to amb_seq
+     - start, abort and clear pulses with sources
+   * - ``load_ctl``
+     - ``load_ctl_t``
+     - amb_seq to datapath units
+     - load number and flags, ``load_start`` pulse one or more cycles before the load's first tick
+   * - ``tick``
+     - ``tick_t``
+     - amb_seq to datapath units
+     - one shift tick, with its flags
+   * - ready signals
+     - logic
+     - amb_prpg, amb_xmask to amb_seq
+     - next reseed seed and next masks are in place
+   * - ``occ_start``, ``occ_done``
+     - logic
+     - amb_seq, amb_occ
+     - capture window begins, next tick may issue
+   * - ``sig_report``
+     - ``sig_report_t``
+     - amb_misr to amb_status, amb_seq
+     - one interval compared
+   * - store clients
+     - ``mem_req_t``, ``mem_rsp_t`` per bank
+     - units to amb_mem
+     - requests held until granted, read data ``MEM_LATENCY`` after the grant
+   * - ``err_report``, ``result_post``
+     - ``err_report_t``, ``result_post_t``
+     - amb_seq to amb_status
+     - one logged error, one posted result

@@ -1,0 +1,606 @@
+// ============================================================================
+// amb_pkg.sv : shared types, tables and elaboration functions
+// ============================================================================
+
+package amb_pkg;
+
+  // ==========================================================================
+  // Build limits
+  // ==========================================================================
+
+  localparam int unsigned MAX_CHAINS      = 1024;
+  localparam int unsigned MAX_LEN_LIMIT   = 4096;
+  localparam int unsigned MAX_PRPG_W      = 128;
+  localparam int unsigned MAX_MISR_W      = 128;
+  localparam int unsigned MAX_GROUPS      = 8;
+  localparam int unsigned MAX_CHANNELS    = 16;
+  localparam int unsigned MAX_SEEDS       = 256;
+  localparam int unsigned MAX_INTERVALS   = 256;
+  localparam int unsigned MAX_STORE_WORDS = 4096;
+  localparam int unsigned MAX_K           = 4;
+
+  // ==========================================================================
+  // Field widths
+  // ==========================================================================
+
+  localparam int unsigned STORE_DW    = 64;
+  localparam int unsigned STORE_AW    = 12;
+  localparam int unsigned BANK_AW     = STORE_AW - 1;
+  localparam int unsigned LEN_W       = 13;
+  localparam int unsigned PATTERN_W   = 24;
+  localparam int unsigned COUNT_W     = 9;
+  localparam int unsigned INDEX_W     = 8;
+  localparam int unsigned CHAIN_W     = 11;
+  localparam int unsigned K_W         = 3;
+  localparam int unsigned NIBBLE_W    = 4;
+  localparam int unsigned TIMEOUT_W   = 16;
+  localparam int unsigned WATCHDOG_W  = 32;
+  localparam int unsigned CHANNEL_W   = 5;
+  localparam int unsigned TAP_W       = 7;
+  localparam int unsigned MAX_TAPS    = 7;
+  localparam int unsigned APB_AW      = 16;
+  localparam int unsigned APB_DW      = 32;
+  localparam int unsigned ERR_DEPTH   = 8;
+  localparam int unsigned MEM_LATENCY = 2;
+
+  // Timeout and watchdog units in clock cycles
+  localparam int unsigned TIMEOUT_UNIT  = 16;
+  localparam int unsigned WATCHDOG_UNIT = 1024;
+
+  // ==========================================================================
+  // Register map (byte addresses)
+  // ==========================================================================
+
+  localparam logic [APB_AW-1:0] REG_ID            = 16'h0000;
+  localparam logic [APB_AW-1:0] REG_BUILD0        = 16'h0004;
+  localparam logic [APB_AW-1:0] REG_BUILD1        = 16'h0008;
+  localparam logic [APB_AW-1:0] REG_BUILD2        = 16'h000C;
+  localparam logic [APB_AW-1:0] REG_CTRL          = 16'h0010;
+  localparam logic [APB_AW-1:0] REG_STATUS        = 16'h0014;
+  localparam logic [APB_AW-1:0] REG_FAIL_INTERVAL = 16'h0018;
+  localparam logic [APB_AW-1:0] REG_PROGRESS      = 16'h001C;
+  localparam logic [APB_AW-1:0] REG_STALLS        = 16'h0020;
+  localparam logic [APB_AW-1:0] REG_IRQ_STATUS    = 16'h0024;
+  localparam logic [APB_AW-1:0] REG_IRQ_ENABLE    = 16'h0028;
+  localparam logic [APB_AW-1:0] REG_ERR_STATUS    = 16'h002C;
+  localparam logic [APB_AW-1:0] REG_ERR_LOG0      = 16'h0030;
+  localparam logic [APB_AW-1:0] REG_FAIL_MAP0     = 16'h0050;
+  localparam logic [APB_AW-1:0] REG_MODE          = 16'h0080;
+  localparam logic [APB_AW-1:0] REG_LENGTH        = 16'h0084;
+  localparam logic [APB_AW-1:0] REG_CAPTURE       = 16'h0088;
+  localparam logic [APB_AW-1:0] REG_SHAPE         = 16'h008C;
+  localparam logic [APB_AW-1:0] REG_HOLD          = 16'h0090;
+  localparam logic [APB_AW-1:0] REG_PATTERNS      = 16'h0094;
+  localparam logic [APB_AW-1:0] REG_RESEED        = 16'h0098;
+  localparam logic [APB_AW-1:0] REG_TOPUP         = 16'h009C;
+  localparam logic [APB_AW-1:0] REG_TIMEOUT0      = 16'h00A0;
+  localparam logic [APB_AW-1:0] REG_TIMEOUT1      = 16'h00A4;
+  localparam logic [APB_AW-1:0] REG_WATCHDOG      = 16'h00A8;
+  localparam logic [APB_AW-1:0] REG_SEED_BASE     = 16'h00B0;
+  localparam logic [APB_AW-1:0] REG_GOLD_BASE     = 16'h00B4;
+  localparam logic [APB_AW-1:0] REG_DUMP_BASE     = 16'h00B8;
+  localparam logic [APB_AW-1:0] REG_SMASK_BASE    = 16'h00BC;
+  localparam logic [APB_AW-1:0] REG_PMASK_BASE    = 16'h00C0;
+  localparam logic [APB_AW-1:0] REG_PMASK_COUNT   = 16'h00C4;
+  localparam logic [APB_AW-1:0] REG_STREAM_BASE   = 16'h00C8;
+  localparam logic [APB_AW-1:0] REG_STREAM_WORDS  = 16'h00CC;
+  localparam logic [APB_AW-1:0] REG_POLY0         = 16'h0100;
+  localparam logic [APB_AW-1:0] STORE_WINDOW      = 16'h8000;
+
+  localparam logic [APB_DW-1:0] ID_VALUE = 32'h414D_4201;
+
+  // ==========================================================================
+  // Session enums
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    SRC_NONE = 2'd0,
+    SRC_SM   = 2'd1,
+    SRC_APB  = 2'd2,
+    SRC_TDR  = 2'd3
+  } source_e;
+
+  typedef enum logic [1:0] {
+    RESULT_NONE       = 2'd0,
+    RESULT_PASS       = 2'd1,
+    RESULT_FAIL       = 2'd2,
+    RESULT_INCOMPLETE = 2'd3
+  } result_e;
+
+  typedef enum logic [7:0] {
+    ERR_NONE            = 8'h00,
+    ERR_CONFIG          = 8'h01,
+    ERR_PWR_TIMEOUT     = 8'h02,
+    ERR_QUIESCE_TIMEOUT = 8'h03,
+    ERR_GRANT_TIMEOUT   = 8'h04,
+    ERR_ABORT           = 8'h05,
+    ERR_WATCHDOG        = 8'h06,
+    ERR_RESET_TIMEOUT   = 8'h07,
+    ERR_START_REFUSED   = 8'h08,
+    ERR_HANDSHAKE_BUSY  = 8'h09,
+    ERR_STREAM_EMPTY    = 8'h0A
+  } err_code_e;
+
+  // Configuration check bits, reported in the detail field of ERR_CONFIG
+  typedef enum logic [4:0] {
+    CHECK_LENGTH       = 5'd0,
+    CHECK_HOLD         = 5'd1,
+    CHECK_STRIDE       = 5'd2,
+    CHECK_K            = 5'd3,
+    CHECK_INTERVAL_LEN = 5'd4,
+    CHECK_INTERVALS    = 5'd5,
+    CHECK_SEED_COUNT   = 5'd6,
+    CHECK_SEED_REGION  = 5'd7,
+    CHECK_GOLD_REGION  = 5'd8,
+    CHECK_DUMP_REGION  = 5'd9,
+    CHECK_SMASK_REGION = 5'd10,
+    CHECK_PMASK_REGION = 5'd11,
+    CHECK_SETTLE       = 5'd12,
+    CHECK_GROUPS       = 5'd13,
+    CHECK_POLY         = 5'd14,
+    CHECK_CHANNELS     = 5'd15,
+    CHECK_STREAM       = 5'd16
+  } check_e;
+
+  typedef enum logic [4:0] {
+    SEQ_IDLE        = 5'd0,
+    SEQ_CHECK       = 5'd1,
+    SEQ_HS_WAIT     = 5'd2,
+    SEQ_PWR_WAIT    = 5'd3,
+    SEQ_QUIESCE     = 5'd4,
+    SEQ_ISOLATE     = 5'd5,
+    SEQ_INIT        = 5'd6,
+    SEQ_LOAD        = 5'd7,
+    SEQ_CAPTURE     = 5'd8,
+    SEQ_BOUNDARY    = 5'd9,
+    SEQ_PAUSE       = 5'd10,
+    SEQ_DRAIN       = 5'd11,
+    SEQ_TEST_OFF    = 5'd12,
+    SEQ_RESET_WAIT  = 5'd13,
+    SEQ_RESET_HALT  = 5'd14,
+    SEQ_RELEASE     = 5'd15,
+    SEQ_POST        = 5'd16,
+    SEQ_ABORT       = 5'd17
+  } seq_state_e;
+
+  // Which chains shift during a load
+  typedef enum logic [1:0] {
+    SHIFT_ALL   = 2'd0,
+    SHIFT_HOLD  = 2'd1,
+    SHIFT_OUTER = 2'd2,
+    SHIFT_INNER = 2'd3
+  } shift_sel_e;
+
+  // ==========================================================================
+  // Configuration shadow
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                                   topup;
+    logic                                   plain;
+    logic [1:0]                             divider;
+    logic                                   double_pulse;
+    logic                                   stagger;
+    logic [MAX_GROUPS-1:0]                  group_enable;
+    logic                                   static_mask_enable;
+    logic                                   pattern_mask_enable;
+    logic                                   dump_enable;
+    logic [LEN_W-1:0]                       length;
+    logic [NIBBLE_W-1:0]                    settle;
+    logic [NIBBLE_W-1:0]                    dead;
+    logic [NIBBLE_W-1:0]                    gap;
+    logic [MAX_GROUPS-1:0][K_W-1:0]         k;
+    logic [CHAIN_W-1:0]                     hold;
+    logic [CHAIN_W-1:0]                     stride;
+    logic [15:0]                            interval_length;
+    logic [COUNT_W-1:0]                     intervals;
+    logic [15:0]                            reseed_period;
+    logic [COUNT_W-1:0]                     seed_count;
+    logic [CHANNEL_W-1:0]                   channels;
+    logic                                   stream_from_store;
+    logic [TIMEOUT_W-1:0]                   pwr_timeout;
+    logic [TIMEOUT_W-1:0]                   quiesce_timeout;
+    logic [TIMEOUT_W-1:0]                   reset_timeout;
+    logic [WATCHDOG_W-1:0]                  watchdog;
+    logic [STORE_AW-1:0]                    seed_base;
+    logic [STORE_AW-1:0]                    gold_base;
+    logic [STORE_AW-1:0]                    dump_base;
+    logic [STORE_AW-1:0]                    smask_base;
+    logic [STORE_AW-1:0]                    pmask_base;
+    logic [STORE_AW-1:0]                    pmask_count;
+    logic [STORE_AW-1:0]                    stream_base;
+    logic [STORE_AW-1:0]                    stream_words;
+    logic [MAX_PRPG_W-1:0]                  poly;
+  } cfg_t;
+
+  // ==========================================================================
+  // Commands into the sequencer
+  // ==========================================================================
+
+  typedef struct packed {
+    logic    start;
+    source_e start_source;
+    logic    abort;
+    source_e abort_source;
+    logic    clear;
+  } cmd_t;
+
+  // ==========================================================================
+  // Pattern loop broadcast
+  // ==========================================================================
+
+  // Valid from load_start until the next load_start of the session
+  typedef struct packed {
+    logic                 session_start;
+    logic                 load_start;
+    logic [PATTERN_W-1:0] pattern;
+    logic                 first_load;
+    logic                 final_unload;
+    logic                 reseed;
+    logic [INDEX_W-1:0]   seed_index;
+    logic                 interval_end;
+    logic [INDEX_W-1:0]   interval;
+    logic                 next_reseed;
+    logic [INDEX_W-1:0]   next_seed_index;
+    logic                 split;
+  } load_ctl_t;
+
+  // One shift tick of the scan datapath
+  typedef struct packed {
+    logic tick;
+    logic warmup;
+    logic force_gate;
+    logic inner_pass;
+    logic last;
+    logic observe;
+    logic interval_end;
+  } tick_t;
+
+  // ==========================================================================
+  // Store ports
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                valid;
+    logic                write;
+    logic [BANK_AW-1:0]  addr;
+    logic [STORE_DW-1:0] wdata;
+  } mem_req_t;
+
+  typedef struct packed {
+    logic                gnt;
+    logic                rvalid;
+    logic [STORE_DW-1:0] rdata;
+  } mem_rsp_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              write;
+    logic [STORE_AW:0] addr;
+    logic [APB_DW-1:0] wdata;
+  } apb_store_req_t;
+
+  typedef struct packed {
+    logic              ready;
+    logic [APB_DW-1:0] rdata;
+  } apb_store_rsp_t;
+
+  // Register access from the TDR
+  typedef struct packed {
+    logic              valid;
+    logic              write;
+    logic [APB_AW-1:0] addr;
+    logic [APB_DW-1:0] wdata;
+  } bus_req_t;
+
+  typedef struct packed {
+    logic              done;
+    logic              error;
+    logic [APB_DW-1:0] rdata;
+  } bus_rsp_t;
+
+  // Sequencer-side store clients, highest priority first
+  localparam int unsigned CLIENT_DUMP   = 0;
+  localparam int unsigned CLIENT_GOLD   = 1;
+  localparam int unsigned CLIENT_STREAM = 2;
+  localparam int unsigned CLIENT_SEED   = 3;
+  localparam int unsigned CLIENT_MASK   = 4;
+  localparam int unsigned CLIENTS       = 5;
+  localparam int unsigned BANKS         = 2;
+
+  typedef mem_req_t [BANKS-1:0] bank_req_t;
+  typedef mem_rsp_t [BANKS-1:0] bank_rsp_t;
+
+  // IRQ_STATUS bits
+  localparam int unsigned IRQ_DONE    = 0;
+  localparam int unsigned IRQ_FAIL    = 1;
+  localparam int unsigned IRQ_ERROR   = 2;
+  localparam int unsigned IRQ_REFUSED = 3;
+  localparam int unsigned IRQS        = 4;
+
+  // ==========================================================================
+  // Reporting
+  // ==========================================================================
+
+  typedef struct packed {
+    logic               valid;
+    logic [INDEX_W-1:0] interval;
+    logic               fail;
+  } sig_report_t;
+
+  typedef struct packed {
+    logic      valid;
+    err_code_e code;
+    source_e   source;
+    logic [15:0] detail;
+  } err_report_t;
+
+  typedef struct packed {
+    logic    valid;
+    result_e result;
+    source_e source;
+    logic    early;
+  } result_post_t;
+
+  typedef struct packed {
+    logic      [APB_DW-1:0] entry;
+  } log_entry_t;
+
+  typedef struct packed {
+    logic                     busy;
+    logic                     done;
+    result_e                  result;
+    source_e                  source;
+    logic                     halted;
+    logic                     paused;
+    seq_state_e               state;
+    logic                     fail_valid;
+    logic [INDEX_W-1:0]       fail_interval;
+    logic [MAX_INTERVALS-1:0] fail_map;
+    logic [PATTERN_W-1:0]     pattern;
+    logic [INDEX_W-1:0]       interval;
+    logic [15:0]              stalls;
+    logic [3:0]               irq_status;
+    logic [3:0]               err_count;
+    logic                     err_overflow;
+    logic [ERR_DEPTH-1:0][APB_DW-1:0] err_log;
+  } status_t;
+
+  // ==========================================================================
+  // Small helpers
+  // ==========================================================================
+
+  function automatic int unsigned ceil_div(int unsigned num, int unsigned den);
+    return (num + den - 1) / den;
+  endfunction
+
+  function automatic int unsigned words_of(int unsigned bits);
+    return ceil_div(bits, STORE_DW);
+  endfunction
+
+  // ==========================================================================
+  // Default primitive polynomials
+  // ==========================================================================
+
+  // Bit i of the mask is the coefficient of x^(w-1-i) of x^w + ... + 1
+  `include "amb_poly_table.svh"
+
+  // ==========================================================================
+  // Capture groups
+  // ==========================================================================
+
+  typedef logic [MAX_GROUPS-1:0][CHAIN_W-1:0] group_first_t;
+
+  function automatic group_first_t even_group_first(int unsigned chains, int unsigned groups);
+    group_first_t first;
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      if (g < groups) begin
+        first[g] = CHAIN_W'((g * chains) / groups);
+      end else begin
+        first[g] = CHAIN_W'(chains);
+      end
+    end
+    return first;
+  endfunction
+
+  function automatic int unsigned group_of(int unsigned chain, group_first_t first,
+                                           int unsigned groups);
+    int unsigned group = 0;
+    for (int unsigned g = 1; g < groups; g++) begin
+      if (chain >= int'(first[g])) group = g;
+    end
+    return group;
+  endfunction
+
+  function automatic bit group_first_ok(group_first_t first, int unsigned chains,
+                                        int unsigned groups);
+    bit ok = (first[0] == '0);
+    for (int unsigned g = 1; g < groups; g++) begin
+      if (first[g] <= first[g-1] || int'(first[g]) >= chains) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  // ==========================================================================
+  // Phase shifter
+  // ==========================================================================
+
+  typedef logic [MAX_PRPG_W-1:0] ring_vec_t;
+
+  // Pivot classes keep the top taps of every shaper window distinct
+  localparam int unsigned PS_CLASSES = 8;
+  localparam int unsigned PS_DATA_CLASS = PS_CLASSES - 1;
+
+  function automatic longint unsigned binomial(int unsigned n, int unsigned k);
+    longint unsigned value = 1;
+    if (k > n) return 0;
+    for (int unsigned i = 1; i <= k; i++) value = value * longint'(n - k + i) / longint'(i);
+    return value;
+  endfunction
+
+  function automatic int unsigned ps_tap_count(int unsigned width, int unsigned chains);
+    for (int unsigned taps = 3; taps <= 7; taps += 2) begin
+      if (binomial(width - PS_CLASSES, taps - 1) >= longint'(2 * chains)) return taps;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit ps_feasible(int unsigned width, int unsigned chains);
+    return ps_tap_count(width, chains) != 0;
+  endfunction
+
+  // Largest offset inside a shape
+  function automatic int unsigned ps_shape_span(int unsigned width, int unsigned chains);
+    int unsigned taps = ps_tap_count(width, chains);
+    int unsigned span = taps - 1;
+    if (taps == 0) return 0;
+    while (binomial(span, taps - 1) < longint'(2 * chains)) span++;
+    return span;
+  endfunction
+
+  // Highest ring cell used by any tap
+  function automatic int unsigned ps_span(int unsigned width, int unsigned chains);
+    return ps_shape_span(width, chains) + PS_CLASSES - 1;
+  endfunction
+
+  // Every output differs from every other output delayed by 1 to this many ticks
+  function automatic int unsigned ps_separation(int unsigned width, int unsigned chains);
+    return width - 1 - ps_span(width, chains);
+  endfunction
+
+  function automatic int unsigned ps_class(int unsigned chains, int unsigned output_index);
+    int unsigned chain = output_index / 2;
+    int unsigned body = chains - chains % 4;
+    if (output_index % 2 == 0) return PS_DATA_CLASS;
+    if (chain < body) return chain % 4;
+    return 4 + chain - body;
+  endfunction
+
+  // Tap vector of output j: data[j/2] for even j, ctrl[j/2] for odd j
+  function automatic ring_vec_t ps_vector(int unsigned width, int unsigned chains,
+                                          int unsigned output_index);
+    int unsigned taps = ps_tap_count(width, chains);
+    int unsigned top_cell = ps_span(width, chains) - ps_class(chains, output_index);
+    longint unsigned rank = longint'(output_index);
+    longint unsigned value;
+    longint unsigned next_value;
+    int unsigned offset[MAX_TAPS];
+    int unsigned element;
+    int unsigned steps;
+    int unsigned base;
+    ring_vec_t vector;
+
+    // Colex unranking of the shape
+    offset[0] = 0;
+    for (int unsigned i = taps - 1; i >= 1; i--) begin
+      element = i;
+      value   = 0;
+      next_value = 1;
+      while (next_value <= rank) begin
+        value = next_value;
+        element++;
+        next_value = value * longint'(element) / longint'(element - i);
+      end
+      offset[i] = element;
+      rank -= value;
+    end
+
+    // Spread the top tap over the cells of its class
+    steps = (top_cell - offset[taps-1]) / PS_CLASSES + 1;
+    top_cell -= PS_CLASSES * ((output_index / 2) % steps);
+    base = top_cell - offset[taps-1];
+
+    vector = '0;
+    for (int unsigned t = 0; t < taps; t++) vector[base+offset[t]] = 1'b1;
+    return vector;
+  endfunction
+
+  // ==========================================================================
+  // Space compactors
+  // ==========================================================================
+
+  typedef logic [MAX_MISR_W-1:0] column_t;
+
+  function automatic column_t rotate_left(column_t value, int unsigned amount, int unsigned size);
+    column_t mask = (size >= MAX_MISR_W) ? '1 : ((column_t'(1) << size) - 1'b1);
+    if (amount == 0) return value & mask;
+    return ((value << amount) | (value >> (size - amount))) & mask;
+  endfunction
+
+  // Zero when not canonical, else the orbit length
+  function automatic int unsigned orbit_period(column_t set, int unsigned size);
+    column_t rotated;
+    int unsigned period = size;
+    for (int unsigned r = size - 1; r >= 1; r--) begin
+      rotated = rotate_left(set, r, size);
+      if (rotated < set) return 0;
+      if (rotated == set) period = r;
+    end
+    return period;
+  endfunction
+
+  function automatic int unsigned lowest_bit(column_t value);
+    for (int unsigned i = 0; i < MAX_MISR_W; i++) begin
+      if (value[i]) return i;
+    end
+    return MAX_MISR_W;
+  endfunction
+
+  // Column of one chain: odd-weight orbits of weight 3, 5, ... then 1, cyclic past the end
+  function automatic column_t compactor_column(int unsigned outputs, int unsigned chains,
+                                               int unsigned chain);
+    int unsigned index = chain;
+    int unsigned count = 0;
+    int unsigned period;
+    column_t rest;
+    column_t low;
+    column_t ripple;
+    column_t set;
+    column_t limit;
+
+    if (outputs <= 11 && (1 << (outputs - 1)) < chains) begin
+      index = chain % (1 << (outputs - 1));
+    end
+
+    for (int unsigned weight = 3; weight <= outputs; weight += 2) begin
+      rest  = (column_t'(1) << (weight - 1)) - 1'b1;
+      limit = column_t'(1) << (outputs - 1);
+      while (rest < limit) begin
+        set    = (rest << 1) | column_t'(1);
+        period = orbit_period(set, outputs);
+        if (period != 0) begin
+          if (index < count + period) return rotate_left(set, index - count, outputs);
+          count += period;
+        end
+
+        // Next (weight - 1)-subset of outputs - 1 bits in numeric order
+        low    = rest & (~rest + 1'b1);
+        ripple = rest + low;
+        rest   = ripple | (((ripple ^ rest) >> 2) >> lowest_bit(low));
+      end
+    end
+    return column_t'(1) << (index - count);
+  endfunction
+
+  // Number of chains feeding one compactor output
+  function automatic int unsigned compactor_fanin(int unsigned outputs, int unsigned chains,
+                                                  int unsigned out);
+    int unsigned fanin = 0;
+    column_t col;
+    for (int unsigned c = 0; c < chains; c++) begin
+      col = compactor_column(outputs, chains, c);
+      if (col[out]) fanin++;
+    end
+    return fanin;
+  endfunction
+
+  // ==========================================================================
+  // Top-up injection
+  // ==========================================================================
+
+  function automatic int unsigned injector_cell(int unsigned width, int unsigned channels,
+                                                int unsigned channel);
+    return (channel * width) / channels;
+  endfunction
+
+endpackage
