@@ -1,0 +1,1412 @@
+// ============================================================================
+// amb_model.c : Amble-LBIST transaction-level reference model
+// ============================================================================
+
+#include "amb_model.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+// ----------------------------------------------------------------------------
+// Default polynomials
+// ----------------------------------------------------------------------------
+
+// The rows are extracted from rtl/amb_poly_table.svh at build time, so the
+// model and the RTL read one table.
+static const struct poly_row {
+  int         width;
+  const char *hex;
+} poly_rows[] = {
+#include "amb_poly_table.h"
+};
+
+// ----------------------------------------------------------------------------
+// Bit vectors
+// ----------------------------------------------------------------------------
+
+static inline int words_of(int bits) { return (bits + 31) / 32; }
+
+static inline int vget(const uint32_t *v, int i) {
+  return (int)((v[i >> 5] >> (i & 31)) & 1u);
+}
+
+static inline void vput(uint32_t *v, int i, int b) {
+  if (b)
+    v[i >> 5] |= 1u << (i & 31);
+  else
+    v[i >> 5] &= ~(1u << (i & 31));
+}
+
+static inline void vflip(uint32_t *v, int i) { v[i >> 5] ^= 1u << (i & 31); }
+
+static void vclear(uint32_t *v, int bits) {
+  memset(v, 0, sizeof(uint32_t) * (size_t)words_of(bits));
+}
+
+static void vtrim(uint32_t *v, int bits) {
+  if (bits & 31) v[bits >> 5] &= (1u << (bits & 31)) - 1u;
+}
+
+static int vequal(const uint32_t *a, const uint32_t *b, int bits) {
+  for (int i = 0; i < bits; i++)
+    if (vget(a, i) != vget(b, i)) return 0;
+  return 1;
+}
+
+// ----------------------------------------------------------------------------
+// Ring and MISR step
+// ----------------------------------------------------------------------------
+
+void amb_ring_step(int width, const uint32_t *poly, uint32_t *state,
+                   const uint32_t *in) {
+  int      words    = words_of(width);
+  uint32_t feedback = state[0] & 1u;
+
+  vtrim(state, width);
+  for (int w = 0; w < words; w++) {
+    uint32_t above = (w + 1 < words) ? state[w + 1] : 0u;
+    state[w] = (state[w] >> 1) | (above << 31);
+  }
+  for (int w = 0; w < words; w++) {
+    if (feedback) state[w] ^= poly[w];
+    if (in) state[w] ^= in[w];
+  }
+  vtrim(state, width);
+}
+
+void amb_misr_step(int width, const uint32_t *poly, uint32_t *state,
+                   const uint32_t *slice) {
+  amb_ring_step(width, poly, state, slice);
+}
+
+int amb_default_poly(int width, uint32_t *poly) {
+  int rows = (int)(sizeof(poly_rows) / sizeof(poly_rows[0]));
+
+  for (int r = 0; r < rows; r++) {
+    if (poly_rows[r].width != width) continue;
+    const char *hex    = poly_rows[r].hex;
+    int         digits = (int)strlen(hex);
+    vclear(poly, width);
+    for (int d = 0; d < digits; d++) {
+      char c      = hex[digits - 1 - d];
+      int  nibble = (c >= '0' && c <= '9')   ? c - '0'
+                    : (c >= 'a' && c <= 'f') ? c - 'a' + 10
+                    : (c >= 'A' && c <= 'F') ? c - 'A' + 10
+                                             : 0;
+      for (int b = 0; b < 4; b++) {
+        int bit = 4 * d + b;
+        if (bit < width && ((nibble >> b) & 1)) vput(poly, bit, 1);
+      }
+    }
+    return 0;
+  }
+  return -1;
+}
+
+// ----------------------------------------------------------------------------
+// Phase shifter
+// ----------------------------------------------------------------------------
+
+static uint64_t binomial(int n, int k) {
+  if (k < 0 || n < k) return 0;
+  uint64_t result = 1;
+  for (int i = 1; i <= k; i++) result = result * (uint64_t)(n - k + i) / (uint64_t)i;
+  return result;
+}
+
+int amb_ps_params(int prpg_w, int chains, int *taps, int *m, int *span,
+                  int *sep) {
+  if (prpg_w < 16 || prpg_w > AMB_MAX_PRPG_W || chains < 1 ||
+      chains > AMB_MAX_CHAINS)
+    return -1;
+
+  uint64_t outputs = 2u * (uint64_t)chains;
+  int      t       = 0;
+  for (int candidate = 3; candidate <= 7; candidate += 2) {
+    if (binomial(prpg_w - 8, candidate - 1) >= outputs) {
+      t = candidate;
+      break;
+    }
+  }
+  if (t == 0) return -1;
+
+  int smallest = t - 1;
+  while (binomial(smallest, t - 1) < outputs) smallest++;
+
+  if (taps) *taps = t;
+  if (m) *m = smallest;
+  if (span) *span = smallest + 7;
+  if (sep) *sep = prpg_w - 1 - (smallest + 7);
+  return 0;
+}
+
+// Offsets o1 < ... < o(k) of colex rank `rank`, rank = sum C(o_i - 1, i).
+static void colex_unrank(uint64_t rank, int k, int *offsets) {
+  for (int i = k; i >= 1; i--) {
+    int a = i - 1;
+    while (binomial(a + 1, i) <= rank) a++;
+    rank -= binomial(a, i);
+    offsets[i - 1] = a + 1;
+  }
+}
+
+static int output_class(int chains, int output) {
+  int chain = output / 2;
+  int quads = 4 * (chains / 4);
+  if ((output & 1) == 0) return 7;
+  return (chain < quads) ? chain % 4 : 4 + chain - quads;
+}
+
+int amb_ps_taps(int prpg_w, int chains, int output, int *cells) {
+  int t, m, span;
+  if (amb_ps_params(prpg_w, chains, &t, &m, &span, NULL) != 0) return -1;
+  if (output < 0 || output >= 2 * chains) return -1;
+
+  int offsets[6];
+  colex_unrank((uint64_t)output, t - 1, offsets);
+
+  int top_offset = offsets[t - 2];
+  int cls        = output_class(chains, output);
+  int slots      = (span - cls - top_offset) / 8 + 1;
+  int top        = span - cls - 8 * ((output / 2) % slots);
+  int base       = top - top_offset;
+
+  cells[0] = base;
+  for (int i = 0; i < t - 1; i++) cells[i + 1] = base + offsets[i];
+  return t;
+}
+
+int amb_ps_vector(int prpg_w, int chains, int output, uint32_t *vector) {
+  int cells[7];
+  int t = amb_ps_taps(prpg_w, chains, output, cells);
+  if (t < 0) return -1;
+  vclear(vector, prpg_w);
+  for (int i = 0; i < t; i++) vflip(vector, cells[i]);
+  return 0;
+}
+
+// ----------------------------------------------------------------------------
+// Channel separation
+// ----------------------------------------------------------------------------
+
+// A phase-shifter output is a linear functional f of the ring state. The
+// same output one tick later is the functional f*A, which for this ring is
+// (f << 1) with bit 0 set to parity(f & POLY). Two outputs are separated by
+// d when one functional advanced d times equals the other.
+
+typedef struct {
+  uint64_t lo, hi;
+} func_t;
+
+static func_t func_advance(func_t f, func_t poly, int width) {
+  int    fb = __builtin_parityll((f.lo & poly.lo) ^ (f.hi & poly.hi));
+  func_t r;
+  r.hi = (f.hi << 1) | (f.lo >> 63);
+  r.lo = (f.lo << 1) | (uint64_t)fb;
+  if (width < 64) {
+    r.lo &= (1ull << width) - 1ull;
+    r.hi = 0;
+  } else if (width < 128) {
+    r.hi &= (width == 64) ? 0ull : (1ull << (width - 64)) - 1ull;
+  }
+  return r;
+}
+
+static uint64_t func_hash(func_t f) {
+  uint64_t h = f.lo * 0x9E3779B97F4A7C15ull ^ (f.hi + 0x632BE59BD9B4E019ull);
+  h ^= h >> 29;
+  h *= 0xBF58476D1CE4E5B9ull;
+  return h ^ (h >> 32);
+}
+
+static func_t func_of(const uint32_t *v) {
+  func_t f;
+  f.lo = (uint64_t)v[0] | ((uint64_t)v[1] << 32);
+  f.hi = (uint64_t)v[2] | ((uint64_t)v[3] << 32);
+  return f;
+}
+
+int amb_ps_min_separation(int prpg_w, int chains, const uint32_t *poly,
+                          int window, int *first, int *second) {
+  if (amb_ps_params(prpg_w, chains, NULL, NULL, NULL, NULL) != 0 || window < 1)
+    return -1;
+
+  int     outputs = 2 * chains;
+  int     size    = 1;
+  while (size < 4 * outputs) size <<= 1;
+  func_t *funcs = (func_t *)calloc((size_t)outputs, sizeof(func_t));
+  int    *table = (int    *)malloc(sizeof(int) * (size_t)size);
+  if (!funcs || !table) {
+    free(funcs);
+    free(table);
+    return -1;
+  }
+  for (int i = 0; i < size; i++) table[i] = -1;
+
+  uint32_t word[AMB_WIDE_WORDS] = {0};
+  uint32_t mask[AMB_WIDE_WORDS] = {0};
+  memcpy(mask, poly, sizeof(uint32_t) * (size_t)words_of(prpg_w));
+  vtrim(mask, prpg_w);
+  func_t poly_func = func_of(mask);
+
+  for (int j = 0; j < outputs; j++) {
+    memset(word, 0, sizeof(word));
+    amb_ps_vector(prpg_w, chains, j, word);
+    funcs[j]      = func_of(word);
+    uint64_t slot = func_hash(funcs[j]) & (uint64_t)(size - 1);
+    while (table[slot] >= 0) slot = (slot + 1) & (uint64_t)(size - 1);
+    table[slot] = j;
+  }
+
+  int best = 0;
+  for (int j = 0; j < outputs; j++) {
+    func_t f = funcs[j];
+    for (int d = 1; d <= window && (best == 0 || d < best); d++) {
+      f             = func_advance(f, poly_func, prpg_w);
+      uint64_t slot = func_hash(f) & (uint64_t)(size - 1);
+      while (table[slot] >= 0) {
+        int i = table[slot];
+        if (i != j && funcs[i].lo == f.lo && funcs[i].hi == f.hi) {
+          best = d;
+          if (first) *first = j;
+          if (second) *second = i;
+          break;
+        }
+        slot = (slot + 1) & (uint64_t)(size - 1);
+      }
+    }
+  }
+
+  free(funcs);
+  free(table);
+  return best;
+}
+
+// ----------------------------------------------------------------------------
+// Space compactor columns
+// ----------------------------------------------------------------------------
+
+typedef struct {
+  uint32_t w[AMB_WIDE_WORDS];
+} column_t;
+
+static column_t set_rotation(const int *bits, int count, int n, int r) {
+  column_t c;
+  memset(&c, 0, sizeof(c));
+  for (int i = 0; i < count; i++) vflip(c.w, (bits[i] + r) % n);
+  return c;
+}
+
+static int column_compare(const column_t *a, const column_t *b) {
+  for (int w = AMB_WIDE_WORDS - 1; w >= 0; w--) {
+    if (a->w[w] != b->w[w]) return (a->w[w] < b->w[w]) ? -1 : 1;
+  }
+  return 0;
+}
+
+// Fills list[0..need-1] with the column list for n outputs. Returns the
+// number of entries made (the list ends at 2^(n-1) entries).
+static int column_list(int n, int need, column_t *list) {
+  int count = 0;
+  int bits[AMB_MAX_MISR_W];
+
+  for (int weight = 3;; weight += 2) {
+    if (weight > n) weight = 1;
+    int others = weight - 1;
+
+    // sets holding bit 0, in increasing numeric value (colex on the others)
+    bits[0] = 0;
+    for (int i = 0; i < others; i++) bits[i + 1] = i + 1;
+    int more = (others <= n - 1);
+    while (more) {
+      column_t set     = set_rotation(bits, weight, n, 0);
+      int      minimal = 1;
+      for (int r = 1; r < n && minimal; r++) {
+        column_t rotated = set_rotation(bits, weight, n, r);
+        if (column_compare(&rotated, &set) < 0) minimal = 0;
+      }
+      if (minimal) {
+        for (int r = 0; r < n; r++) {
+          column_t rotated = set_rotation(bits, weight, n, r);
+          if (r > 0 && column_compare(&rotated, &set) == 0) break;
+          list[count++] = rotated;
+          if (count == need) return count;
+        }
+      }
+
+      // next combination of the other bits in 1..n-1
+      more = 0;
+      for (int i = 1; i <= others; i++) {
+        int limit = (i < others) ? bits[i + 1] : n;
+        if (bits[i] + 1 < limit) {
+          bits[i]++;
+          for (int j = 1; j < i; j++) bits[j] = j;
+          more = 1;
+          break;
+        }
+      }
+    }
+    if (weight == 1) return count;
+  }
+}
+
+static int column_table(int n, int chains, column_t *columns) {
+  if (n < 1 || n > AMB_MAX_MISR_W || chains < 1 || chains > AMB_MAX_CHAINS)
+    return -1;
+
+  int list_size = (n - 1 >= 30) ? AMB_MAX_CHAINS : (1 << (n - 1));
+  int repeat    = list_size < chains;
+  int need      = repeat ? list_size : chains;
+
+  column_t *list = (column_t *)calloc((size_t)need, sizeof(column_t));
+  if (!list) return -1;
+  if (column_list(n, need, list) != need) {
+    free(list);
+    return -1;
+  }
+  for (int c = 0; c < chains; c++) columns[c] = list[repeat ? c % list_size : c];
+  free(list);
+  return 0;
+}
+
+int amb_compactor_column(int outputs, int chains, int chain, uint32_t *column) {
+  if (chain < 0 || chain >= chains) return -1;
+  column_t *columns = (column_t *)calloc((size_t)chains, sizeof(column_t));
+  if (!columns || column_table(outputs, chains, columns) != 0) {
+    free(columns);
+    return -1;
+  }
+  memcpy(column, columns[chain].w, sizeof(uint32_t) * (size_t)words_of(outputs));
+  free(columns);
+  return 0;
+}
+
+// ----------------------------------------------------------------------------
+// Model state
+// ----------------------------------------------------------------------------
+
+enum reg_index {
+  R_MODE,
+  R_LENGTH,
+  R_CAPTURE,
+  R_SHAPE,
+  R_HOLD,
+  R_PATTERNS,
+  R_RESEED,
+  R_TOPUP,
+  R_TIMEOUT0,
+  R_TIMEOUT1,
+  R_WATCHDOG,
+  R_SEED_BASE,
+  R_GOLD_BASE,
+  R_DUMP_BASE,
+  R_SMASK_BASE,
+  R_PMASK_BASE,
+  R_PMASK_COUNT,
+  R_STREAM_BASE,
+  R_STREAM_WORDS,
+  R_POLY0,
+  R_POLY1,
+  R_POLY2,
+  R_POLY3,
+  R_COUNT
+};
+
+static const struct reg_def {
+  int      addr;
+  uint32_t mask;
+} reg_defs[R_COUNT] = {
+    {AMB_REG_MODE, 0x00001F3Fu},       {AMB_REG_LENGTH, 0x00001FFFu},
+    {AMB_REG_CAPTURE, 0x00000FFFu},    {AMB_REG_SHAPE, 0x00FFFFFFu},
+    {AMB_REG_HOLD, 0x07FF07FFu},       {AMB_REG_PATTERNS, 0x01FFFFFFu},
+    {AMB_REG_RESEED, 0x01FFFFFFu},     {AMB_REG_TOPUP, 0x0000001Fu},
+    {AMB_REG_TIMEOUT0, 0xFFFFFFFFu},   {AMB_REG_TIMEOUT1, 0x0000FFFFu},
+    {AMB_REG_WATCHDOG, 0xFFFFFFFFu},   {AMB_REG_SEED_BASE, 0x00000FFFu},
+    {AMB_REG_GOLD_BASE, 0x00000FFFu},  {AMB_REG_DUMP_BASE, 0x00000FFFu},
+    {AMB_REG_SMASK_BASE, 0x00000FFFu}, {AMB_REG_PMASK_BASE, 0x00000FFFu},
+    {AMB_REG_PMASK_COUNT, 0x00000FFFu}, {AMB_REG_STREAM_BASE, 0x00000FFFu},
+    {AMB_REG_STREAM_WORDS, 0x00000FFFu}, {AMB_REG_POLY0, 0xFFFFFFFFu},
+    {AMB_REG_POLY0 + 4, 0xFFFFFFFFu},  {AMB_REG_POLY0 + 8, 0xFFFFFFFFu},
+    {AMB_REG_POLY0 + 12, 0xFFFFFFFFu},
+};
+
+typedef struct {
+  int     tick;
+  int     chain;
+  uint8_t value;
+} care_t;
+
+typedef struct {
+  // build
+  int chains, max_len, prpg_w, misr_w, groups, channels;
+  int seeds, intervals, store_words;
+  int group_first[AMB_MAX_GROUPS];
+  int seed_words, sig_words, mask_words;
+
+  // fixed structure
+  int      ps_taps;
+  int      taps[2 * AMB_MAX_CHAINS][7];
+  column_t misr_col[AMB_MAX_CHAINS];
+  uint32_t chan_col[AMB_MAX_CHAINS];
+  uint32_t misr_poly[AMB_WIDE_WORDS];
+  uint32_t reset_poly[AMB_WIDE_WORDS];
+
+  // registers and store
+  uint32_t reg[R_COUNT];
+  uint64_t store[AMB_MAX_STORE];
+
+  // scan-in registers, kept between sessions
+  uint8_t si[AMB_MAX_CHAINS];
+
+  // session configuration
+  int      active;
+  int      topup, plain;
+  int      length, interval_length, interval_count, patterns;
+  int      reseed_period, seed_count;
+  int      hold, stride;
+  int      active_channels, warmup;
+  int      static_enable, pattern_enable, dump_enable, stream_store;
+  uint32_t poly[AMB_WIDE_WORDS];
+  uint8_t  k_of[AMB_MAX_CHAINS];
+  uint8_t  static_mask[AMB_MAX_CHAINS];
+
+  // session position
+  int     load, pass, tick, passes;
+  int     load_begun, warm_done, force;
+  int     seed_loaded;
+  int     pmask_next;
+  uint8_t set[AMB_MAX_CHAINS];
+  uint8_t mask[AMB_MAX_CHAINS];
+  uint8_t held[AMB_MAX_CHAINS];
+  uint8_t shift_en[AMB_MAX_CHAINS];
+
+  // generator and MISR
+  uint32_t ring[AMB_WIDE_WORDS];
+  uint32_t misr[AMB_WIDE_WORDS];
+
+  // last tick
+  int      info[AMB_INFO_FIELDS];
+  int      pending_observe;
+  uint32_t slice[AMB_CHAIN_WORDS];
+
+  // intervals
+  int      done_intervals;
+  int      fail_interval;
+  uint32_t signature[AMB_MAX_INTERVALS][AMB_WIDE_WORDS];
+  int8_t   match[AMB_MAX_INTERVALS];
+
+  // channel words
+  uint32_t *queue;
+  int       queue_size, queue_head, queue_count;
+  int       consumed;
+  int       stream_word, stream_sub;
+
+  // cube
+  care_t *cube;
+  int     cube_count, cube_size;
+  uint32_t *cube_words;
+} model_t;
+
+static model_t *models[AMB_MAX_MODELS];
+
+static model_t *get(int handle) {
+  if (handle < 0 || handle >= AMB_MAX_MODELS) return NULL;
+  return models[handle];
+}
+
+static int group_of(const model_t *m, int chain) {
+  int g = 0;
+  while (g + 1 < m->groups && m->group_first[g + 1] <= chain) g++;
+  return g;
+}
+
+static uint32_t field(uint32_t value, int high, int low) {
+  return (value >> low) & ((high - low == 31) ? 0xFFFFFFFFu : ((1u << (high - low + 1)) - 1u));
+}
+
+// ----------------------------------------------------------------------------
+// Build
+// ----------------------------------------------------------------------------
+
+static void reset_registers(model_t *m) {
+  memset(m->reg, 0, sizeof(m->reg));
+  m->reg[R_MODE]     = ((1u << m->groups) - 1u) << 16;
+  m->reg[R_LENGTH]   = 16;
+  m->reg[R_CAPTURE]  = 0x112;
+  m->reg[R_SHAPE]    = 0x249249u & ((1u << (3 * m->groups)) - 1u);
+  m->reg[R_HOLD]     = 0x00010000u;
+  m->reg[R_PATTERNS] = 0x00010001u;
+  m->reg[R_RESEED]   = 0x00010000u;
+  m->reg[R_TOPUP]    = 1;
+  m->reg[R_TIMEOUT0] = 0x01000100u;
+  m->reg[R_TIMEOUT1] = 0x0100;
+  for (int w = 0; w < 4; w++) m->reg[R_POLY0 + w] = m->reset_poly[w];
+}
+
+static uint32_t reg_mask(const model_t *m, int index) {
+  uint32_t mask = reg_defs[index].mask;
+  if (index == R_MODE) mask |= ((1u << m->groups) - 1u) << 16;
+  if (index == R_SHAPE) mask = (1u << (3 * m->groups)) - 1u;
+  if (index >= R_POLY0) {
+    int low = 32 * (index - R_POLY0);
+    if (m->prpg_w <= low)
+      mask = 0;
+    else if (m->prpg_w < low + 32)
+      mask = (1u << (m->prpg_w - low)) - 1u;
+  }
+  return mask;
+}
+
+int amb_model_new(int chains, int max_len, int prpg_w, int misr_w, int groups,
+                  int channels, int seeds, int intervals, int store_words) {
+  if (chains < 1 || chains > AMB_MAX_CHAINS || max_len < 16 ||
+      max_len > AMB_MAX_LEN || prpg_w < 16 || prpg_w > AMB_MAX_PRPG_W ||
+      misr_w < 16 || misr_w > AMB_MAX_MISR_W || groups < 1 ||
+      groups > AMB_MAX_GROUPS || groups > chains || channels < 1 ||
+      channels > AMB_MAX_CHANNELS || seeds < 1 || seeds > AMB_MAX_SEEDS ||
+      intervals < 1 || intervals > AMB_MAX_INTERVALS || store_words < 1 ||
+      store_words > AMB_MAX_STORE)
+    return -1;
+
+  int handle = 0;
+  while (handle < AMB_MAX_MODELS && models[handle]) handle++;
+  if (handle == AMB_MAX_MODELS) return -1;
+
+  model_t *m = (model_t *)calloc(1, sizeof(model_t));
+  if (!m) return -1;
+
+  m->chains      = chains;
+  m->max_len     = max_len;
+  m->prpg_w      = prpg_w;
+  m->misr_w      = misr_w;
+  m->groups      = groups;
+  m->channels    = channels;
+  m->seeds       = seeds;
+  m->intervals   = intervals;
+  m->store_words = store_words;
+  m->seed_words  = (prpg_w + 63) / 64;
+  m->sig_words   = (misr_w + 63) / 64;
+  m->mask_words  = (chains + 63) / 64;
+  for (int g = 0; g < groups; g++) m->group_first[g] = g * chains / groups;
+
+  // phase shifter, compactors, polynomials
+  int ok = amb_ps_params(prpg_w, chains, &m->ps_taps, NULL, NULL, NULL) == 0;
+  for (int j = 0; ok && j < 2 * chains; j++)
+    ok = amb_ps_taps(prpg_w, chains, j, m->taps[j]) == m->ps_taps;
+  ok = ok && column_table(misr_w, chains, m->misr_col) == 0;
+  column_t *chan = (column_t *)calloc((size_t)chains, sizeof(column_t));
+  ok = ok && chan && column_table(channels, chains, chan) == 0;
+  for (int c = 0; ok && c < chains; c++) m->chan_col[c] = chan[c].w[0];
+  free(chan);
+  ok = ok && amb_default_poly(misr_w, m->misr_poly) == 0;
+  ok = ok && amb_default_poly(prpg_w, m->reset_poly) == 0;
+
+  m->queue_size = 1024;
+  m->queue      = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)m->queue_size);
+  m->cube_size  = 256;
+  m->cube       = (care_t *)malloc(sizeof(care_t) * (size_t)m->cube_size);
+  m->cube_words = (uint32_t *)calloc((size_t)(AMB_MAX_LEN + AMB_MAX_PRPG_W), sizeof(uint32_t));
+  if (!ok || !m->queue || !m->cube || !m->cube_words) {
+    free(m->queue);
+    free(m->cube);
+    free(m->cube_words);
+    free(m);
+    return -1;
+  }
+
+  models[handle] = m;
+  amb_model_reset(handle);
+  return handle;
+}
+
+int amb_model_set_group_first(int handle, int group, int first_chain) {
+  model_t *m = get(handle);
+  if (!m || group < 0 || group >= m->groups) return -1;
+  if (group == 0 && first_chain != 0) return -1;
+  if (first_chain < 0 || first_chain >= m->chains) return -1;
+  m->group_first[group] = first_chain;
+  return 0;
+}
+
+void amb_model_free(int handle) {
+  model_t *m = get(handle);
+  if (!m) return;
+  free(m->queue);
+  free(m->cube);
+  free(m->cube_words);
+  free(m);
+  models[handle] = NULL;
+}
+
+void amb_model_reset(int handle) {
+  model_t *m = get(handle);
+  if (!m) return;
+  reset_registers(m);
+  memset(m->si, 0, sizeof(m->si));
+  m->active          = 0;
+  m->pending_observe = 0;
+  m->queue_count     = 0;
+  m->queue_head      = 0;
+  for (int f = 0; f < AMB_INFO_FIELDS; f++) m->info[f] = 0;
+}
+
+// ----------------------------------------------------------------------------
+// Registers and store
+// ----------------------------------------------------------------------------
+
+static int reg_index_of(int addr) {
+  addr &= ~3;
+  for (int i = 0; i < R_COUNT; i++)
+    if (reg_defs[i].addr == addr) return i;
+  return -1;
+}
+
+int amb_model_reg_write(int handle, int addr, uint32_t data) {
+  model_t *m     = get(handle);
+  int      index = reg_index_of(addr);
+  if (!m || index < 0) return -1;
+  m->reg[index] = data & reg_mask(m, index);
+  return 0;
+}
+
+uint32_t amb_model_reg_read(int handle, int addr) {
+  model_t *m     = get(handle);
+  int      index = reg_index_of(addr);
+  if (!m || index < 0) return 0;
+  return m->reg[index];
+}
+
+void amb_model_store_write(int handle, int word, uint32_t lo, uint32_t hi) {
+  model_t *m = get(handle);
+  if (!m || word < 0 || word >= m->store_words) return;
+  m->store[word] = ((uint64_t)hi << 32) | lo;
+}
+
+void amb_model_store_write_lane(int handle, int word, int lane, uint32_t data) {
+  model_t *m = get(handle);
+  if (!m || word < 0 || word >= m->store_words) return;
+  if (lane)
+    m->store[word] = (m->store[word] & 0xFFFFFFFFull) | ((uint64_t)data << 32);
+  else
+    m->store[word] = (m->store[word] & ~0xFFFFFFFFull) | data;
+}
+
+uint32_t amb_model_store_read_lane(int handle, int word, int lane) {
+  model_t *m = get(handle);
+  if (!m || word < 0 || word >= m->store_words) return 0;
+  return (uint32_t)(m->store[word] >> (lane ? 32 : 0));
+}
+
+// Reads `bits` bits from consecutive store words starting at `word`.
+static void store_bits(const model_t *m, int word, int bits, uint32_t *out) {
+  vclear(out, bits);
+  for (int i = 0; i < bits; i++) {
+    int address = word + i / 64;
+    if (address < m->store_words && ((m->store[address] >> (i % 64)) & 1u))
+      vput(out, i, 1);
+  }
+}
+
+static void store_put_bits(model_t *m, int word, int bits, const uint32_t *in) {
+  int words = (bits + 63) / 64;
+  for (int w = 0; w < words && word + w < m->store_words; w++) {
+    uint64_t value = 0;
+    for (int b = 0; b < 64 && 64 * w + b < bits; b++)
+      if (vget(in, 64 * w + b)) value |= 1ull << b;
+    m->store[word + w] = value;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Configuration check
+// ----------------------------------------------------------------------------
+
+int amb_model_config_check(int handle) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+
+  uint32_t mode       = m->reg[R_MODE];
+  int      topup      = mode & AMB_MODE_TOPUP;
+  int      length     = (int)field(m->reg[R_LENGTH], 12, 0);
+  int      hold       = (int)field(m->reg[R_HOLD], 10, 0);
+  int      stride     = (int)field(m->reg[R_HOLD], 26, 16);
+  int      ilength    = (int)field(m->reg[R_PATTERNS], 15, 0);
+  int      icount     = (int)field(m->reg[R_PATTERNS], 24, 16);
+  int      seed_count = (int)field(m->reg[R_RESEED], 24, 16);
+  int      channels   = (int)field(m->reg[R_TOPUP], 4, 0);
+  int      settle     = (int)field(m->reg[R_CAPTURE], 3, 0);
+  uint32_t enables    = field(mode, 23, 16) & ((1u << m->groups) - 1u);
+  int      words      = m->store_words;
+
+  int k_ok = 1;
+  for (int g = 0; g < m->groups; g++)
+    if (field(m->reg[R_SHAPE], 3 * g + 2, 3 * g) > 4) k_ok = 0;
+
+  int top_bit     = m->prpg_w - 1;
+  int channel_max = m->channels < m->prpg_w - 16 ? m->channels : m->prpg_w - 16;
+
+  int base_seed   = (int)m->reg[R_SEED_BASE];
+  int base_gold   = (int)m->reg[R_GOLD_BASE];
+  int base_dump   = (int)m->reg[R_DUMP_BASE];
+  int base_smask  = (int)m->reg[R_SMASK_BASE];
+  int base_pmask  = (int)m->reg[R_PMASK_BASE];
+  int pmask_count = (int)m->reg[R_PMASK_COUNT];
+  int base_stream = (int)m->reg[R_STREAM_BASE];
+  int stream_len  = (int)m->reg[R_STREAM_WORDS];
+
+  if (length < 16 || length > m->max_len) return 0;
+  if (hold > m->chains / 2) return 1;
+  if (hold > 0 && (stride < 1 || stride > m->chains - 1)) return 2;
+  if (!k_ok) return 3;
+  if (ilength < 1) return 4;
+  if (icount < 1 || icount > m->intervals) return 5;
+  if (seed_count < 1 || seed_count > m->seeds) return 6;
+  if (base_seed + seed_count * m->seed_words > words) return 7;
+  if (base_gold + icount * m->sig_words > words) return 8;
+  if ((mode & AMB_MODE_DUMP) && base_dump + icount * m->sig_words > words) return 9;
+  if ((mode & AMB_MODE_STATIC_MASK) && base_smask + m->mask_words > words) return 10;
+  if ((mode & AMB_MODE_PATTERN_MASK) &&
+      base_pmask + pmask_count * (m->mask_words + 1) > words)
+    return 11;
+  if (settle < 1) return 12;
+  if (enables == 0) return 13;
+  if (!((m->reg[R_POLY0 + top_bit / 32] >> (top_bit % 32)) & 1u)) return 14;
+  if (topup && (channels < 1 || channels > channel_max)) return 15;
+  if (topup && (mode & AMB_MODE_STREAM_STORE) &&
+      (stream_len < 1 || base_stream + stream_len > words))
+    return 16;
+  return -1;
+}
+
+// ----------------------------------------------------------------------------
+// Channel words
+// ----------------------------------------------------------------------------
+
+int amb_model_chan_push(int handle, uint32_t word) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+  if (m->queue_count == m->queue_size) {
+    uint32_t *grown = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)m->queue_size * 2);
+    if (!grown) return -1;
+    for (int i = 0; i < m->queue_count; i++)
+      grown[i] = m->queue[(m->queue_head + i) % m->queue_size];
+    free(m->queue);
+    m->queue      = grown;
+    m->queue_head = 0;
+    m->queue_size *= 2;
+  }
+  m->queue[(m->queue_head + m->queue_count) % m->queue_size] = word;
+  m->queue_count++;
+  return m->queue_count;
+}
+
+int amb_model_chan_consumed(int handle) {
+  model_t *m = get(handle);
+  return m ? m->consumed : -1;
+}
+
+static int chan_available(const model_t *m) {
+  return m->stream_store || m->queue_count > 0;
+}
+
+static uint32_t chan_take(model_t *m) {
+  uint32_t word;
+  uint32_t mask = (1u << m->active_channels) - 1u;
+
+  if (m->stream_store) {
+    int      per_word = 64 / m->active_channels;
+    uint64_t value    = m->store[(int)m->reg[R_STREAM_BASE] + m->stream_word];
+    word              = (uint32_t)(value >> (m->stream_sub * m->active_channels)) & mask;
+    if (++m->stream_sub == per_word) {
+      m->stream_sub = 0;
+      if (++m->stream_word == (int)m->reg[R_STREAM_WORDS]) m->stream_word = 0;
+    }
+  } else {
+    word          = m->queue[m->queue_head] & mask;
+    m->queue_head = (m->queue_head + 1) % m->queue_size;
+    m->queue_count--;
+  }
+  m->consumed++;
+  return word;
+}
+
+int amb_model_inject_cell(int handle, int channel) {
+  model_t *m = get(handle);
+  if (!m || channel < 0 || channel >= m->channels) return -1;
+  return channel * m->prpg_w / m->channels;
+}
+
+static void injection(const model_t *m, uint32_t word, uint32_t *inject) {
+  vclear(inject, m->prpg_w);
+  for (int ch = 0; ch < m->active_channels; ch++)
+    if ((word >> ch) & 1u) vflip(inject, ch * m->prpg_w / m->channels);
+}
+
+// ----------------------------------------------------------------------------
+// Session
+// ----------------------------------------------------------------------------
+
+int amb_model_session_start(int handle) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+  if (amb_model_config_check(handle) >= 0) return -1;
+
+  uint32_t mode = m->reg[R_MODE];
+  m->topup           = (mode & AMB_MODE_TOPUP) != 0;
+  m->plain           = (mode & AMB_MODE_PLAIN) != 0;
+  m->static_enable   = (mode & AMB_MODE_STATIC_MASK) != 0;
+  m->pattern_enable  = (mode & AMB_MODE_PATTERN_MASK) != 0;
+  m->dump_enable     = (mode & AMB_MODE_DUMP) != 0;
+  m->stream_store    = m->topup && (mode & AMB_MODE_STREAM_STORE) != 0;
+  m->length          = (int)field(m->reg[R_LENGTH], 12, 0);
+  m->interval_length = (int)field(m->reg[R_PATTERNS], 15, 0);
+  m->interval_count  = (int)field(m->reg[R_PATTERNS], 24, 16);
+  m->patterns        = m->interval_length * m->interval_count;
+  m->reseed_period   = (int)field(m->reg[R_RESEED], 15, 0);
+  m->seed_count      = (int)field(m->reg[R_RESEED], 24, 16);
+  m->hold            = m->topup ? 0 : (int)field(m->reg[R_HOLD], 10, 0);
+  m->stride          = (int)field(m->reg[R_HOLD], 26, 16);
+  m->active_channels = (int)field(m->reg[R_TOPUP], 4, 0);
+  m->warmup          = m->topup ? (m->prpg_w + m->active_channels - 1) / m->active_channels : 0;
+  for (int w = 0; w < AMB_WIDE_WORDS; w++) m->poly[w] = m->reg[R_POLY0 + w];
+
+  for (int c = 0; c < m->chains; c++) {
+    int g       = group_of(m, c);
+    m->k_of[c]  = (uint8_t)field(m->reg[R_SHAPE], 3 * g + 2, 3 * g);
+  }
+
+  // static mask, read once at the start
+  uint32_t bits[AMB_CHAIN_WORDS];
+  store_bits(m, (int)m->reg[R_SMASK_BASE], m->chains, bits);
+  for (int c = 0; c < m->chains; c++)
+    m->static_mask[c] = (uint8_t)(m->static_enable && vget(bits, c));
+
+  m->load            = 0;
+  m->pass            = 0;
+  m->tick            = 0;
+  m->load_begun      = 0;
+  m->force           = 1;
+  m->pmask_next      = 0;
+  m->pending_observe = 0;
+  m->done_intervals  = 0;
+  m->fail_interval   = -1;
+  m->queue_count     = 0;
+  m->queue_head      = 0;
+  m->consumed        = 0;
+  m->stream_word     = 0;
+  m->stream_sub      = 0;
+  memset(m->match, -1, sizeof(m->match));
+  memset(m->signature, 0, sizeof(m->signature));
+  vclear(m->misr, m->misr_w);
+  vclear(m->ring, m->prpg_w);
+  vclear(m->slice, m->chains);
+  for (int f = 0; f < AMB_INFO_FIELDS; f++) m->info[f] = 0;
+  m->active = 1;
+  return 0;
+}
+
+static void load_seed(model_t *m, int seed) {
+  store_bits(m, (int)m->reg[R_SEED_BASE] + seed * m->seed_words, m->prpg_w, m->ring);
+}
+
+// Per-pattern mask of `pattern`, from the sorted mask list.
+static void pattern_mask(model_t *m, int pattern, uint8_t *out) {
+  int count = (int)m->reg[R_PMASK_COUNT];
+  int entry = m->mask_words + 1;
+  int base  = (int)m->reg[R_PMASK_BASE];
+
+  memset(out, 0, (size_t)m->chains);
+  while (m->pmask_next < count) {
+    int header = base + m->pmask_next * entry;
+    int number = (int)(m->store[header] & 0xFFFFFFu);
+    if (number > pattern) break;
+    m->pmask_next++;
+    if (number == pattern) {
+      uint32_t bits[AMB_CHAIN_WORDS];
+      store_bits(m, header + 1, m->chains, bits);
+      for (int c = 0; c < m->chains; c++) out[c] = (uint8_t)vget(bits, c);
+      break;
+    }
+  }
+}
+
+// Sets up load p: seed, CSR set, masks and held chains.
+static void begin_load(model_t *m) {
+  int p = m->load;
+  int P = m->patterns;
+
+  m->seed_loaded = -1;
+  if (m->topup) {
+    vclear(m->ring, m->prpg_w);
+  } else if (p == 0) {
+    load_seed(m, 0);
+    m->seed_loaded = 0;
+  } else if (m->reseed_period > 0 && p < P && p % m->reseed_period == 0) {
+    m->seed_loaded = (p / m->reseed_period) % m->seed_count;
+    load_seed(m, m->seed_loaded);
+  }
+
+  // csr(p) is csr(1) rotated by (p-1)*s, load 0 uses csr(1)
+  int csr_load = p < 1 ? 1 : p;
+  int rotation = (int)(((int64_t)(csr_load - 1) * m->stride) % m->chains);
+  memset(m->set, 0, (size_t)m->chains);
+  for (int c = 0; c < m->hold; c++) m->set[(c + rotation) % m->chains] = 1;
+
+  uint8_t pmask[AMB_MAX_CHAINS];
+  memset(pmask, 0, sizeof(pmask));
+  if (p >= 1 && m->pattern_enable) pattern_mask(m, p - 1, pmask);
+  for (int c = 0; c < m->chains; c++)
+    m->mask[c] = (uint8_t)(p >= 1 && (m->static_mask[c] || pmask[c]));
+
+  int split = m->hold > 0 && (p == 0 || p == P);
+  m->passes = split ? 2 : 1;
+  for (int c = 0; c < m->chains; c++)
+    m->held[c] = (uint8_t)(!split && p >= 1 && p <= P - 1 && m->set[c] && !m->mask[c]);
+
+  m->warm_done  = 0;
+  m->load_begun = 1;
+}
+
+// Phase-shifter output j from the current ring.
+static int ps_output(const model_t *m, int j) {
+  int value = 0;
+  for (int i = 0; i < m->ps_taps; i++) value ^= vget(m->ring, m->taps[j][i]);
+  return value;
+}
+
+int amb_model_next_tick(int handle, uint32_t *scan_in, uint32_t *shift_en,
+                        int *info) {
+  model_t *m = get(handle);
+  if (!m) return AMB_ERR_ARG;
+  if (!m->active) return AMB_ERR_NO_SESSION;
+  if (m->pending_observe) return AMB_ERR_NO_OBSERVE;
+  if (m->load > m->patterns) {
+    m->active = 0;
+    return AMB_END;
+  }
+
+  if (!m->load_begun) begin_load(m);
+
+  // top-up warm-up with the chains stopped
+  uint32_t inject[AMB_WIDE_WORDS];
+  while (m->warm_done < m->warmup) {
+    if (!chan_available(m)) return AMB_ERR_STREAM;
+    injection(m, chan_take(m), inject);
+    amb_ring_step(m->prpg_w, m->poly, m->ring, inject);
+    m->warm_done++;
+  }
+  if (m->topup && !chan_available(m)) return AMB_ERR_STREAM;
+
+  int p     = m->load;
+  int first = m->pass == 0 && m->tick == 0;
+  int last  = m->pass == m->passes - 1 && m->tick == m->length - 1;
+
+  // shaper
+  uint8_t ctrl[AMB_MAX_CHAINS];
+  for (int c = 0; c < m->chains; c++) ctrl[c] = (uint8_t)ps_output(m, 2 * c + 1);
+  for (int c = 0; c < m->chains; c++) {
+    int gate = m->topup || m->plain || m->force || m->k_of[c] == 0;
+    if (!gate) {
+      gate = 1;
+      for (int i = 0; i < m->k_of[c]; i++) gate &= ctrl[(c + i) % m->chains];
+    }
+    if (gate) m->si[c] = (uint8_t)ps_output(m, 2 * c);
+  }
+  m->force = 0;
+
+  // shift enables
+  int held = 0;
+  for (int c = 0; c < m->chains; c++) {
+    int enable;
+    if (m->passes == 2)
+      enable = (m->pass == 0) ? !m->set[c] : m->set[c];
+    else
+      enable = !m->held[c];
+    m->shift_en[c] = (uint8_t)enable;
+    held += !enable;
+  }
+
+  // ring advance
+  if (m->topup) {
+    injection(m, chan_take(m), inject);
+    amb_ring_step(m->prpg_w, m->poly, m->ring, inject);
+  } else {
+    amb_ring_step(m->prpg_w, m->poly, m->ring, NULL);
+  }
+
+  if (scan_in) {
+    vclear(scan_in, m->chains);
+    for (int c = 0; c < m->chains; c++) vput(scan_in, c, m->si[c]);
+  }
+  if (shift_en) {
+    vclear(shift_en, m->chains);
+    for (int c = 0; c < m->chains; c++) vput(shift_en, c, m->shift_en[c]);
+  }
+
+  int observe                   = p >= 1;
+  m->info[AMB_INFO_LOAD]         = p;
+  m->info[AMB_INFO_PASS]         = m->pass;
+  m->info[AMB_INFO_TICK]         = m->tick;
+  m->info[AMB_INFO_OBSERVE]      = observe;
+  m->info[AMB_INFO_INTERVAL_END] = observe && last && p % m->interval_length == 0;
+  m->info[AMB_INFO_INTERVAL]     = observe ? (p - 1) / m->interval_length : -1;
+  m->info[AMB_INFO_SEED]         = first ? m->seed_loaded : -1;
+  m->info[AMB_INFO_HELD]         = held;
+  m->info[AMB_INFO_WARMUP]       = first ? m->warmup : 0;
+  m->info[AMB_INFO_FIRST]        = first;
+  m->info[AMB_INFO_LAST]         = last;
+  if (info) memcpy(info, m->info, sizeof(m->info));
+  m->pending_observe = observe;
+
+  // position
+  if (++m->tick == m->length) {
+    m->tick = 0;
+    if (++m->pass == m->passes) {
+      m->pass       = 0;
+      m->load_begun = 0;
+      m->load++;
+    }
+  }
+  return AMB_OK;
+}
+
+int amb_model_tick_info(int handle, int field_index) {
+  model_t *m = get(handle);
+  if (!m || field_index < 0 || field_index >= AMB_INFO_FIELDS) return -1;
+  return m->info[field_index];
+}
+
+static void end_interval(model_t *m, int k) {
+  memcpy(m->signature[k], m->misr, sizeof(m->misr));
+
+  uint32_t golden[AMB_WIDE_WORDS];
+  store_bits(m, (int)m->reg[R_GOLD_BASE] + k * m->sig_words, m->misr_w, golden);
+  m->match[k] = (int8_t)vequal(golden, m->misr, m->misr_w);
+  if (!m->match[k] && m->fail_interval < 0) m->fail_interval = k;
+
+  if (m->dump_enable)
+    store_put_bits(m, (int)m->reg[R_DUMP_BASE] + k * m->sig_words, m->misr_w, m->misr);
+
+  m->done_intervals = k + 1;
+  vclear(m->misr, m->misr_w);
+}
+
+int amb_model_observe(int handle, const uint32_t *scan_out, uint32_t *chan_out) {
+  model_t *m = get(handle);
+  if (!m || !scan_out) return AMB_ERR_ARG;
+  if (chan_out) chan_out[0] = 0;
+  if (!m->pending_observe) return m->active ? AMB_END : AMB_ERR_NO_SESSION;
+  m->pending_observe = 0;
+
+  // drop vector
+  vclear(m->slice, m->chains);
+  for (int c = 0; c < m->chains; c++)
+    if (vget(scan_out, c) && m->shift_en[c] && !m->mask[c]) vput(m->slice, c, 1);
+
+  // compactors
+  uint32_t x[AMB_WIDE_WORDS] = {0};
+  uint32_t channel           = 0;
+  for (int c = 0; c < m->chains; c++) {
+    if (!vget(m->slice, c)) continue;
+    for (int w = 0; w < AMB_WIDE_WORDS; w++) x[w] ^= m->misr_col[c].w[w];
+    channel ^= m->chan_col[c];
+  }
+  amb_misr_step(m->misr_w, m->misr_poly, m->misr, x);
+  if (chan_out) chan_out[0] = channel;
+
+  if (m->info[AMB_INFO_INTERVAL_END]) end_interval(m, m->info[AMB_INFO_INTERVAL]);
+  return AMB_OK;
+}
+
+void amb_model_last_slice(int handle, uint32_t *slice) {
+  model_t *m = get(handle);
+  if (!m || !slice) return;
+  memcpy(slice, m->slice, sizeof(uint32_t) * (size_t)words_of(m->chains));
+}
+
+int amb_model_patterns(int handle) {
+  model_t *m = get(handle);
+  return m ? m->patterns : -1;
+}
+
+int amb_model_total_ticks(int handle) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+  int64_t ticks = (int64_t)(m->patterns + 1) * m->length;
+  if (m->hold > 0) ticks += 2 * (int64_t)m->length;
+  return ticks > 0x7FFFFFFF ? 0x7FFFFFFF : (int)ticks;
+}
+
+int amb_model_session_active(int handle) {
+  model_t *m = get(handle);
+  return m ? m->active : 0;
+}
+
+void amb_model_ring_state(int handle, uint32_t *ring) {
+  model_t *m = get(handle);
+  if (!m || !ring) return;
+  memcpy(ring, m->ring, sizeof(uint32_t) * (size_t)words_of(m->prpg_w));
+}
+
+void amb_model_misr_state(int handle, uint32_t *misr) {
+  model_t *m = get(handle);
+  if (!m || !misr) return;
+  memcpy(misr, m->misr, sizeof(uint32_t) * (size_t)words_of(m->misr_w));
+}
+
+// ----------------------------------------------------------------------------
+// Intervals
+// ----------------------------------------------------------------------------
+
+int amb_model_intervals_done(int handle) {
+  model_t *m = get(handle);
+  return m ? m->done_intervals : -1;
+}
+
+int amb_model_signature(int handle, int interval, uint32_t *signature) {
+  model_t *m = get(handle);
+  if (!m || interval < 0 || interval >= m->done_intervals) return -1;
+  memcpy(signature, m->signature[interval], sizeof(uint32_t) * (size_t)words_of(m->misr_w));
+  return 0;
+}
+
+int amb_model_golden_match(int handle, int interval) {
+  model_t *m = get(handle);
+  if (!m || interval < 0 || interval >= m->done_intervals) return -1;
+  return m->match[interval];
+}
+
+int amb_model_fail_interval(int handle) {
+  model_t *m = get(handle);
+  return m ? m->fail_interval : -1;
+}
+
+int amb_model_sig_words(int handle) {
+  model_t *m = get(handle);
+  return m ? (m->misr_w + m->channels - 1) / m->channels : -1;
+}
+
+uint32_t amb_model_sig_word(int handle, int interval, int index) {
+  model_t *m = get(handle);
+  if (!m || interval < 0 || interval >= m->done_intervals) return 0;
+  uint32_t word = 0;
+  for (int b = 0; b < m->channels; b++) {
+    int bit = index * m->channels + b;
+    if (bit < m->misr_w && vget(m->signature[interval], bit)) word |= 1u << b;
+  }
+  return word;
+}
+
+// ----------------------------------------------------------------------------
+// Top-up cube solver
+// ----------------------------------------------------------------------------
+
+int amb_model_words_per_load(int handle) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+  int length   = (int)field(m->reg[R_LENGTH], 12, 0);
+  int channels = (int)field(m->reg[R_TOPUP], 4, 0);
+  if (channels < 1) return -1;
+  return (m->prpg_w + channels - 1) / channels + length;
+}
+
+int amb_model_warmup(int handle) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+  int channels = (int)field(m->reg[R_TOPUP], 4, 0);
+  return channels < 1 ? -1 : (m->prpg_w + channels - 1) / channels;
+}
+
+void amb_model_cube_clear(int handle) {
+  model_t *m = get(handle);
+  if (m) m->cube_count = 0;
+}
+
+int amb_model_cube_set(int handle, int tick, int chain, int value) {
+  model_t *m = get(handle);
+  if (!m || tick < 0 || tick >= AMB_MAX_LEN || chain < 0 || chain >= m->chains)
+    return -1;
+  if (m->cube_count == m->cube_size) {
+    care_t *grown = (care_t *)realloc(m->cube, sizeof(care_t) * (size_t)m->cube_size * 2);
+    if (!grown) return -1;
+    m->cube = grown;
+    m->cube_size *= 2;
+  }
+  m->cube[m->cube_count].tick  = tick;
+  m->cube[m->cube_count].chain = chain;
+  m->cube[m->cube_count].value = (uint8_t)(value & 1);
+  m->cube_count++;
+  return m->cube_count;
+}
+
+static int care_order(const void *a, const void *b) {
+  const care_t *x = (const care_t *)a;
+  const care_t *y = (const care_t *)b;
+  return (x->tick != y->tick) ? x->tick - y->tick : x->chain - y->chain;
+}
+
+// Solver work space: every ring cell as a linear combination of the injected
+// bits (variable v = word * C + channel, plus a value bit), and the pivot
+// rows of the equations reduced so far.
+typedef struct {
+  int        width, channels, words, variables, row_words, rhs_bit;
+  size_t     row_bytes;
+  uint64_t  *cells, *spare, *eq, *rows;
+  uint64_t **cell;
+  int       *pivot;
+  int        nrows;
+} solver_t;
+
+static void solver_free(solver_t *s) {
+  free(s->cells);
+  free(s->spare);
+  free(s->eq);
+  free(s->rows);
+  free(s->cell);
+  free(s->pivot);
+}
+
+static int solver_alloc(solver_t *s, int width, int channels, int words,
+                        int equations) {
+  memset(s, 0, sizeof(*s));
+  s->width     = width;
+  s->channels  = channels;
+  s->words     = words;
+  s->variables = words * channels;
+  s->rhs_bit   = s->variables;
+  s->row_words = (s->variables + 1 + 63) / 64;
+  s->row_bytes = sizeof(uint64_t) * (size_t)s->row_words;
+
+  int limit = equations < s->variables ? equations : s->variables;
+  s->cells  = (uint64_t *)calloc((size_t)width * (size_t)s->row_words, sizeof(uint64_t));
+  s->spare  = (uint64_t *)calloc((size_t)s->row_words, sizeof(uint64_t));
+  s->eq     = (uint64_t *)calloc((size_t)s->row_words, sizeof(uint64_t));
+  s->rows   = (uint64_t *)malloc(s->row_bytes * (size_t)(limit > 0 ? limit : 1));
+  s->cell   = (uint64_t **)malloc(sizeof(uint64_t *) * (size_t)width);
+  s->pivot  = (int *)malloc(sizeof(int) * (size_t)s->variables);
+  if (!s->cells || !s->spare || !s->eq || !s->rows || !s->cell || !s->pivot) {
+    solver_free(s);
+    return -1;
+  }
+  for (int i = 0; i < width; i++) s->cell[i] = s->cells + (size_t)i * s->row_words;
+  for (int v = 0; v < s->variables; v++) s->pivot[v] = -1;
+  return 0;
+}
+
+static uint64_t variable_bits(const solver_t *s, int w) {
+  uint64_t bits = s->eq[w];
+  if (w == s->rhs_bit / 64) bits &= (1ull << (s->rhs_bit % 64)) - 1ull;
+  return bits;
+}
+
+// Reduces s->eq, lowest variable first. Returns 1 when it adds a pivot, 0
+// when it is implied, -1 when it contradicts the earlier equations.
+static int solver_add(solver_t *s) {
+  for (int w = 0; w < s->row_words; w++) {
+    uint64_t bits = variable_bits(s, w);
+    while (bits) {
+      int v = 64 * w + __builtin_ctzll(bits);
+      if (s->pivot[v] < 0) {
+        memcpy(s->rows + (size_t)s->nrows * s->row_words, s->eq, s->row_bytes);
+        s->pivot[v] = s->nrows++;
+        return 1;
+      }
+      const uint64_t *row = s->rows + (size_t)s->pivot[v] * s->row_words;
+      for (int x = w; x < s->row_words; x++) s->eq[x] ^= row[x];
+      bits = variable_bits(s, w);
+    }
+  }
+  return ((s->eq[s->rhs_bit / 64] >> (s->rhs_bit % 64)) & 1u) ? -1 : 0;
+}
+
+static void solver_advance(solver_t *s, const uint32_t *poly, int build_channels,
+                           int word) {
+  int       width    = s->width;
+  uint64_t *feedback = s->cell[0];
+
+  memcpy(s->spare, feedback, s->row_bytes);
+  for (int i = 0; i + 1 < width; i++) s->cell[i] = s->cell[i + 1];
+  s->cell[width - 1] = feedback;
+  if (!vget(poly, width - 1)) memset(feedback, 0, s->row_bytes);
+  for (int i = 0; i + 1 < width; i++)
+    if (vget(poly, i))
+      for (int w = 0; w < s->row_words; w++) s->cell[i][w] ^= s->spare[w];
+  for (int ch = 0; ch < s->channels; ch++) {
+    int v = word * s->channels + ch;
+    s->cell[ch * width / build_channels][v / 64] ^= 1ull << (v % 64);
+  }
+}
+
+// Back substitution with the free variables at 0.
+static int solver_words(solver_t *s, uint32_t *out) {
+  uint64_t *value = (uint64_t *)calloc((size_t)s->row_words, sizeof(uint64_t));
+  if (!value) return -1;
+  for (int v = s->variables - 1; v >= 0; v--) {
+    if (s->pivot[v] < 0) continue;
+    const uint64_t *row = s->rows + (size_t)s->pivot[v] * s->row_words;
+    int             bit = (int)((row[s->rhs_bit / 64] >> (s->rhs_bit % 64)) & 1u);
+    for (int w = v / 64; w < s->row_words; w++) bit ^= __builtin_parityll(row[w] & value[w]);
+    if (bit) value[v / 64] |= 1ull << (v % 64);
+  }
+  for (int word = 0; word < s->words; word++) {
+    uint32_t bits = 0;
+    for (int ch = 0; ch < s->channels; ch++) {
+      int v = word * s->channels + ch;
+      if ((value[v / 64] >> (v % 64)) & 1u) bits |= 1u << ch;
+    }
+    out[word] = bits;
+  }
+  free(value);
+  return 0;
+}
+
+int amb_model_cube_solve(int handle) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+
+  int length   = (int)field(m->reg[R_LENGTH], 12, 0);
+  int channels = (int)field(m->reg[R_TOPUP], 4, 0);
+  int width    = m->prpg_w;
+  if (channels < 1 || channels > m->channels || length < 1 || length > AMB_MAX_LEN) return -1;
+  for (int i = 0; i < m->cube_count; i++)
+    if (m->cube[i].tick >= length) return -1;
+
+  uint32_t poly[AMB_WIDE_WORDS];
+  for (int w = 0; w < AMB_WIDE_WORDS; w++) poly[w] = m->reg[R_POLY0 + w];
+
+  int      warmup = (width + channels - 1) / channels;
+  solver_t s;
+  if (solver_alloc(&s, width, channels, warmup + length, m->cube_count) != 0) return -1;
+
+  qsort(m->cube, (size_t)m->cube_count, sizeof(care_t), care_order);
+
+  int result = 1;
+  int next   = 0;
+  for (int word = 0; word < s.words && result == 1; word++) {
+    int tick = word - warmup;
+
+    // equations of this tick, on the ring before its advance
+    while (tick >= 0 && next < m->cube_count && m->cube[next].tick == tick && result == 1) {
+      const care_t *care = &m->cube[next++];
+      memset(s.eq, 0, s.row_bytes);
+      for (int i = 0; i < m->ps_taps; i++) {
+        const uint64_t *src = s.cell[m->taps[2 * care->chain][i]];
+        for (int w = 0; w < s.row_words; w++) s.eq[w] ^= src[w];
+      }
+      if (care->value) s.eq[s.rhs_bit / 64] ^= 1ull << (s.rhs_bit % 64);
+      if (solver_add(&s) < 0) result = 0;
+    }
+
+    solver_advance(&s, poly, m->channels, word);
+  }
+
+  if (result == 1 && solver_words(&s, m->cube_words) != 0) result = -1;
+  solver_free(&s);
+  return result;
+}
+
+uint32_t amb_model_cube_word(int handle, int index) {
+  model_t *m = get(handle);
+  if (!m || index < 0 || index >= AMB_MAX_LEN + AMB_MAX_PRPG_W) return 0;
+  return m->cube_words[index];
+}

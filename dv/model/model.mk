@@ -1,0 +1,53 @@
+# ============================================================================
+# model.mk : reference model build, self-test and galois checks
+# ============================================================================
+
+MODEL_DIR    := dv/model
+MODEL_BUILD  := build/model
+MODEL_CC     ?= gcc
+MODEL_CFLAGS := -O2 -std=gnu11 -Wall -Wextra -I$(MODEL_DIR) -I$(MODEL_BUILD)
+
+# Sources for a testbench build, which also needs $(MODEL_POLY_H) and
+# -I$(MODEL_BUILD) in its C flags
+MODEL_SRCS   := $(MODEL_DIR)/amb_model.c
+MODEL_DPI    := $(MODEL_DIR)/amb_model_dpi.c
+MODEL_POLY_H := $(MODEL_BUILD)/amb_poly_table.h
+MODEL_LIB    := $(MODEL_BUILD)/libamb_model.so
+MODEL_TEST   := $(MODEL_BUILD)/test_model
+MODEL_DPI_O  := $(MODEL_BUILD)/amb_model_dpi.o
+MODEL_CXX    ?= g++
+SVDPI_DIR    := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+
+.PHONY: model-selftest galois
+
+# ----------------------------------------------------------------------------
+# Polynomial table
+# ----------------------------------------------------------------------------
+
+# The model reads the same default polynomials as the RTL.
+$(MODEL_POLY_H): rtl/amb_poly_table.svh
+	@mkdir -p $(MODEL_BUILD)
+	sed -n 's/^ *\([0-9][0-9]*\): return 128.h\([0-9a-fA-F]*\);.*/  {\1, "\2"},/p' $< > $@
+	@test -s $@ || { echo "no polynomial rows in $<"; rm -f $@; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Self-test and shared library
+# ----------------------------------------------------------------------------
+
+$(MODEL_TEST): $(MODEL_SRCS) $(MODEL_DIR)/test_model.c $(MODEL_DIR)/amb_model.h $(MODEL_POLY_H)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/test_model.c
+
+$(MODEL_LIB): $(MODEL_SRCS) $(MODEL_DIR)/amb_model.h $(MODEL_POLY_H)
+	$(MODEL_CC) $(MODEL_CFLAGS) -fPIC -shared -o $@ $(MODEL_SRCS)
+
+# Verilator compiles the model and its DPI wrappers as C++
+$(MODEL_DPI_O): $(MODEL_SRCS) $(MODEL_DPI) $(MODEL_DIR)/amb_model.h $(MODEL_POLY_H)
+	@test -f $(SVDPI_DIR)/svdpi.h || { echo "svdpi.h not found, verilator is needed"; exit 1; }
+	$(MODEL_CXX) -O2 -Wall -x c++ -I$(MODEL_DIR) -I$(MODEL_BUILD) -I$(SVDPI_DIR) -c $(MODEL_SRCS) -o $(MODEL_BUILD)/amb_model_cxx.o
+	$(MODEL_CXX) -O2 -Wall -x c++ -I$(MODEL_DIR) -I$(MODEL_BUILD) -I$(SVDPI_DIR) -c $(MODEL_DPI) -o $@
+
+model-selftest: $(MODEL_TEST) $(MODEL_DPI_O)
+	$(MODEL_TEST)
+
+galois: $(MODEL_LIB)
+	python3 dv/scripts/check_galois.py --lib $(MODEL_LIB) --table rtl/amb_poly_table.svh
