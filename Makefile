@@ -1,0 +1,55 @@
+# ============================================================================
+# Makefile : Amble-LBIST build, lint and test entry points
+# ============================================================================
+
+ROOT      := $(abspath .)
+BUILD_DIR ?= $(ROOT)/build
+PYTHON    ?= python3
+export BUILD_DIR
+
+PIP_PACKAGES := galois==0.4.12 kyupy==0.0.5
+
+.PHONY: all setup lint elab test ci synth pnr clean
+
+all: ci
+
+# ============================================================================
+# Set-up
+# ============================================================================
+
+setup:
+	$(PYTHON) -m pip install --quiet $(PIP_PACKAGES)
+
+# ============================================================================
+# Checks run in CI
+# ============================================================================
+
+lint:
+	bash scripts/lint.sh
+
+elab:
+	bash scripts/elab.sh
+
+test:
+	bash scripts/test.sh
+
+ci:
+	bash scripts/ci.sh
+
+# ============================================================================
+# Tables
+# ============================================================================
+
+poly-table:
+	$(PYTHON) scripts/gen_poly_table.py rtl/amb_poly_table.svh
+
+# ============================================================================
+# Fragments of the verification environment
+# ============================================================================
+
+-include dv/model/model.mk
+-include dv/tb/tb.mk
+-include syn/syn.mk
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# ============================================================================
+# test.sh : unit, model and top-level test suites
+# ============================================================================
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=${BUILD_DIR:-$root/build}/test
+mkdir -p "$out"
+cd "$root" || exit 2
+
+# A suite must print PASS or FAIL lines; a crash or a silent suite is a failure
+run_suite() {
+  local name=$1; shift
+  local log="$out/$name.log"
+  "$@" >"$log" 2>&1
+  local status=$?
+  grep -E '^(PASS|FAIL|KNOWN) ' "$log"
+  if [ $status -ne 0 ] && ! grep -q '^FAIL ' "$log"; then
+    echo "FAIL $name (exit $status, see $log)"
+  elif ! grep -qE '^(PASS|FAIL|KNOWN) ' "$log"; then
+    echo "FAIL $name (no result lines, see $log)"
+  fi
+}
+export -f run_suite
+export out
+
+# Failures listed in the known-issues file are reported as KNOWN, never hidden
+known_filter() {
+  local list=dv/tests/known_issues.txt
+  local prefixes=()
+  [ -f "$list" ] && mapfile -t prefixes < <(grep -v '^\s*#' "$list" | awk 'NF {print $1}')
+  while IFS= read -r line; do
+    for prefix in "${prefixes[@]}"; do
+      if [[ "$line" == "FAIL $prefix"* ]]; then
+        line="KNOWN ${line#FAIL }"
+        break
+      fi
+    done
+    echo "$line"
+  done
+}
+
+{
+  for script in dv/unit/*/run.sh; do
+    [ -f "$script" ] && echo "unit-$(basename "$(dirname "$script")") bash $script"
+  done
+  echo "model make -s model-selftest"
+  echo "galois make -s galois"
+  echo "top bash dv/scripts/run_tests.sh"
+} | xargs -P "${SUITES:-4}" -L 1 bash -c 'run_suite "$@"' _ | known_filter

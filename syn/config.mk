@@ -1,0 +1,31 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration of amb_top on ASAP7
+# ============================================================================
+
+export DESIGN_NAME      = amb_top
+export DESIGN_NICKNAME ?= amb
+export PLATFORM         = asap7
+
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export VERILOG_FILES        = $(shell sed -n 's|^\([a-z_].*\.sv\)$$|$(AMB_ROOT)/rtl/\1|p' $(AMB_ROOT)/rtl/amb.f)
+export VERILOG_INCLUDE_DIRS = $(AMB_ROOT)/rtl
+
+export VERILOG_TOP_PARAMS  ?=
+export SDC_FILE             = $(AMB_ROOT)/syn/constraints.sdc
+
+# Store macros
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+export ADDER_MAP_FILE  :=
+
+# Slow and fast corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55

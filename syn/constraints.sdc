@@ -1,0 +1,22 @@
+# ============================================================================
+# constraints.sdc : amb_top timing constraints, ASAP7 units in ps
+# ============================================================================
+
+set clk_period 3125.0
+set io_max     [expr {$clk_period * 0.30}]
+set io_min     20.0
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 60.0 [get_clocks clk]
+
+set inputs [all_inputs -no_clocks]
+set_input_delay  -max $io_max -clock clk $inputs
+set_input_delay  -min $io_min -clock clk $inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
+
+# Acknowledges and TAP signals are asynchronous to clk_i and enter through
+# the two-flop synchronizer wrapper, so no path from them is timed
+set async_inputs [get_ports {pwr_grant_i quiesce_ack_i tile_reset_ack_i tck_i tdi_i
+                             tdr_select_i capture_dr_i shift_dr_i update_dr_i tap_reset_i}]
+set_false_path -from $async_inputs
