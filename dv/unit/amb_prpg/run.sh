@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : amb_prpg and amb_shape unit test at four builds
+# ============================================================================
+set -u
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=${BUILD_DIR:-$root/build}/amb_prpg
+mkdir -p "$out"
+cd "$root" || exit 2
+
+command -v verilator >/dev/null || { echo "FAIL amb_prpg (verilator not found)"; exit 1; }
+
+# name           PRPG_W CHAINS CHANNELS GROUPS LAYOUT SESSIONS SEED
+builds="
+w64_c256         64     256    8        8      0      1500     11
+w24_c8           24     8      8        8      0      3000     12
+w24_c1024        24     1024   16       1      0      400      13
+w128_c1024       128    1024   16       5      1      400      14
+w128_c8          128    8      1        3      1      3000     15
+"
+
+run_build() {
+  local name=$1 width=$2 chains=$3 channels=$4 groups=$5 layout=$6 sessions=$7 seed=$8
+  local dir="$out/$name"
+  mkdir -p "$dir"
+  if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
+      --unroll-count 4 --unroll-stmts 8 \
+      -Irtl rtl/amb_pkg.sv rtl/amb_prpg.sv rtl/amb_shape.sv dv/unit/amb_prpg/tb_amb_prpg.sv \
+      --top-module tb_amb_prpg -GPRPG_W="$width" -GCHAINS="$chains" -GCHANNELS="$channels" \
+      -GGROUPS="$groups" -GLAYOUT="$layout" -GSESSIONS="$sessions" -GSEED="$seed" \
+      --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
+    echo "FAIL amb_prpg_$name (build, see $dir/build.log)"
+    return
+  fi
+
+  # The shared package is linted on its own, any other warning fails the build
+  if grep -E '^%Warning' "$dir/build.log" | grep -qv 'amb_pkg.sv'; then
+    echo "FAIL amb_prpg_$name (warnings, see $dir/build.log)"
+    return
+  fi
+  timeout 1200 "$dir/obj/tb" >"$dir/run.log" 2>&1
+  local status=$?
+  if [ $status -eq 0 ] && grep -q "^PASS " "$dir/run.log"; then
+    echo "PASS amb_prpg_$name"
+  else
+    echo "FAIL amb_prpg_$name (exit $status, see $dir/run.log)"
+  fi
+}
+export -f run_build
+export out
+
+results=$(echo "$builds" | grep -v '^\s*$' |
+  xargs -P "$(nproc)" -L 1 bash -c 'run_build "$@"' _ | sort)
+echo "$results"
+if [ "$(echo "$results" | grep -c '^PASS ')" -eq 5 ]; then
+  echo "PASS amb_prpg"
+  exit 0
+fi
+echo "FAIL amb_prpg"
+exit 1

@@ -1,0 +1,292 @@
+// ============================================================================
+// amb_prpg.sv : ring generator, seed buffer and phase shifter
+// ============================================================================
+
+`include "amb_assert.svh"
+
+module amb_prpg
+  import amb_pkg::*;
+#(
+  parameter int unsigned CHAINS   = 256,
+  parameter int unsigned PRPG_W   = 64,
+  parameter int unsigned CHANNELS = 8
+) (
+  input  logic                     clk_i,
+  /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
+  input  logic                     rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  /* verilator lint_off UNUSEDSIGNAL */  // shared structs, only some fields used here
+  input  cfg_t                     cfg_i,
+  input  load_ctl_t                load_ctl_i,
+  input  tick_t                    tick_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic      [CHANNELS-1:0] inject_i,
+  output bank_req_t                seed_req_o,
+  input  bank_rsp_t                seed_rsp_i,
+  output logic                     ready_o,
+  output logic      [  CHAINS-1:0] data_o,
+  output logic      [  CHAINS-1:0] ctrl_o
+);
+
+  localparam int unsigned SEED_WORDS = words_of(PRPG_W);
+  localparam int unsigned SEED_SHIFT = $clog2(SEED_WORDS);
+
+  if (SEED_WORDS > BANKS) begin : g_bad_width
+    $error("a seed must fit in one word per bank");
+  end
+  if (CHANNELS > PRPG_W) begin : g_bad_channels
+    $error("every channel needs its own injector cell");
+  end
+
+  // ==========================================================================
+  // Seed fetch
+  // ==========================================================================
+
+  logic                             fetch_start;
+  logic                             fetch_idle;
+  logic                             launch;
+  logic [STORE_AW-1:0]              index_offset;
+  logic [STORE_AW-1:0]              first_word;
+  logic [STORE_AW-1:0]              second_word;
+
+  logic                             pend_q;
+  logic [STORE_AW-1:0]              pend_first_q;
+  logic [STORE_AW-1:0]              pend_second_q;
+  logic [   BANKS-1:0]              req_q;
+  logic [   BANKS-1:0]              wait_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read only when a seed spans both banks
+  logic                             low_bank_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [   BANKS-1:0][BANK_AW-1:0] req_addr_q;
+
+  logic [  PRPG_W-1:0]              seed_q;
+
+  // No seed is fetched for top-up, because the ring starts cleared there
+  assign fetch_start = !cfg_i.topup &&
+                       (load_ctl_i.session_start ||
+                        (load_ctl_i.load_start && load_ctl_i.next_reseed));
+
+  // Both word addresses come from one sum, the second with a carry in
+  assign index_offset = STORE_AW'(load_ctl_i.next_seed_index) << SEED_SHIFT;
+  assign first_word = cfg_i.seed_base + index_offset;
+  assign second_word = cfg_i.seed_base + index_offset + 1'b1;
+
+  // The addresses are registered with the request, which waits while a fetch
+  // is in flight because a granted read cannot be withdrawn
+  assign fetch_idle = !(|req_q) && !(|wait_q);
+  assign launch = fetch_idle && pend_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q        <= 1'b0;
+      pend_first_q  <= '0;
+      pend_second_q <= '0;
+    end else if (fetch_start) begin
+      pend_q        <= 1'b1;
+      pend_first_q  <= first_word;
+      pend_second_q <= second_word;
+    end else if (launch) begin
+      pend_q <= 1'b0;
+    end
+  end
+
+  // Word w sits in bank w[0] at bank address w >> 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q      <= '0;
+      wait_q     <= '0;
+      low_bank_q <= 1'b0;
+      req_addr_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (req_q[b] && seed_rsp_i[b].gnt) begin
+          req_q[b]  <= 1'b0;
+          wait_q[b] <= 1'b1;
+        end
+        if (wait_q[b] && seed_rsp_i[b].rvalid) begin
+          wait_q[b] <= 1'b0;
+        end
+      end
+
+      if (launch) begin
+        low_bank_q                  <= pend_first_q[0];
+        req_q[pend_first_q[0]]      <= 1'b1;
+        req_addr_q[pend_first_q[0]] <= pend_first_q[STORE_AW-1:1];
+        if (SEED_WORDS > 1) begin
+          req_q[pend_second_q[0]]      <= 1'b1;
+          req_addr_q[pend_second_q[0]] <= pend_second_q[STORE_AW-1:1];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      seed_req_o[b].valid = req_q[b];
+      seed_req_o[b].write = 1'b0;
+      seed_req_o[b].addr  = req_addr_q[b];
+      seed_req_o[b].wdata = '0;
+    end
+  end
+
+  // Seed buffer, word 0 in cells 0 to 63
+  if (SEED_WORDS == 1) begin : g_seed_one_word
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seed_q <= '0;
+      end else if ((wait_q[0] && seed_rsp_i[0].rvalid) || (wait_q[1] && seed_rsp_i[1].rvalid)) begin
+        seed_q <= wait_q[1] ? seed_rsp_i[1].rdata[PRPG_W-1:0] : seed_rsp_i[0].rdata[PRPG_W-1:0];
+      end
+    end
+  end else begin : g_seed_two_words
+    localparam int unsigned HIGH_BITS = PRPG_W - STORE_DW;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seed_q <= '0;
+      end else begin
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          if (wait_q[b] && seed_rsp_i[b].rvalid) begin
+            if (1'(b) == low_bank_q) begin
+              seed_q[STORE_DW-1:0] <= seed_rsp_i[b].rdata;
+            end else begin
+              seed_q[PRPG_W-1:STORE_DW] <= seed_rsp_i[b].rdata[HIGH_BITS-1:0];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Low from the request cycle on, so a load can never take a stale seed
+  assign ready_o = !pend_q && fetch_idle && !fetch_start;
+
+  // ==========================================================================
+  // Ring
+  // ==========================================================================
+
+  logic [  PRPG_W-1:0] poly;
+  logic [CHANNELS-1:0] channel_on;
+  logic [  PRPG_W-1:0] injection;
+  logic [  PRPG_W-1:0] ring_step;
+  logic [  PRPG_W-1:0] ring_d;
+  logic [  PRPG_W-1:0] ring_q;
+  logic                ring_clear;
+  logic                seed_load;
+  logic                ring_update;
+
+  assign poly = cfg_i.poly[PRPG_W-1:0];
+
+  always_comb begin
+    for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+      channel_on[ch] = cfg_i.topup && (cfg_i.channels > CHANNEL_W'(ch));
+    end
+  end
+
+  always_comb begin
+    injection = '0;
+    for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+      injection[injector_cell(PRPG_W, CHANNELS, ch)] = inject_i[ch] && channel_on[ch];
+    end
+  end
+
+  assign ring_step = {1'b0, ring_q[PRPG_W-1:1]} ^ (poly & {PRPG_W{ring_q[0]}}) ^ injection;
+
+  // Top-up clears the ring before every load, BIST loads the buffered seed
+  assign ring_clear = load_ctl_i.load_start && cfg_i.topup;
+  assign seed_load   = load_ctl_i.load_start && !cfg_i.topup &&
+                       (load_ctl_i.first_load || load_ctl_i.reseed);
+  assign ring_update = ring_clear || seed_load || tick_i.tick;
+
+  always_comb begin
+    if (ring_clear) begin
+      ring_d = '0;
+    end else if (seed_load) begin
+      ring_d = seed_q;
+    end else begin
+      ring_d = ring_step;
+    end
+  end
+
+  // ==========================================================================
+  // Phase shifter
+  // ==========================================================================
+
+  // The outputs are taken from the next ring value, so they leave flops and
+  // still match the ring register in every cycle. Each ring cell fans out to
+  // about 2 x T x CHAINS / PRPG_W taps, which synthesis buffers.
+  logic [CHAINS-1:0] data_d;
+  logic [CHAINS-1:0] ctrl_d;
+
+  for (genvar c = 0; c < CHAINS; c++) begin : g_phase
+    localparam ring_vec_t DATA_TAPS = ps_vector(PRPG_W, CHAINS, 2 * c);
+    localparam ring_vec_t CTRL_TAPS = ps_vector(PRPG_W, CHAINS, 2 * c + 1);
+
+    assign data_d[c] = ^(ring_d & DATA_TAPS[PRPG_W-1:0]);
+    assign ctrl_d[c] = ^(ring_d & CTRL_TAPS[PRPG_W-1:0]);
+  end
+
+  logic [CHAINS-1:0] data_q;
+  logic [CHAINS-1:0] ctrl_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_q <= '0;
+      data_q <= '0;
+      ctrl_q <= '0;
+    end else if (ring_update) begin
+      ring_q <= ring_d;
+      data_q <= data_d;
+      ctrl_q <= ctrl_d;
+    end
+  end
+
+  assign data_o = data_q;
+  assign ctrl_o = ctrl_q;
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Set while the ring runs from a nonzero seed in a BIST session
+  logic seeded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seeded_q <= 1'b0;
+    end else if (ring_clear) begin
+      seeded_q <= 1'b0;
+    end else if (seed_load) begin
+      seeded_q <= |seed_q;
+    end
+  end
+
+  `AMB_ASSERT(ring_never_zero, seeded_q && !cfg_i.topup |-> ring_q != '0)
+  `AMB_COVER(ring_runs_seeded, seeded_q && !cfg_i.topup && tick_i.tick)
+  `AMB_COVER(ring_reseeded, seed_load && !load_ctl_i.first_load && |seed_q)
+`endif
+
+  `AMB_ASSERT(load_apart_from_tick, !(load_ctl_i.load_start && tick_i.tick))
+  `AMB_ASSERT(load_apart_from_start, !(load_ctl_i.load_start && load_ctl_i.session_start))
+  `AMB_ASSERT(seed_in_place, seed_load |-> fetch_idle && !pend_q)
+  `AMB_COVER(fetch_meets_fetch, fetch_start && !(fetch_idle && !pend_q))
+
+  `AMB_ASSERT_KNOWN(data_known, data_o)
+  `AMB_ASSERT_KNOWN(ctrl_known, ctrl_o)
+  `AMB_ASSERT_KNOWN(ready_known, ready_o)
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
+    `AMB_ASSERT(
+        seed_req_held,
+        seed_req_o[b].valid && !seed_rsp_i[b].gnt |=> seed_req_o[b].valid && $stable(seed_req_o[b]))
+    `AMB_ASSERT(seed_read_only, seed_req_o[b].valid |-> !seed_req_o[b].write)
+    `AMB_ASSERT(seed_gnt_on_req, seed_rsp_i[b].gnt |-> seed_req_o[b].valid)
+    `AMB_ASSERT(seed_rvalid_expected, seed_rsp_i[b].rvalid |-> wait_q[b])
+    `AMB_ASSERT(seed_rvalid_latency,
+                seed_req_o[b].valid && seed_rsp_i[b].gnt |-> ##MEM_LATENCY seed_rsp_i[b].rvalid)
+    `AMB_ASSERT_KNOWN(seed_req_known, seed_req_o[b].valid)
+    `AMB_COVER(seed_bank_waits, seed_req_o[b].valid && !seed_rsp_i[b].gnt)
+  end
+
+endmodule

@@ -1,0 +1,104 @@
+// ============================================================================
+// amb_shape.sv : low-toggle hold mux and scan-in register
+// ============================================================================
+
+`include "amb_assert.svh"
+
+module amb_shape
+  import amb_pkg::*;
+#(
+  parameter int unsigned  CHAINS            = 256,
+  parameter int unsigned  GROUPS            = 8,
+  parameter group_first_t GROUP_FIRST_CHAIN = even_group_first(CHAINS, GROUPS)
+) (
+  input  logic               clk_i,
+  /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
+  input  logic               rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  /* verilator lint_off UNUSEDSIGNAL */  // shared structs, only some fields used here
+  input  cfg_t               cfg_i,
+  input  tick_t              tick_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic  [CHAINS-1:0] data_i,
+  input  logic  [CHAINS-1:0] ctrl_i,
+  output logic  [CHAINS-1:0] scan_in_o
+);
+
+  // ==========================================================================
+  // Group decode
+  // ==========================================================================
+
+  // Bit i is set when ctrl[c+i] joins the AND, that is k > i
+  localparam int unsigned EXTRA_TERMS = MAX_K - 1;
+
+  logic [GROUPS-1:0]                bypass;
+  logic [GROUPS-1:0][EXTRA_TERMS:1] needed;
+
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      bypass[g] = cfg_i.plain || cfg_i.topup || (cfg_i.k[g] == '0);
+      for (int unsigned i = 1; i <= EXTRA_TERMS; i++) begin
+        needed[g][i] = (cfg_i.k[g] > K_W'(i));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Gates
+  // ==========================================================================
+
+  logic [CHAINS-1:0] gate;
+
+  for (genvar c = 0; c < CHAINS; c++) begin : g_gate
+    localparam int unsigned GROUP = group_of(c, GROUP_FIRST_CHAIN, GROUPS);
+    localparam int unsigned NEXT1 = (c + 1) % CHAINS;
+    localparam int unsigned NEXT2 = (c + 2) % CHAINS;
+    localparam int unsigned NEXT3 = (c + 3) % CHAINS;
+
+    assign gate[c] = tick_i.force_gate || bypass[GROUP] ||
+                     (ctrl_i[c] &&
+                      (ctrl_i[NEXT1] || !needed[GROUP][1]) &&
+                      (ctrl_i[NEXT2] || !needed[GROUP][2]) &&
+                      (ctrl_i[NEXT3] || !needed[GROUP][3]));
+  end
+
+  // ==========================================================================
+  // Scan-in register
+  // ==========================================================================
+
+  logic              shift_tick;
+  logic [CHAINS-1:0] scan_in_q;
+
+  assign shift_tick = tick_i.tick && !tick_i.warmup;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_in_q <= '0;
+    end else if (shift_tick) begin
+      scan_in_q <= (gate & data_i) | (~gate & scan_in_q);
+    end
+  end
+
+  assign scan_in_o = scan_in_q;
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic forced_tick;
+
+  assign forced_tick = shift_tick && (tick_i.force_gate || cfg_i.plain || cfg_i.topup);
+
+  `AMB_ASSERT(forced_gate_takes_data, forced_tick |=> scan_in_o == $past(data_i))
+`endif
+
+  `AMB_ASSERT(scan_in_stable, !shift_tick |=> $stable(scan_in_o))
+  `AMB_ASSERT_KNOWN(scan_in_known, scan_in_o)
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_check
+    `AMB_ASSERT(k_in_range, shift_tick |-> cfg_i.k[g] <= K_W'(MAX_K))
+    `AMB_COVER(k_max_tick, shift_tick && !bypass[g] && needed[g][EXTRA_TERMS])
+  end
+
+endmodule
