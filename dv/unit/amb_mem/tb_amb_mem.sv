@@ -1,0 +1,452 @@
+// ============================================================================
+// tb_amb_mem.sv : amb_mem unit testbench against a store model
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_amb_mem;
+  import amb_pkg::*;
+
+  parameter int unsigned STORE_WORDS = 512;
+  parameter int unsigned CYCLES = 200000;
+
+  localparam int unsigned BANK_DEPTH = STORE_WORDS / BANKS;
+  localparam int unsigned LANES = 2 * STORE_WORDS;
+  localparam int unsigned APB_WAIT = 3;
+  localparam int unsigned SLOTS = 4;
+
+  // An APB access waits at most APB_WAIT cycles for its slot, and its
+  // answer follows the grant by MEM_LATENCY cycles.
+  localparam int unsigned APB_BOUND = APB_WAIT + MEM_LATENCY;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1 clk = ~clk;
+
+  apb_store_req_t               apb_req;
+  apb_store_rsp_t               apb_rsp;
+  bank_req_t      [CLIENTS-1:0] client_req;
+  bank_rsp_t      [CLIENTS-1:0] client_rsp;
+
+  amb_mem #(
+    .STORE_WORDS(STORE_WORDS)
+  ) dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .apb_store_req_i(apb_req),
+    .apb_store_rsp_o(apb_rsp),
+    .client_req_i   (client_req),
+    .client_rsp_o   (client_rsp)
+  );
+
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+
+  longint unsigned rng;
+
+  function automatic int unsigned rand32();
+    rng ^= rng << 13;
+    rng ^= rng >> 7;
+    rng ^= rng << 17;
+    return rng[47:16];
+  endfunction
+
+  function automatic int unsigned below(int unsigned n);
+    return rand32() % n;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return below(100) < percent;
+  endfunction
+
+  // ==========================================================================
+  // Store model
+  // ==========================================================================
+
+  // Lane 2w holds bits 31:0 of word w and lane 2w+1 bits 63:32
+  logic [31:0] lane_value[LANES];
+  bit          lane_known[LANES];
+
+  typedef struct {
+    bit          valid;
+    logic [63:0] data;
+    logic [1:0]  known;
+  } client_return_t;
+
+  typedef struct {
+    bit          valid;
+    logic [31:0] data;
+    bit          known;
+  } apb_return_t;
+
+  client_return_t client_return   [SLOTS] [CLIENTS][BANKS];
+  apb_return_t    apb_return      [SLOTS];
+
+  // Reference arbiter state
+  int unsigned    apb_wait        [BANKS];
+  bit             apb_in_flight;
+  bit             apb_answered;
+  int unsigned    apb_valid_cycle;
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  int unsigned    errors = 0;
+  int unsigned    cycle = 0;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endtask
+
+  typedef enum int {
+    COV_CLIENT_READ_CHECKED,
+    COV_CLIENT_WRITE,
+    COV_APB_READ_CHECKED,
+    COV_APB_WRITE,
+    COV_APB_FORCED,
+    COV_APB_FREE_SLOT,
+    COV_APB_WAIT_LIMIT,
+    COV_BOTH_BANKS,
+    COV_ALL_CLIENTS_WAITING,
+    COV_LOWER_CLIENT_WAITED,
+    COV_READ_AFTER_WRITE,
+    COV_RESET_MID_TRAFFIC,
+    COV_FIRST_CYCLE_ACCESS,
+    COV_KEPT_THROUGH_RESET,
+    COV_COUNT
+  } cover_e;
+
+  int unsigned covered[COV_COUNT];
+
+  // Resets so far, and the reset count at each lane's last write
+  int unsigned resets;
+  int unsigned lane_epoch[LANES];
+
+  task automatic reset_model();
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      apb_return[s] = '{valid: 1'b0, data: '0, known: 1'b0};
+      for (int unsigned c = 0; c < CLIENTS; c++) begin
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          client_return[s][c][b] = '{valid: 1'b0, data: '0, known: '0};
+        end
+      end
+    end
+    for (int unsigned b = 0; b < BANKS; b++) apb_wait[b] = 0;
+    apb_in_flight = 1'b0;
+    apb_answered  = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Checks of one cycle
+  // ==========================================================================
+
+  task automatic check_returns();
+    int unsigned slot = cycle % SLOTS;
+
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        client_return_t wanted = client_return[slot][c][b];
+        if (client_rsp[c][b].rvalid != wanted.valid) begin
+          fail($sformatf(
+               "client %0d bank %0d rvalid %0d, expected %0d",
+               c,
+               b,
+               client_rsp[c][b].rvalid,
+               wanted.valid
+               ));
+        end else if (wanted.valid) begin
+          for (int unsigned l = 0; l < 2; l++) begin
+            if (wanted.known[l] && client_rsp[c][b].rdata[32*l+:32] != wanted.data[32*l+:32]) begin
+              fail($sformatf(
+                   "client %0d bank %0d lane %0d data %h, expected %h",
+                   c,
+                   b,
+                   l,
+                   client_rsp[c][b].rdata[32*l+:32],
+                   wanted.data[32*l+:32]
+                   ));
+            end
+          end
+          if (wanted.known == 2'b11) covered[COV_CLIENT_READ_CHECKED]++;
+        end
+        client_return[slot][c][b].valid = 1'b0;
+      end
+    end
+
+    if (apb_rsp.ready != apb_return[slot].valid) begin
+      fail($sformatf("APB ready %0d, expected %0d", apb_rsp.ready, apb_return[slot].valid));
+    end else if (apb_rsp.ready) begin
+      if (apb_return[slot].known && apb_rsp.rdata != apb_return[slot].data) begin
+        fail($sformatf("APB read data %h, expected %h", apb_rsp.rdata, apb_return[slot].data));
+      end
+      if (apb_return[slot].known && !apb_req.write) covered[COV_APB_READ_CHECKED]++;
+      if (cycle - apb_valid_cycle > APB_BOUND) begin
+        fail($sformatf("APB answered %0d cycles after its request", cycle - apb_valid_cycle));
+      end
+      apb_answered = 1'b1;
+    end
+    apb_return[slot].valid = 1'b0;
+  endtask
+
+  // Fixed priority over the clients, APB in a free slot or after APB_WAIT
+  task automatic arbitrate();
+    int unsigned slot = (cycle + MEM_LATENCY) % SLOTS;
+    int unsigned waiting_clients;
+
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      int expect_client = -1;
+      bit apb_valid = apb_req.valid && !apb_in_flight && apb_req.addr[1] == 1'(b);
+      bit apb_wins = 1'b0;
+
+      if (apb_valid && apb_wait[b] == APB_WAIT) begin
+        apb_wins = 1'b1;
+      end else begin
+        for (int c = CLIENTS - 1; c >= 0; c--) begin
+          if (client_req[c][b].valid) expect_client = c;
+        end
+        apb_wins = apb_valid && expect_client < 0;
+      end
+
+      waiting_clients = 0;
+      for (int unsigned c = 0; c < CLIENTS; c++) begin
+        if (client_req[c][b].valid) waiting_clients++;
+        if (client_rsp[c][b].gnt != (int'(c) == expect_client)) begin
+          fail($sformatf(
+               "bank %0d client %0d gnt %0d, expected %0d",
+               b,
+               c,
+               client_rsp[c][b].gnt,
+               int'(c) == expect_client
+               ));
+        end
+      end
+      if (waiting_clients == CLIENTS) covered[COV_ALL_CLIENTS_WAITING]++;
+      if (expect_client >= 0 && client_req[CLIENTS-1][b].valid && expect_client != CLIENTS - 1) begin
+        covered[COV_LOWER_CLIENT_WAITED]++;
+      end
+
+      // APB wait count
+      if (apb_valid && !apb_wins) begin
+        apb_wait[b]++;
+        if (apb_wait[b] == APB_WAIT) covered[COV_APB_WAIT_LIMIT]++;
+      end else begin
+        apb_wait[b] = 0;
+      end
+
+      // Model access
+      if (apb_wins) begin
+        int unsigned lane = int'(apb_req.addr);
+        covered[waiting_clients!=0?COV_APB_FORCED : COV_APB_FREE_SLOT]++;
+        apb_in_flight = 1'b1;
+        if (apb_req.write) begin
+          lane_value[lane] = apb_req.wdata;
+          lane_known[lane] = 1'b1;
+          lane_epoch[lane] = resets;
+          covered[COV_APB_WRITE]++;
+        end
+        apb_return[slot] = '{
+          valid: 1'b1,
+          data: lane_value[lane],
+          known: !apb_req.write && lane_known[lane]
+        };
+      end else if (expect_client >= 0) begin
+        mem_req_t    request = client_req[expect_client][b];
+        int unsigned word = 2 * int'(request.addr) + b;
+        if (request.write) begin
+          lane_value[2*word]   = request.wdata[31:0];
+          lane_value[2*word+1] = request.wdata[63:32];
+          lane_known[2*word]   = 1'b1;
+          lane_known[2*word+1] = 1'b1;
+          lane_epoch[2*word]   = resets;
+          lane_epoch[2*word+1] = resets;
+          covered[COV_CLIENT_WRITE]++;
+        end else begin
+          if (lane_known[2*word]) covered[COV_READ_AFTER_WRITE]++;
+          if (lane_known[2*word] && lane_epoch[2*word] < resets) covered[COV_KEPT_THROUGH_RESET]++;
+          client_return[slot][expect_client][b] = '{
+            valid: 1'b1,
+            data: {lane_value[2*word+1], lane_value[2*word]},
+            known: {lane_known[2*word+1], lane_known[2*word]}
+          };
+        end
+      end
+    end
+
+    if (client_rsp[0][0].gnt || client_rsp[1][0].gnt || client_rsp[2][0].gnt ||
+        client_rsp[3][0].gnt || client_rsp[4][0].gnt) begin
+      if (client_rsp[0][1].gnt || client_rsp[1][1].gnt || client_rsp[2][1].gnt ||
+          client_rsp[3][1].gnt || client_rsp[4][1].gnt) begin
+        covered[COV_BOTH_BANKS]++;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  int unsigned load;
+  int unsigned hot_words;
+  int unsigned phase_left;
+  int unsigned reset_cycles;
+  bit          first_after_reset;
+
+  function automatic logic [BANK_AW-1:0] pick_bank_addr();
+    if (hot_words != 0) return BANK_AW'(below(hot_words));
+    return BANK_AW'(below(BANK_DEPTH));
+  endfunction
+
+  function automatic mem_req_t new_request();
+    mem_req_t request;
+    request.valid = 1'b1;
+    request.write = chance(40);
+    request.addr  = pick_bank_addr();
+    request.wdata = {rand32(), rand32()};
+    return request;
+  endfunction
+
+  task automatic new_apb_request();
+    apb_store_req_t request;
+    request.valid = 1'b1;
+    request.write = chance(45);
+    if (hot_words != 0) request.addr = (STORE_AW + 1)'(below(4 * hot_words));
+    else request.addr = (STORE_AW + 1)'(below(LANES));
+    request.wdata = rand32();
+    apb_req <= request;
+    apb_valid_cycle = cycle + 1;
+  endtask
+
+  task automatic drive();
+    // Traffic phases: light, heavy and saturated, on the whole store or a few words
+    if (phase_left == 0) begin
+      int unsigned pick = below(4);
+      load       = pick == 0 ? 10 : (pick == 1 ? 40 : (pick == 2 ? 75 : 95));
+      hot_words  = chance(40) ? 1 + below(8) : 0;
+      phase_left = 500 + below(2000);
+    end else begin
+      phase_left--;
+    end
+
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        bit done = client_req[c][b].valid && client_rsp[c][b].gnt;
+        if (!client_req[c][b].valid || done) begin
+          if (first_after_reset || chance(load)) client_req[c][b] <= new_request();
+          else if (done) client_req[c][b] <= '0;
+        end
+      end
+    end
+
+    if (!apb_req.valid || apb_rsp.ready) begin
+      if (first_after_reset || chance(30)) new_apb_request();
+      else apb_req <= '0;
+    end
+  endtask
+
+  // Reset is asserted and released half a cycle away from the clock edge
+  always @(negedge clk) begin
+    if (reset_cycles != 0) begin
+      rst_n <= 1'b0;
+      reset_cycles--;
+    end else begin
+      rst_n <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Main loop
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_model();
+      if (apb_rsp.ready) fail("APB ready in reset");
+      for (int unsigned c = 0; c < CLIENTS; c++) begin
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          if (client_rsp[c][b].rvalid) fail("rvalid in reset");
+        end
+      end
+
+      // Requests in the first cycle after reset
+      if (reset_cycles == 0) begin
+        first_after_reset = 1'b1;
+        drive();
+        first_after_reset = 1'b0;
+        covered[COV_FIRST_CYCLE_ACCESS]++;
+      end
+    end else begin
+      check_returns();
+
+      // The answered request is still up in its answer cycle and takes no slot
+      arbitrate();
+      if (apb_answered) begin
+        apb_in_flight = 1'b0;
+        apb_answered  = 1'b0;
+      end
+      drive();
+
+      // Reset in mid-traffic, with the requesters reset alongside
+      if (below(3000) == 0) begin
+        reset_cycles = 1 + below(3);
+        resets++;
+        apb_req    <= '0;
+        client_req <= '0;
+        covered[COV_RESET_MID_TRAFFIC]++;
+      end
+    end
+    cycle++;
+  end
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    longint unsigned seed = 1;
+    bit missing = 1'b0;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    rng = 64'h9E37_79B9_7F4A_7C15 ^ (seed * 64'hD1B5_4A32_D192_ED03);
+    if (rng == 0) rng = 1;
+
+    for (int unsigned l = 0; l < LANES; l++) lane_known[l] = 1'b0;
+    for (int unsigned l = 0; l < LANES; l++) lane_epoch[l] = 0;
+    resets = 0;
+    for (int c = 0; c < COV_COUNT; c++) covered[c] = 0;
+    reset_model();
+    apb_req      = '0;
+    client_req   = '0;
+    phase_left   = 0;
+    reset_cycles = 3;
+
+    // A falling edge before the first clock edge resets the flops
+    #0.2 rst_n = 1'b0;
+
+    repeat (CYCLES) @(posedge clk);
+    @(negedge clk);
+
+    for (int c = 0; c < COV_COUNT; c++) begin
+      $display("  %-26s %0d", cover_e'(c), covered[c]);
+      if (covered[c] == 0) begin
+        $display("ERROR: case %s never reached", cover_e'(c));
+        missing = 1'b1;
+      end
+    end
+    $display("cycles %0d, errors %0d", cycle, errors);
+    if (errors == 0 && !missing) begin
+      $display("PASS amb_mem");
+    end else begin
+      $display("FAIL amb_mem");
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1074 @@
+// ============================================================================
+// tb_amb_regs.sv : amb_regs unit testbench against a register model
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_amb_regs;
+  import amb_pkg::*;
+
+  parameter int unsigned CHAINS = 256;
+  parameter int unsigned MAX_LEN = 512;
+  parameter int unsigned PRPG_W = 64;
+  parameter int unsigned MISR_W = 64;
+  parameter int unsigned GROUPS = 8;
+  parameter int unsigned CHANNELS = 8;
+  parameter int unsigned SEEDS = 64;
+  parameter int unsigned INTERVALS = 64;
+  parameter int unsigned STORE_WORDS = 512;
+  parameter int unsigned CYCLES = 200000;
+
+  // ==========================================================================
+  // Unit contract at the ports, in cycles
+  // ==========================================================================
+
+  // APB: taken in the first cycle with PSEL high while the slave is free,
+  // register access in the next cycle, PREADY in the one after. A window
+  // access is checked in the take cycle and asks for the store from the next.
+  // TDR: valid taken when free, register access in the next cycle, read data
+  // sampled in the cycle after that, done in the cycle after that.
+  // CTRL written in cycle t gives cmd_o in t+2; an sm_* rise in t gives t+1.
+  localparam int unsigned CMD_DELAY = 2;
+
+  localparam logic [31:0] GROUP_MASK = 32'((1 << GROUPS) - 1);
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1 clk = ~clk;
+
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic           [  APB_AW-1:0] paddr;
+  logic           [  APB_DW-1:0] pwdata;
+  logic           [APB_DW/8-1:0] pstrb;
+  logic           [         2:0] pprot;
+  logic                          pready;
+  logic           [  APB_DW-1:0] prdata;
+  logic                          pslverr;
+  bus_req_t                      tdr_req;
+  bus_rsp_t                      tdr_rsp;
+  logic                          sm_start;
+  logic                          sm_abort;
+  logic                          busy;
+  logic                          shadow_load;
+  status_t                       status;
+  cfg_t                          cfg;
+  cmd_t                          cmd;
+  logic           [    IRQS-1:0] irq_clear;
+  logic           [    IRQS-1:0] irq_enable;
+  apb_store_req_t                store_req;
+  apb_store_rsp_t                store_rsp;
+
+  amb_regs #(
+    .CHAINS     (CHAINS),
+    .MAX_LEN    (MAX_LEN),
+    .PRPG_W     (PRPG_W),
+    .MISR_W     (MISR_W),
+    .GROUPS     (GROUPS),
+    .CHANNELS   (CHANNELS),
+    .SEEDS      (SEEDS),
+    .INTERVALS  (INTERVALS),
+    .STORE_WORDS(STORE_WORDS)
+  ) dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .psel_i         (psel),
+    .penable_i      (penable),
+    .pwrite_i       (pwrite),
+    .paddr_i        (paddr),
+    .pwdata_i       (pwdata),
+    .pstrb_i        (pstrb),
+    .pprot_i        (pprot),
+    .pready_o       (pready),
+    .prdata_o       (prdata),
+    .pslverr_o      (pslverr),
+    .tdr_req_i      (tdr_req),
+    .tdr_rsp_o      (tdr_rsp),
+    .sm_start_i     (sm_start),
+    .sm_abort_i     (sm_abort),
+    .busy_i         (busy),
+    .shadow_load_i  (shadow_load),
+    .status_i       (status),
+    .cfg_o          (cfg),
+    .cmd_o          (cmd),
+    .irq_clear_o    (irq_clear),
+    .irq_enable_o   (irq_enable),
+    .apb_store_req_o(store_req),
+    .apb_store_rsp_i(store_rsp)
+  );
+
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+
+  longint unsigned rng;
+
+  function automatic int unsigned rand32();
+    rng ^= rng << 13;
+    rng ^= rng >> 7;
+    rng ^= rng << 17;
+    return rng[47:16];
+  endfunction
+
+  function automatic int unsigned below(int unsigned n);
+    return rand32() % n;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return below(100) < percent;
+  endfunction
+
+  // ==========================================================================
+  // Register model
+  // ==========================================================================
+
+  typedef enum int {
+    ACC_NONE,
+    ACC_RO,
+    ACC_WO,
+    ACC_W1C,
+    ACC_RW,
+    ACC_PROGRAM
+  } access_e;
+
+  localparam int unsigned MODEL_WORDS = 128;
+
+  access_e            reg_access    [MODEL_WORDS];
+  logic        [31:0] reg_mask      [MODEL_WORDS];
+  logic        [31:0] reg_reset     [MODEL_WORDS];
+  logic        [31:0] reg_value     [MODEL_WORDS];
+  int unsigned        mapped_offsets[          $];
+
+  function automatic logic [31:0] poly_word(int unsigned n);
+    logic [127:0] poly = default_poly(PRPG_W);
+    return poly[32*n+:32];
+  endfunction
+
+  function automatic logic [31:0] poly_word_mask(int unsigned n);
+    logic [31:0] mask = '0;
+    for (int unsigned b = 0; b < 32; b++) mask[b] = (32 * n + b) < PRPG_W;
+    return mask;
+  endfunction
+
+  task automatic define_reg(int unsigned offset, access_e access, logic [31:0] mask,
+                            logic [31:0] reset);
+    reg_access[offset/4] = access;
+    reg_mask[offset/4]   = mask;
+    reg_reset[offset/4]  = reset;
+    mapped_offsets.push_back(offset);
+  endtask
+
+  // Section 11.1 of the specification, typed in
+  task automatic build_map();
+    for (int unsigned i = 0; i < MODEL_WORDS; i++) reg_access[i] = ACC_NONE;
+    mapped_offsets.delete();
+    define_reg('h000, ACC_RO, '0, '0);
+    define_reg('h004, ACC_RO, '0, '0);
+    define_reg('h008, ACC_RO, '0, '0);
+    define_reg('h00C, ACC_RO, '0, '0);
+    define_reg('h010, ACC_WO, 32'h7, '0);
+    define_reg('h014, ACC_RO, '0, '0);
+    define_reg('h018, ACC_RO, '0, '0);
+    define_reg('h01C, ACC_RO, '0, '0);
+    define_reg('h020, ACC_RO, '0, '0);
+    define_reg('h024, ACC_W1C, 32'hF, '0);
+    define_reg('h028, ACC_RW, 32'hF, '0);
+    define_reg('h02C, ACC_RO, '0, '0);
+    for (int unsigned n = 0; n < 8; n++) define_reg('h030 + 4 * n, ACC_RO, '0, '0);
+    for (int unsigned n = 0; n < 8; n++) define_reg('h050 + 4 * n, ACC_RO, '0, '0);
+    define_reg('h080, ACC_PROGRAM, 32'h00FF_1F3F, GROUP_MASK << 16);
+    define_reg('h084, ACC_PROGRAM, 32'h0000_1FFF, 32'h0000_0010);
+    define_reg('h088, ACC_PROGRAM, 32'h0000_0FFF, 32'h0000_0112);
+    define_reg('h08C, ACC_PROGRAM, 32'h00FF_FFFF, 32'h0024_9249);
+    define_reg('h090, ACC_PROGRAM, 32'h07FF_07FF, 32'h0001_0000);
+    define_reg('h094, ACC_PROGRAM, 32'h01FF_FFFF, 32'h0001_0001);
+    define_reg('h098, ACC_PROGRAM, 32'h01FF_FFFF, 32'h0001_0000);
+    define_reg('h09C, ACC_PROGRAM, 32'h0000_001F, 32'h0000_0001);
+    define_reg('h0A0, ACC_PROGRAM, 32'hFFFF_FFFF, 32'h0100_0100);
+    define_reg('h0A4, ACC_PROGRAM, 32'h0000_FFFF, 32'h0000_0100);
+    define_reg('h0A8, ACC_PROGRAM, 32'hFFFF_FFFF, 32'h0000_0000);
+    for (int unsigned o = 'h0B0; o <= 'h0CC; o += 4) begin
+      define_reg(o, ACC_PROGRAM, 32'h0000_0FFF, '0);
+    end
+    for (int unsigned n = 0; n < 4; n++) begin
+      define_reg('h100 + 4 * n, ACC_PROGRAM, poly_word_mask(n), poly_word(n) & poly_word_mask(n));
+    end
+  endtask
+
+  function automatic access_e access_of(logic [15:0] addr);
+    int unsigned word = addr[15:2];
+    if (addr >= 16'h8000) return ACC_NONE;
+    if (word >= MODEL_WORDS) return ACC_NONE;
+    return reg_access[word];
+  endfunction
+
+  function automatic int unsigned log2_store();
+    int unsigned value = 0;
+    while ((1 << value) < STORE_WORDS) value++;
+    return value;
+  endfunction
+
+  // Read-only values of section 11.1 from the status input
+  function automatic logic [31:0] read_only_value(int unsigned offset);
+    logic [31:0] value = '0;
+    case (offset)
+      'h000: value = 32'h414D_4201;
+      'h004: value = (32'(MAX_LEN) << 16) | 32'(CHAINS);
+      'h008: value = (32'(CHANNELS) << 20) | (32'(GROUPS) << 16) | (32'(MISR_W) << 8) | 32'(PRPG_W);
+      'h00C: value = (32'(log2_store()) << 28) | (32'(INTERVALS) << 16) | 32'(SEEDS);
+      'h014: begin
+        value[0]     = status.busy;
+        value[1]     = status.done;
+        value[3:2]   = status.result;
+        value[5:4]   = status.source;
+        value[6]     = status.halted;
+        value[7]     = status.paused;
+        value[8]     = status.error;
+        value[16:12] = status.state;
+      end
+      'h018: value = {status.fail_valid, 23'd0, status.fail_interval};
+      'h01C: value = {status.interval, status.pattern};
+      'h020: value = {16'd0, status.stalls};
+      'h02C: value = {27'd0, status.err_overflow, status.err_count};
+      default: begin
+        if (offset >= 'h030 && offset < 'h050) value = status.err_log[(offset-'h030)/4];
+        if (offset >= 'h050 && offset < 'h070) value = status.fail_map[32*((offset-'h050)/4)+:32];
+      end
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [15:0] addr);
+    int unsigned offset = {addr[15:2], 2'b00};
+    case (access_of(
+      addr
+    ))
+      ACC_RO:              return read_only_value(offset);
+      ACC_W1C:             return 32'(status.irq_status);
+      ACC_RW, ACC_PROGRAM: return reg_value[offset/4];
+      default:             return '0;
+    endcase
+  endfunction
+
+  function automatic bit model_error(logic [15:0] addr, bit write, bit locked);
+    case (access_of(
+      addr
+    ))
+      ACC_NONE:    return 1'b1;
+      ACC_RO:      return write;
+      ACC_PROGRAM: return write && locked;
+      default:     return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    logic [31:0] mask = '0;
+    for (int unsigned b = 0; b < 4; b++) if (strb[b]) mask[8*b+:8] = 8'hFF;
+    return mask;
+  endfunction
+
+  // Shadow view: fields of section 11.1, groups beyond GROUPS forced to zero
+  function automatic cfg_t model_cfg();
+    cfg_t value = '0;
+    logic [31:0] mode = reg_value['h080/4];
+    logic [31:0] capture = reg_value['h088/4];
+    logic [31:0] shape = reg_value['h08C/4];
+    logic [31:0] hold = reg_value['h090/4];
+    logic [31:0] patterns = reg_value['h094/4];
+    logic [31:0] reseed = reg_value['h098/4];
+    logic [31:0] timeout0 = reg_value['h0A0/4];
+    value.topup               = mode[0];
+    value.plain               = mode[1];
+    value.divider             = mode[3:2];
+    value.double_pulse        = mode[4];
+    value.stagger             = mode[5];
+    value.static_mask_enable  = mode[8];
+    value.pattern_mask_enable = mode[9];
+    value.dump_enable         = mode[10];
+    value.stream_from_store   = mode[11];
+    value.sig_unload          = mode[12];
+    value.group_enable        = mode[23:16] & GROUP_MASK[7:0];
+    value.length              = reg_value['h084/4][12:0];
+    value.settle              = capture[3:0];
+    value.dead                = capture[7:4];
+    value.gap                 = capture[11:8];
+    for (int unsigned g = 0; g < GROUPS; g++) value.k[g] = shape[3*g+:3];
+    value.hold            = hold[10:0];
+    value.stride          = hold[26:16];
+    value.interval_length = patterns[15:0];
+    value.intervals       = patterns[24:16];
+    value.reseed_period   = reseed[15:0];
+    value.seed_count      = reseed[24:16];
+    value.channels        = reg_value['h09C/4][4:0];
+    value.pwr_timeout     = timeout0[15:0];
+    value.quiesce_timeout = timeout0[31:16];
+    value.reset_timeout   = reg_value['h0A4/4][15:0];
+    value.watchdog        = reg_value['h0A8/4];
+    value.seed_base       = reg_value['h0B0/4][11:0];
+    value.gold_base       = reg_value['h0B4/4][11:0];
+    value.dump_base       = reg_value['h0B8/4][11:0];
+    value.smask_base      = reg_value['h0BC/4][11:0];
+    value.pmask_base      = reg_value['h0C0/4][11:0];
+    value.pmask_count     = reg_value['h0C4/4][11:0];
+    value.stream_base     = reg_value['h0C8/4][11:0];
+    value.stream_words    = reg_value['h0CC/4][11:0];
+    for (int unsigned n = 0; n < 4; n++) value.poly[32*n+:32] = reg_value[('h100/4)+n];
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endtask
+
+  // Coverage of the cases the test must reach
+  typedef enum int {
+    COV_RESET_SWEEP,
+    COV_FIRST_CYCLE_ACCESS,
+    COV_RESET_MID_ACCESS,
+    COV_UNMAPPED,
+    COV_RO_WRITE,
+    COV_LOCKED_WRITE,
+    COV_PROGRAM_WRITE,
+    COV_PARTIAL_STROBE_REG,
+    COV_STORE_STROBE_ERROR,
+    COV_STORE_BUSY_ERROR,
+    COV_STORE_BEYOND,
+    COV_STORE_READ,
+    COV_STORE_WRITE,
+    COV_STORE_CONTENTION,
+    COV_TDR_STORE,
+    COV_TDR_ERROR,
+    COV_SAME_CYCLE_COMMIT,
+    COV_SAME_CYCLE_SAME_REG,
+    COV_START_MERGE_2,
+    COV_START_MERGE_3,
+    COV_ABORT_MERGE,
+    COV_CTRL_ALL_BITS,
+    COV_SM_HIGH_AT_RESET,
+    COV_W1C,
+    COV_SHADOW_LOAD,
+    COV_SHADOW_WITH_WRITE,
+    COV_COUNT
+  } cover_e;
+
+  int unsigned covered[COV_COUNT];
+
+  // ==========================================================================
+  // Model of the slave's engines
+  // ==========================================================================
+
+  typedef struct {
+    logic [15:0] addr;
+    bit          write;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+  } op_t;
+
+  typedef enum int {
+    APB_FREE,
+    APB_TAKEN,
+    APB_STORE_WAIT,
+    APB_ANSWER
+  } apb_stage_e;
+
+  typedef enum int {
+    TDR_FREE,
+    TDR_TAKEN,
+    TDR_READ_STAGE,
+    TDR_STORE_WAIT,
+    TDR_ANSWER
+  } tdr_stage_e;
+
+  apb_stage_e         apb_stage;
+  op_t                apb_op;
+  bit                 apb_window_error;
+  bit                 apb_expect_error;
+  logic        [31:0] apb_expect_rdata;
+  int unsigned        apb_take_cycle;
+  bit                 apb_port_free_at_take;
+
+  tdr_stage_e         tdr_stage;
+  op_t                tdr_op;
+  bit                 tdr_expect_error;
+  logic        [31:0] tdr_expect_rdata;
+
+  bit                 port_held;
+  bit                 port_owner_tdr;
+
+  bit                 sm_sampled;
+  bit                 sm_start_prev;
+  bit                 sm_abort_prev;
+
+  cfg_t               shadow;
+  logic        [ 3:0] irq_enable_model;
+
+  // Commands by cycle, one bit per source (0 SM, 1 APB, 2 TDR)
+  localparam int unsigned SLOTS = 8;
+  logic [2:0] start_slot[SLOTS];
+  logic [2:0] abort_slot[SLOTS];
+  logic [2:0] clear_slot[SLOTS];
+  logic [3:0] irq_clear_slot[SLOTS];
+
+  // Lane memory behind the store port
+  logic [31:0] store_lanes[int];
+
+  task automatic reset_model();
+    apb_stage        = APB_FREE;
+    tdr_stage        = TDR_FREE;
+    port_held        = 1'b0;
+    port_owner_tdr   = 1'b0;
+    sm_sampled       = 1'b0;
+    irq_enable_model = '0;
+    for (int unsigned i = 0; i < MODEL_WORDS; i++) reg_value[i] = reg_reset[i];
+    shadow = model_cfg();
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      start_slot[s]     = '0;
+      abort_slot[s]     = '0;
+      clear_slot[s]     = '0;
+      irq_clear_slot[s] = '0;
+    end
+  endtask
+
+  // One register access, performed in model order; returns the error
+  function automatic bit model_commit(op_t op, int unsigned source);
+    int unsigned offset = {op.addr[15:2], 2'b00};
+    logic [31:0] mask;
+    bit error = model_error(op.addr, op.write, busy);
+    if (error || !op.write) return error;
+    mask = strobe_mask(op.strb);
+    case (access_of(
+      op.addr
+    ))
+      ACC_PROGRAM: begin
+        mask &= reg_mask[offset/4];
+        reg_value[offset/4] = (reg_value[offset/4] & ~mask) | (op.wdata & mask);
+        covered[COV_PROGRAM_WRITE]++;
+        if (op.strb != 4'hF) covered[COV_PARTIAL_STROBE_REG]++;
+      end
+      ACC_RW: begin
+        mask &= reg_mask[offset/4];
+        reg_value[offset/4] = (reg_value[offset/4] & ~mask) | (op.wdata & mask);
+        irq_enable_model = reg_value[offset/4][3:0];
+      end
+      ACC_WO: begin
+        if (op.strb[0]) begin
+          int unsigned slot = (cycle + CMD_DELAY) % SLOTS;
+          if (op.wdata[0]) start_slot[slot][source] = 1'b1;
+          if (op.wdata[1]) abort_slot[slot][source] = 1'b1;
+          if (op.wdata[2]) clear_slot[slot][source] = 1'b1;
+          if (op.wdata[2:0] == 3'b111) covered[COV_CTRL_ALL_BITS]++;
+        end
+      end
+      ACC_W1C: begin
+        if (op.strb[0]) begin
+          irq_clear_slot[(cycle+1)%SLOTS] |= op.wdata[3:0];
+          covered[COV_W1C]++;
+        end
+      end
+      default: ;
+    endcase
+    return 1'b0;
+  endfunction
+
+  function automatic bit in_window(logic [15:0] addr);
+    return addr >= 16'h8000;
+  endfunction
+
+  function automatic bit beyond_store(logic [15:0] addr);
+    return ((addr - 16'h8000) >> 3) >= STORE_WORDS;
+  endfunction
+
+  function automatic source_e first_source(logic [2:0] sources);
+    if (sources[0]) return SRC_SM;
+    if (sources[1]) return SRC_APB;
+    if (sources[2]) return SRC_TDR;
+    return SRC_NONE;
+  endfunction
+
+  function automatic int unsigned count_sources(logic [2:0] sources);
+    return int'(sources[0]) + int'(sources[1]) + int'(sources[2]);
+  endfunction
+
+  // ==========================================================================
+  // Checks of one cycle
+  // ==========================================================================
+
+  task automatic check_reset_outputs();
+    if (pready) fail("pready high in reset");
+    if (tdr_rsp.done) fail("TDR done in reset");
+    if (cmd != '0) fail("command in reset");
+    if (irq_clear != '0) fail("irq_clear in reset");
+    if (irq_enable != '0) fail("irq_enable not reset");
+    if (store_req.valid) fail("store request in reset");
+    if (cfg !== shadow) fail("cfg_o differs from the reset shadow");
+  endtask
+
+  task automatic check_outputs();
+    int unsigned slot = cycle % SLOTS;
+    cmd_t expect_cmd = '0;
+
+    // APB answer
+    if (pready != (apb_stage == APB_ANSWER)) begin
+      fail($sformatf("pready %0d, expected %0d", pready, apb_stage == APB_ANSWER));
+    end else if (pready) begin
+      if (pslverr != apb_expect_error || prdata != apb_expect_rdata) begin
+        fail($sformatf(
+             "APB %s %h: pslverr %0d prdata %h, expected %0d %h",
+             apb_op.write ? "write" : "read",
+             apb_op.addr,
+             pslverr,
+             prdata,
+             apb_expect_error,
+             apb_expect_rdata
+             ));
+      end
+    end
+
+    // TDR answer
+    if (tdr_rsp.done != (tdr_stage == TDR_ANSWER)) begin
+      fail($sformatf("TDR done %0d, expected %0d", tdr_rsp.done, tdr_stage == TDR_ANSWER));
+    end else if (tdr_rsp.done) begin
+      if (tdr_rsp.error != tdr_expect_error || tdr_rsp.rdata != tdr_expect_rdata) begin
+        fail($sformatf(
+             "TDR %s %h: error %0d rdata %h, expected %0d %h",
+             tdr_op.write ? "write" : "read",
+             tdr_op.addr,
+             tdr_rsp.error,
+             tdr_rsp.rdata,
+             tdr_expect_error,
+             tdr_expect_rdata
+             ));
+      end
+    end
+
+    // Commands
+    expect_cmd.start        = start_slot[slot] != '0;
+    expect_cmd.start_source = first_source(start_slot[slot]);
+    expect_cmd.abort        = abort_slot[slot] != '0;
+    expect_cmd.abort_source = first_source(abort_slot[slot]);
+    expect_cmd.clear        = clear_slot[slot] != '0;
+    if (cmd != expect_cmd) fail($sformatf("cmd_o %p, expected %p", cmd, expect_cmd));
+    if (count_sources(start_slot[slot]) >= 2) covered[COV_START_MERGE_2]++;
+    if (count_sources(start_slot[slot]) == 3) covered[COV_START_MERGE_3]++;
+    if (count_sources(abort_slot[slot]) >= 2) covered[COV_ABORT_MERGE]++;
+    start_slot[slot] = '0;
+    abort_slot[slot] = '0;
+    clear_slot[slot] = '0;
+
+    if (irq_clear != irq_clear_slot[slot]) begin
+      fail($sformatf("irq_clear_o %b, expected %b", irq_clear, irq_clear_slot[slot]));
+    end
+    irq_clear_slot[slot] = '0;
+
+    if (irq_enable != irq_enable_model) fail("irq_enable_o differs from IRQ_ENABLE");
+    if (cfg !== shadow)
+      fail($sformatf("cfg_o differs from the shadow model\n  %p\n  %p", cfg, shadow));
+  endtask
+
+  // The store port: owner keeps it until ready, APB first when free
+  bit apb_store_answer;
+  bit tdr_store_answer;
+
+  task automatic check_store_port();
+    bit apb_wants = apb_stage == APB_STORE_WAIT;
+    bit tdr_wants = tdr_stage == TDR_STORE_WAIT;
+    bit owner_tdr;
+    op_t op;
+    logic [STORE_AW:0] lane;
+
+    apb_store_answer = 1'b0;
+    tdr_store_answer = 1'b0;
+    if (port_held) owner_tdr = port_owner_tdr;
+    else owner_tdr = !apb_wants;
+    if (!port_held && apb_wants && tdr_wants) covered[COV_STORE_CONTENTION]++;
+
+    if (store_req.valid != (owner_tdr ? tdr_wants : apb_wants)) begin
+      fail(
+        $sformatf(
+        "store request valid %0d, expected %0d", store_req.valid, owner_tdr ? tdr_wants : apb_wants
+        ));
+      return;
+    end
+    if (!store_req.valid) begin
+      if (store_rsp.ready) fail("store ready without a request");
+      port_held = 1'b0;
+      return;
+    end
+
+    op   = owner_tdr ? tdr_op : apb_op;
+    lane = (STORE_AW + 1)'((op.addr - 16'h8000) >> 2);
+    if (store_req.addr != lane || store_req.write != op.write ||
+        (op.write && store_req.wdata != op.wdata)) begin
+      fail($sformatf(
+           "store request %p does not match %s access %h",
+           store_req,
+           owner_tdr ? "TDR" : "APB",
+           op.addr
+           ));
+    end
+
+    port_held      = !store_rsp.ready;
+    port_owner_tdr = owner_tdr;
+    if (!store_rsp.ready) return;
+
+    if (!op.write && store_lanes.exists(
+        int'(lane)
+      ) && store_rsp.rdata != store_lanes[int'(lane)]) begin
+      fail("store responder data lost");
+    end
+    if (op.write) store_lanes[int'(lane)] = op.wdata;
+    if (owner_tdr) begin
+      tdr_store_answer = 1'b1;
+      tdr_expect_error = 1'b0;
+      tdr_expect_rdata = op.write ? '0 : store_rsp.rdata;
+      covered[COV_TDR_STORE]++;
+    end else begin
+      apb_store_answer = 1'b1;
+      apb_expect_error = 1'b0;
+      apb_expect_rdata = op.write ? '0 : store_rsp.rdata;
+      covered[op.write?COV_STORE_WRITE : COV_STORE_READ]++;
+      // The answer comes in the next cycle, so the wait states are cycle - take
+      if (apb_port_free_at_take && (cycle - apb_take_cycle < 1 || cycle - apb_take_cycle > 7)) begin
+        fail($sformatf("store access with %0d wait states", cycle - apb_take_cycle));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Model step of one cycle
+  // ==========================================================================
+
+  task automatic model_cycle();
+    apb_stage_e apb_next = apb_stage;
+    tdr_stage_e tdr_next = tdr_stage;
+    bit apb_commits = 1'b0;
+    bit tdr_commits = 1'b0;
+
+    // Answers of this cycle end the access
+    if (apb_stage == APB_ANSWER) apb_next = APB_FREE;
+    if (tdr_stage == TDR_ANSWER) tdr_next = TDR_FREE;
+
+    // TDR read data comes from the state left by earlier cycles
+    if (tdr_stage == TDR_READ_STAGE) begin
+      if (!tdr_expect_error && !tdr_op.write && !in_window(tdr_op.addr)) begin
+        tdr_expect_rdata = model_read(tdr_op.addr);
+      end else begin
+        tdr_expect_rdata = '0;
+      end
+      tdr_next = TDR_ANSWER;
+    end
+
+    // APB register access, then the TDR access of the same cycle
+    if (apb_stage == APB_TAKEN) begin
+      if (apb_window_error) begin
+        apb_expect_error = 1'b1;
+        apb_expect_rdata = '0;
+      end else begin
+        apb_expect_rdata = (apb_op.write || model_error(apb_op.addr, apb_op.write, busy)) ? '0 :
+          model_read(apb_op.addr);
+        apb_expect_error = model_commit(apb_op, 1);
+        apb_commits = 1'b1;
+        if (apb_expect_error) begin
+          case (access_of(
+            apb_op.addr
+          ))
+            ACC_NONE:    covered[COV_UNMAPPED]++;
+            ACC_RO:      covered[COV_RO_WRITE]++;
+            ACC_PROGRAM: covered[COV_LOCKED_WRITE]++;
+            default:     ;
+          endcase
+        end
+      end
+      apb_next = APB_ANSWER;
+    end
+
+    if (tdr_stage == TDR_TAKEN) begin
+      if (in_window(tdr_op.addr)) begin
+        tdr_expect_error = beyond_store(tdr_op.addr) || (tdr_op.write && busy);
+        tdr_next = tdr_expect_error ? TDR_READ_STAGE : TDR_STORE_WAIT;
+      end else begin
+        tdr_expect_error = model_commit(tdr_op, 2);
+        tdr_commits      = 1'b1;
+        tdr_next         = TDR_READ_STAGE;
+      end
+      if (tdr_expect_error) covered[COV_TDR_ERROR]++;
+    end
+
+    if (apb_commits && tdr_commits) begin
+      covered[COV_SAME_CYCLE_COMMIT]++;
+      if (apb_op.addr[15:2] == tdr_op.addr[15:2] && apb_op.write && tdr_op.write) begin
+        covered[COV_SAME_CYCLE_SAME_REG]++;
+      end
+    end
+
+    // The shadow copy includes the writes of its own cycle
+    if (shadow_load) begin
+      cfg_t next = model_cfg();
+      if ((apb_commits && apb_op.write) || (tdr_commits && tdr_op.write)) begin
+        covered[COV_SHADOW_WITH_WRITE]++;
+      end
+      if (next != shadow) covered[COV_SHADOW_LOAD]++;
+      shadow = next;
+    end
+
+    // Store port
+    check_store_port();
+    if (apb_store_answer) apb_next = APB_ANSWER;
+    if (tdr_store_answer) tdr_next = TDR_ANSWER;
+
+    // Takes
+    if (apb_stage == APB_FREE && psel) begin
+      apb_op.addr           = paddr;
+      apb_op.write          = pwrite;
+      apb_op.wdata          = pwdata;
+      apb_op.strb           = pstrb;
+      apb_take_cycle        = cycle;
+      apb_port_free_at_take = !(port_held && port_owner_tdr) && tdr_stage != TDR_STORE_WAIT;
+      apb_window_error      = 1'b0;
+      apb_next              = APB_TAKEN;
+      if (in_window(paddr)) begin
+        apb_window_error = beyond_store(paddr) || (pwrite && (pstrb != 4'hF || busy));
+        if (beyond_store(paddr)) covered[COV_STORE_BEYOND]++;
+        else if (pwrite && pstrb != 4'hF) covered[COV_STORE_STROBE_ERROR]++;
+        else if (pwrite && busy) covered[COV_STORE_BUSY_ERROR]++;
+        if (!apb_window_error) apb_next = APB_STORE_WAIT;
+      end
+    end
+
+    if (tdr_stage == TDR_FREE && tdr_req.valid) begin
+      tdr_op.addr  = tdr_req.addr;
+      tdr_op.write = tdr_req.write;
+      tdr_op.wdata = tdr_req.wdata;
+      tdr_op.strb  = 4'hF;
+      tdr_next     = TDR_TAKEN;
+    end
+
+    // Safety-manager edges, from the second cycle after reset
+    if (sm_sampled) begin
+      if (sm_start && !sm_start_prev) start_slot[(cycle+1)%SLOTS][0] = 1'b1;
+      if (sm_abort && !sm_abort_prev) abort_slot[(cycle+1)%SLOTS][0] = 1'b1;
+    end else if (sm_start || sm_abort) begin
+      covered[COV_SM_HIGH_AT_RESET]++;
+    end
+    sm_sampled    = 1'b1;
+    sm_start_prev = sm_start;
+    sm_abort_prev = sm_abort;
+
+    apb_stage = apb_next;
+    tdr_stage = tdr_next;
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  typedef enum int {
+    MASTER_IDLE,
+    MASTER_SETUP,
+    MASTER_ACCESS
+  } master_e;
+
+  master_e     master;
+  bit          sweep;
+  int unsigned sweep_index;
+  bit          first_after_reset;
+  int unsigned reset_cycles;
+  bit          tdr_busy;
+  int unsigned store_wait;
+  bit          store_counting;
+  int unsigned busy_run;
+  bit          align_sm;
+
+  function automatic logic [15:0] pick_address();
+    int unsigned r = below(100);
+    logic [15:0] addr;
+    if (r < 45) begin
+      addr = 16'(mapped_offsets[below(mapped_offsets.size())]);
+    end else if (r < 55) begin
+      case (below(
+        6
+      ))
+        0: addr = 16'h0070;
+        1: addr = 16'h00AC;
+        2: addr = 16'h00D0 + 16'(4 * below(12));
+        3: addr = 16'h0110 + 16'(4 * below(60));
+        4: addr = 16'h7FFC;
+        default: addr = 16'(4 * below('h2000));
+      endcase
+    end else if (r < 92 || STORE_WORDS == 4096) begin
+      addr = 16'h8000 + 16'(4 * below(2 * STORE_WORDS));
+    end else begin
+      addr = 16'h8000 + 16'(8 * STORE_WORDS) + 16'(4 * below(2 * (4096 - STORE_WORDS)));
+    end
+    if (chance(15)) addr[1:0] = 2'(below(4));
+    return addr;
+  endfunction
+
+  function automatic logic [31:0] pick_data(logic [15:0] addr);
+    logic [31:0] data = rand32();
+    if (addr[15:2] == 14'h0004) begin
+      // CTRL: mostly single commands, sometimes all three
+      data = chance(70) ? (32'(1) << below(3)) : (chance(50) ? 32'h7 : rand32());
+    end
+    return data;
+  endfunction
+
+  task automatic drive_apb();
+    logic [15:0] addr;
+    bit          write;
+    logic [31:0] data;
+    logic [ 3:0] strb;
+
+    if (master == MASTER_SETUP) begin
+      penable <= 1'b1;
+      master = MASTER_ACCESS;
+      return;
+    end
+    if (master == MASTER_ACCESS && !pready) return;
+
+    // Idle, or the transfer ended in this cycle
+    master = MASTER_IDLE;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    if (!rst_n && !first_after_reset) return;
+
+    if (sweep) begin
+      if (!first_after_reset && !chance(60)) return;
+      addr  = 16'(mapped_offsets[sweep_index]);
+      write = 1'b0;
+      data  = rand32();
+      strb  = '0;
+      sweep_index++;
+      if (sweep_index == mapped_offsets.size()) begin
+        sweep = 1'b0;
+        covered[COV_RESET_SWEEP]++;
+      end
+      if (first_after_reset) covered[COV_FIRST_CYCLE_ACCESS]++;
+    end else begin
+      if (!chance(55)) return;
+      addr  = chance(10) ? 16'h0010 : pick_address();
+      write = chance(55);
+      data  = pick_data(addr);
+      strb  = write ? (chance(80) ? 4'hF : 4'(rand32())) : 4'h0;
+
+      // Line a TDR access up with this one, so both commit together
+      if (!tdr_busy && chance(30)) start_tdr(addr[15:2] == 14'h0004 && chance(60));
+    end
+
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= strb;
+    pprot   <= 3'(rand32());
+    master = MASTER_SETUP;
+  endtask
+
+  task automatic start_tdr(bit control);
+    logic [15:0] addr;
+    int unsigned r = below(100);
+    if (control || r < 25) addr = 16'h0010;
+    else if (r < 35) addr = 16'h0024;
+    else addr = pick_address();
+    tdr_req.valid <= 1'b1;
+    tdr_req.write <= control || chance(60);
+    tdr_req.addr  <= addr;
+    tdr_req.wdata <= pick_data(addr);
+    tdr_busy = 1'b1;
+  endtask
+
+  task automatic drive_tdr();
+    if (!rst_n) begin
+      tdr_req.valid <= 1'b0;
+      tdr_busy = 1'b0;
+      return;
+    end
+    if (tdr_busy) begin
+      if (tdr_rsp.done) begin
+        tdr_req.valid <= 1'b0;
+        tdr_busy = 1'b0;
+      end
+      return;
+    end
+    if (!sweep && chance(8)) start_tdr(1'b0);
+  endtask
+
+  // Ready one to five cycles after a request is first seen
+  task automatic drive_store();
+    store_rsp.ready <= 1'b0;
+    if (!rst_n || !store_req.valid || store_rsp.ready) begin
+      store_counting = 1'b0;
+      return;
+    end
+    if (!store_counting) begin
+      store_counting = 1'b1;
+      store_wait = below(5);
+    end
+    if (store_wait == 0) begin
+      int lane = int'(store_req.addr);
+      store_counting = 1'b0;
+      store_rsp.ready <= 1'b1;
+      if (!store_lanes.exists(lane)) store_lanes[lane] = rand32();
+      store_rsp.rdata <= store_req.write ? rand32() : store_lanes[lane];
+    end else begin
+      store_wait--;
+    end
+  endtask
+
+  task automatic drive_session();
+    // Busy runs, as the sequencer would hold it
+    if (busy_run == 0) begin
+      busy <= !busy;
+      busy_run = busy ? 5 + below(40) : 5 + below(60);
+    end else begin
+      busy_run--;
+    end
+    shadow_load <= rst_n && chance(4);
+    if (chance(6)) sm_start <= !sm_start;
+    if (chance(4)) sm_abort <= !sm_abort;
+
+    // Raise sm_start_i two cycles after a CTRL take, so its command meets the APB one
+    if (align_sm) begin
+      sm_start <= 1'b1;
+      align_sm = 1'b0;
+    end else if (apb_stage == APB_TAKEN && apb_op.addr[15:2] == 14'h0004 && chance(40)) begin
+      sm_start <= 1'b0;
+      align_sm = 1'b1;
+    end
+
+    if (chance(30)) begin
+      status_t value;
+      logic [$bits(status_t)-1:0] bits;
+      for (int unsigned i = 0; i < $bits(status_t); i += 32) bits[i+:32] = rand32();
+      value = status_t'(bits);
+      status <= value;
+    end
+  endtask
+
+  // Reset is asserted and released half a cycle away from the clock edge
+  always @(negedge clk) begin
+    if (reset_cycles != 0) begin
+      rst_n <= 1'b0;
+      reset_cycles--;
+    end else begin
+      rst_n <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Main loop
+  // ==========================================================================
+
+  bit in_reset_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_model();
+      check_reset_outputs();
+      if (master != MASTER_IDLE && !in_reset_prev) covered[COV_RESET_MID_ACCESS]++;
+      sweep         = 1'b1;
+      sweep_index   = 0;
+      in_reset_prev = 1'b1;
+      align_sm      = 1'b0;
+
+      // The master either keeps its transfer or abandons it
+      if (master != MASTER_IDLE && chance(50)) begin
+        master = MASTER_IDLE;
+        psel    <= 1'b0;
+        penable <= 1'b0;
+      end
+
+      // Reset ends at the next falling edge, so the next cycle is the first after it
+      first_after_reset = reset_cycles == 0;
+      drive_apb();
+      first_after_reset = 1'b0;
+    end else begin
+      check_outputs();
+      model_cycle();
+      in_reset_prev = 1'b0;
+      drive_apb();
+
+      // Reset in mid-traffic
+      if (below(1500) == 0) reset_cycles = 1 + below(3);
+    end
+    drive_tdr();
+    drive_store();
+    drive_session();
+    cycle++;
+  end
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    longint unsigned seed = 1;
+    bit missing = 1'b0;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    rng = 64'h9E37_79B9_7F4A_7C15 ^ (seed * 64'hD1B5_4A32_D192_ED03);
+    if (rng == 0) rng = 1;
+
+    build_map();
+    reset_model();
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
+    tdr_req       = '0;
+    sm_start      = 1'b1;
+    sm_abort      = 1'b0;
+    busy          = 1'b0;
+    busy_run      = 10;
+    shadow_load   = 1'b0;
+    status        = '0;
+    store_rsp     = '0;
+    master        = MASTER_IDLE;
+    reset_cycles  = 3;
+    in_reset_prev = 1'b1;
+    for (int c = 0; c < COV_COUNT; c++) covered[c] = 0;
+
+    // A falling edge before the first clock edge resets the flops
+    #0.2 rst_n = 1'b0;
+
+    repeat (CYCLES) @(posedge clk);
+    @(negedge clk);
+
+    for (int c = 0; c < COV_COUNT; c++) begin
+      $display("  %-24s %0d", cover_e'(c), covered[c]);
+      // No address lies beyond a full window
+      if (covered[c] == 0 && !(c == COV_STORE_BEYOND && STORE_WORDS == 4096)) begin
+        $display("ERROR: case %s never reached", cover_e'(c));
+        missing = 1'b1;
+      end
+    end
+    $display("cycles %0d, errors %0d, merges %0d/%0d, same-cycle commits %0d, resets %0d", cycle,
+             errors, covered[COV_START_MERGE_2], covered[COV_START_MERGE_3],
+             covered[COV_SAME_CYCLE_COMMIT], covered[COV_RESET_SWEEP]);
+    if (errors == 0 && !missing) begin
+      $display("PASS amb_regs");
+    end else begin
+      $display("FAIL amb_regs");
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
