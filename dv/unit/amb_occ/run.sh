@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : amb_occ unit test at three group counts
+# ============================================================================
+set -u
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=${BUILD_DIR:-$root/build}/amb_occ
+mkdir -p "$out"
+status=0
+
+# group count and seed of each build
+for run in "1 11" "3 23" "8 37"; do
+  set -- $run
+  name=amb_occ_g$1
+  dir=$out/g$1
+  log=$out/$name.log
+  rm -rf "$dir"
+  if ! verilator --binary --timing --assert -Wno-fatal -j 2 -I"$root/rtl" \
+      "$root/rtl/amb_pkg.sv" "$root/rtl/amb_occ.sv" "$root/dv/unit/amb_occ/amb_occ_tb.sv" \
+      --top-module amb_occ_tb -GGROUPS="$1" -GSEED="$2" --Mdir "$dir" -o sim >"$log" 2>&1; then
+    echo "FAIL $name (build, see $log)"
+    status=1
+    continue
+  fi
+  "$dir/sim" >>"$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "^PASS $name\$" "$log" && ! grep -q "Assertion failed" "$log"; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name (exit $rc, see $log)"
+    status=1
+  fi
+done
+exit $status
