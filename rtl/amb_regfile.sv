@@ -200,7 +200,7 @@ module amb_regfile
     value.settle       = NIBBLE_W'(2);
     value.dead         = NIBBLE_W'(1);
     value.gap          = NIBBLE_W'(1);
-    for (int unsigned g = 0; g < MAX_GROUPS; g++) value.k[g] = K_W'(1);
+    for (int unsigned g = 0; g < GROUPS; g++) value.k[g] = K_W'(1);
     value.stride          = CHAIN_W'(1);
     value.interval_length = 16'd1;
     value.intervals       = COUNT_W'(1);
@@ -287,7 +287,7 @@ module amb_regfile
         value.dump_enable         = image[10];
         value.stream_from_store   = image[11];
         value.sig_unload          = image[12];
-        value.group_enable        = image[23:16];
+        value.group_enable        = image[23:16] & GROUP_MASK;
       end
       KIND_LENGTH:       value.length = image[LEN_W-1:0];
       KIND_CAPTURE: begin
@@ -295,7 +295,10 @@ module amb_regfile
         value.dead   = image[7:4];
         value.gap    = image[11:8];
       end
-      KIND_SHAPE:        value.k = image[MAX_GROUPS*K_W-1:0];
+      KIND_SHAPE: begin
+        value.k = image[MAX_GROUPS*K_W-1:0];
+        for (int unsigned g = GROUPS; g < MAX_GROUPS; g++) value.k[g] = '0;
+      end
       KIND_HOLD: begin
         value.hold   = image[CHAIN_W-1:0];
         value.stride = image[16+:CHAIN_W];

@@ -31,6 +31,7 @@ module tb_amb_regs;
   localparam int unsigned CMD_DELAY = 2;
 
   localparam logic [31:0] GROUP_MASK = 32'((1 << GROUPS) - 1);
+  localparam logic [31:0] SHAPE_MASK = 32'((1 << (3 * GROUPS)) - 1);
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -182,10 +183,10 @@ module tb_amb_regs;
     define_reg('h02C, ACC_RO, '0, '0);
     for (int unsigned n = 0; n < 8; n++) define_reg('h030 + 4 * n, ACC_RO, '0, '0);
     for (int unsigned n = 0; n < 8; n++) define_reg('h050 + 4 * n, ACC_RO, '0, '0);
-    define_reg('h080, ACC_PROGRAM, 32'h00FF_1F3F, GROUP_MASK << 16);
+    define_reg('h080, ACC_PROGRAM, (GROUP_MASK << 16) | 32'h0000_1F3F, GROUP_MASK << 16);
     define_reg('h084, ACC_PROGRAM, 32'h0000_1FFF, 32'h0000_0010);
     define_reg('h088, ACC_PROGRAM, 32'h0000_0FFF, 32'h0000_0112);
-    define_reg('h08C, ACC_PROGRAM, 32'h00FF_FFFF, 32'h0024_9249);
+    define_reg('h08C, ACC_PROGRAM, SHAPE_MASK, 32'h0024_9249 & SHAPE_MASK);
     define_reg('h090, ACC_PROGRAM, 32'h07FF_07FF, 32'h0001_0000);
     define_reg('h094, ACC_PROGRAM, 32'h01FF_FFFF, 32'h0001_0001);
     define_reg('h098, ACC_PROGRAM, 32'h01FF_FFFF, 32'h0001_0000);
