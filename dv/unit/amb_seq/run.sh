@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : amb_seq unit test on three builds
+# ============================================================================
+set -u
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=${BUILD_DIR:-$root/build}/amb_seq
+mkdir -p "$out"
+cd "$root" || exit 2
+
+command -v verilator >/dev/null || { echo "FAIL amb_seq (verilator not found)"; exit 1; }
+
+rtl="rtl/amb_pkg.sv rtl/amb_hs4.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
+status=0
+
+# Build name, seeds, then parameter overrides
+run_build() {
+  local name=$1 seeds=$2
+  shift 2
+  local obj="$out/obj_$name"
+  if ! verilator --binary --timing --assert -j 4 -Irtl $rtl dv/unit/amb_seq/tb_amb_seq.sv \
+      --top-module tb_amb_seq -Mdir "$obj" "$@" >"$out/$name.build.log" 2>&1; then
+    echo "FAIL amb_seq_$name (build, see $out/$name.build.log)"
+    status=1
+    return
+  fi
+  for seed in $seeds; do
+    local log="$out/$name.seed$seed.log"
+    if timeout 600 "$obj/Vtb_amb_seq" +seed="$seed" +verilator+quiet >"$log" 2>&1 &&
+        grep -qx "PASS amb_seq" "$log" && ! grep -qE "ERROR|Assertion failed" "$log"; then
+      echo "PASS amb_seq_${name}_s$seed"
+    else
+      echo "FAIL amb_seq_${name}_s$seed (see $log)"
+      status=1
+    fi
+  done
+}
+
+run_build default "1 2 3"
+run_build small "1 2" -GCHAINS=8 -GMAX_LEN=16 -GPRPG_W=24 -GMISR_W=16 -GGROUPS=1 \
+  -GCHANNELS=1 -GSEEDS=1 -GINTERVALS=1
+run_build large "1 2" -GCHAINS=1024 -GMAX_LEN=4096 -GPRPG_W=128 -GMISR_W=128 \
+  -GCHANNELS=16 -GSEEDS=256 -GINTERVALS=256 -GSTORE_WORDS=4096
+exit "$status"

@@ -1,0 +1,380 @@
+// ============================================================================
+// amb_seq_loop.sv : pattern-loop counters and shift tick generator
+// ============================================================================
+
+module amb_seq_loop
+  import amb_pkg::*;
+#(
+    parameter int unsigned PRPG_W = 64
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    /* verilator lint_off UNUSEDSIGNAL */  // capture, mask and store fields belong to other units
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Sequencer control
+    input logic clear_i,
+    input logic begin_i,
+    input logic run_i,
+    input logic stop_i,
+
+    // Prefetch status of the next load
+    input logic prpg_ready_i,
+    input logic xmask_ready_i,
+
+    output load_ctl_t load_ctl_o,
+    output tick_t     tick_o,
+    output logic      issued_o,
+    output logic      slot_end_o
+);
+
+  `include "amb_assert.svh"
+
+  // ==========================================================================
+  // Warm-up lengths
+  // ==========================================================================
+
+  localparam int unsigned WARM_W = 8;
+  localparam int unsigned PHASE_W = 3;
+  localparam int unsigned ILEN_W = $bits(cfg_i.interval_length);
+  localparam int unsigned PERIOD_W = $bits(cfg_i.reseed_period);
+
+  typedef logic [MAX_CHANNELS:0][WARM_W-1:0] warm_rom_t;
+
+  // ceil(PRPG_W / C) for every channel count C, so no divider is needed
+  function automatic warm_rom_t warm_rom(int unsigned width);
+    warm_rom_t rom;
+    rom[0] = '0;
+    for (int unsigned c = 1; c <= MAX_CHANNELS; c++) begin
+      rom[c] = WARM_W'(ceil_div(width, c));
+    end
+    return rom;
+  endfunction
+
+  localparam warm_rom_t WARMUP = warm_rom(PRPG_W);
+
+  // ==========================================================================
+  // Session constants
+  // ==========================================================================
+
+  logic [   LEN_W-1:0] len_q;
+  logic [   LEN_W-1:0] len_last_q;
+  logic [  ILEN_W-1:0] ilen_last_q;
+  logic [ COUNT_W-1:0] intervals_q;
+  logic [ COUNT_W-1:0] intervals_last_q;
+  logic [PERIOD_W-1:0] reseed_last_q;
+  logic                reseed_on_q;
+  logic [ INDEX_W-1:0] seed_last_q;
+  logic [  WARM_W-1:0] warm_q;
+  logic [ PHASE_W-1:0] phase_last_q;
+  logic                split_on_q;
+  logic [  WARM_W-1:0] warm_cfg;
+  logic [ PHASE_W-1:0] phase_cfg;
+
+  assign warm_cfg = (cfg_i.channels > CHANNEL_W'(MAX_CHANNELS)) ? '0 : WARMUP[cfg_i.channels];
+
+  always_comb begin
+    unique case (cfg_i.divider)
+      2'd0:    phase_cfg = 3'd0;
+      2'd1:    phase_cfg = 3'd1;
+      2'd2:    phase_cfg = 3'd3;
+      default: phase_cfg = 3'd7;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_q            <= '0;
+      len_last_q       <= '0;
+      ilen_last_q      <= '0;
+      intervals_q      <= '0;
+      intervals_last_q <= '0;
+      reseed_last_q    <= '0;
+      reseed_on_q      <= 1'b0;
+      seed_last_q      <= '0;
+      warm_q           <= '0;
+      phase_last_q     <= '0;
+      split_on_q       <= 1'b0;
+    end else if (begin_i) begin
+      len_q            <= cfg_i.length;
+      len_last_q       <= cfg_i.length - 1'b1;
+      ilen_last_q      <= cfg_i.interval_length - 1'b1;
+      intervals_q      <= cfg_i.intervals;
+      intervals_last_q <= cfg_i.intervals - 1'b1;
+      reseed_last_q    <= cfg_i.reseed_period - 1'b1;
+      reseed_on_q      <= (cfg_i.reseed_period != '0) && !cfg_i.topup;
+      seed_last_q      <= INDEX_W'(cfg_i.seed_count - 1'b1);
+      warm_q           <= cfg_i.topup ? warm_cfg : '0;
+      phase_last_q     <= phase_cfg;
+      split_on_q       <= (cfg_i.hold != '0) && !cfg_i.topup;
+    end
+  end
+
+  // ==========================================================================
+  // Load counters
+  // ==========================================================================
+
+  // The counters describe load q, the next one to be issued, as
+  // q = int*I + pos and q = m*R + reseed_pos, so no divider is needed.
+  logic      [PATTERN_W-1:0] pattern_q;
+  logic                      zero_q;
+  logic      [   ILEN_W-1:0] pos_q;
+  logic      [  COUNT_W-1:0] int_q;
+  logic      [  INDEX_W-1:0] unload_int_q;
+  logic      [ PERIOD_W-1:0] reseed_pos_q;
+  logic      [  INDEX_W-1:0] seed_q;
+
+  logic                      pos_wrap;
+  logic                      reseed_wrap;
+  logic                      seed_wrap;
+  logic                      at_final;
+  logic                      next_final;
+  logic      [  INDEX_W-1:0] seed_after;
+  load_ctl_t                 fields;
+
+  assign pos_wrap    = pos_q == ilen_last_q;
+  assign reseed_wrap = reseed_pos_q == reseed_last_q;
+  assign seed_wrap   = seed_q == seed_last_q;
+  assign at_final    = int_q == intervals_q;
+  assign next_final  = (int_q == intervals_last_q) && pos_wrap;
+  assign seed_after  = seed_wrap ? '0 : seed_q + 1'b1;
+
+  always_comb begin
+    fields                 = '0;
+    fields.load_start      = 1'b1;
+    fields.pattern         = pattern_q;
+    fields.first_load      = zero_q;
+    fields.final_unload    = at_final;
+    fields.reseed          = reseed_on_q && (reseed_pos_q == '0) && !zero_q && !at_final;
+    fields.seed_index      = seed_q;
+    fields.interval_end    = !zero_q && (pos_q == '0);
+    fields.interval        = unload_int_q;
+    fields.next_reseed     = reseed_on_q && reseed_wrap && !next_final && !at_final;
+    fields.next_seed_index = reseed_wrap ? seed_after : seed_q;
+    fields.split           = split_on_q && (zero_q || at_final);
+  end
+
+  // ==========================================================================
+  // Load issue
+  // ==========================================================================
+
+  load_ctl_t load_ctl_d;
+  load_ctl_t load_ctl_q;
+  logic      pending_q;
+  logic      issued_q;
+  logic      slot_end;
+  logic      arm;
+  logic      issue;
+
+  assign arm   = slot_end && !load_ctl_q.final_unload;
+  assign issue = (pending_q || arm) && prpg_ready_i && xmask_ready_i && !stop_i;
+
+  always_comb begin
+    load_ctl_d               = load_ctl_q;
+    load_ctl_d.session_start = 1'b0;
+    load_ctl_d.load_start    = 1'b0;
+    if (clear_i) begin
+      load_ctl_d = '0;
+    end else if (begin_i) begin
+      load_ctl_d                 = '0;
+      load_ctl_d.session_start   = 1'b1;
+      load_ctl_d.next_reseed     = 1'b1;
+      load_ctl_d.next_seed_index = '0;
+    end else if (issue) begin
+      load_ctl_d = fields;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_ctl_q   <= '0;
+      pending_q    <= 1'b0;
+      issued_q     <= 1'b0;
+      pattern_q    <= '0;
+      zero_q       <= 1'b1;
+      pos_q        <= '0;
+      int_q        <= '0;
+      unload_int_q <= '0;
+      reseed_pos_q <= '0;
+      seed_q       <= '0;
+    end else begin
+      load_ctl_q <= load_ctl_d;
+
+      // Ready is sampled from the cycle after session_start, when it refers to load 0
+      if (stop_i || clear_i || begin_i || issue) begin
+        pending_q <= 1'b0;
+      end else if (arm || load_ctl_q.session_start) begin
+        pending_q <= 1'b1;
+      end
+
+      if (stop_i || clear_i || run_i) begin
+        issued_q <= 1'b0;
+      end else if (issue) begin
+        issued_q <= 1'b1;
+      end
+
+      if (clear_i || begin_i) begin
+        pattern_q    <= '0;
+        zero_q       <= 1'b1;
+        pos_q        <= '0;
+        int_q        <= '0;
+        unload_int_q <= '0;
+        reseed_pos_q <= '0;
+        seed_q       <= '0;
+      end else if (issue) begin
+        pattern_q    <= pattern_q + 1'b1;
+        zero_q       <= 1'b0;
+        pos_q        <= pos_wrap ? '0 : pos_q + 1'b1;
+        int_q        <= pos_wrap ? int_q + 1'b1 : int_q;
+        unload_int_q <= INDEX_W'(int_q);
+        if (!reseed_on_q || reseed_wrap) begin
+          reseed_pos_q <= '0;
+        end else begin
+          reseed_pos_q <= reseed_pos_q + 1'b1;
+        end
+        if (reseed_on_q && reseed_wrap) begin
+          seed_q <= seed_after;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tick generator
+  // ==========================================================================
+
+  // A load is WARMUP warm-up ticks (top-up, not on the final unload), then
+  // one pass of L ticks, or two for a split load, all d cycles apart.
+  logic                active_q;
+  logic                done_q;
+  logic  [PHASE_W-1:0] phase_q;
+  logic  [ WARM_W-1:0] warm_left_q;
+  logic  [  LEN_W-1:0] left_q;
+  logic                inner_q;
+  logic                split_q;
+  logic                force_q;
+  tick_t               tick_q;
+  tick_t               tick_d;
+
+  logic                step;
+  logic                fire;
+  logic  [ WARM_W-1:0] warm_init;
+  logic                warm_now;
+  logic                pass_end;
+  logic                last_now;
+
+  assign warm_init = load_ctl_q.final_unload ? '0 : warm_q;
+  assign step      = active_q && (phase_q == phase_last_q);
+  assign fire      = (run_i || step) && !stop_i;
+  assign slot_end  = done_q && (phase_q == phase_last_q);
+  assign warm_now  = run_i ? (warm_init != '0) : (warm_left_q != '0);
+  assign pass_end  = !run_i && !warm_now && (left_q == LEN_W'(1));
+  assign last_now  = pass_end && (!split_q || inner_q);
+
+  always_comb begin
+    tick_d = '0;
+    if (fire) begin
+      tick_d.tick         = 1'b1;
+      tick_d.warmup       = warm_now;
+      tick_d.force_gate   = force_q && !warm_now;
+      tick_d.inner_pass   = !run_i && inner_q;
+      tick_d.last         = last_now;
+      tick_d.observe      = !warm_now && !load_ctl_q.first_load;
+      tick_d.interval_end = last_now && load_ctl_q.interval_end;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q    <= 1'b0;
+      done_q      <= 1'b0;
+      phase_q     <= '0;
+      warm_left_q <= '0;
+      left_q      <= '0;
+      inner_q     <= 1'b0;
+      split_q     <= 1'b0;
+      force_q     <= 1'b0;
+      tick_q      <= '0;
+    end else begin
+      tick_q <= tick_d;
+      if (fire) begin
+        phase_q <= '0;
+      end else if (active_q || done_q) begin
+        phase_q <= phase_q + 1'b1;
+      end
+
+      if (stop_i || clear_i) begin
+        active_q    <= 1'b0;
+        done_q      <= 1'b0;
+        warm_left_q <= '0;
+        left_q      <= '0;
+        inner_q     <= 1'b0;
+        split_q     <= 1'b0;
+      end else if (run_i) begin
+        active_q <= 1'b1;
+        done_q   <= 1'b0;
+        inner_q  <= 1'b0;
+        split_q  <= load_ctl_q.split;
+        if (warm_init != '0) begin
+          warm_left_q <= warm_init - 1'b1;
+          left_q      <= len_q;
+        end else begin
+          warm_left_q <= '0;
+          left_q      <= len_last_q;
+        end
+      end else if (step) begin
+        if (warm_left_q != '0) begin
+          warm_left_q <= warm_left_q - 1'b1;
+        end else if (!pass_end) begin
+          left_q <= left_q - 1'b1;
+        end else if (!last_now) begin
+          inner_q <= 1'b1;
+          left_q  <= len_q;
+        end else begin
+          active_q <= 1'b0;
+          done_q   <= 1'b1;
+        end
+      end else if (slot_end) begin
+        done_q <= 1'b0;
+      end
+
+      if (clear_i || begin_i) begin
+        force_q <= begin_i;
+      end else if (fire && !warm_now) begin
+        force_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign load_ctl_o = load_ctl_q;
+  assign tick_o     = tick_q;
+  assign issued_o   = issued_q;
+  assign slot_end_o = slot_end;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `AMB_ASSERT(LoopRunNeedsIssue, run_i |-> (issued_q && !active_q && !done_q))
+  `AMB_ASSERT(LoopNoIssueInLoad, issue |-> !active_q)
+  `AMB_ASSERT(LoopOneLoadAhead, issue |-> !issued_q)
+  `AMB_ASSERT(LoopActiveDoneExclusive, !(active_q && done_q))
+  `AMB_ASSERT(LoopPosInRange, !zero_q |-> (pos_q <= ilen_last_q))
+  `AMB_ASSERT(LoopNoLoadPastFinal, issue |-> (int_q <= intervals_q))
+  `AMB_ASSERT(LoopStopQuiet, stop_i |=> !tick_q.tick)
+  `AMB_ASSERT_KNOWN(LoopTickKnown, tick_o)
+  `AMB_ASSERT_KNOWN(LoopLoadCtlKnown, load_ctl_o)
+
+  `AMB_COVER(LoopReseedOnIntervalLast, issue && fields.reseed && pos_wrap)
+  `AMB_COVER(LoopSplitLoad, issue && fields.split)
+  `AMB_COVER(LoopWarmup, tick_d.warmup)
+
+endmodule
