@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : build and run the amb_misr unit test
+# ============================================================================
+set -u
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=${BUILD_DIR:-$root/build}/amb_misr
+mkdir -p "$out"
+cd "$root" || exit 2
+
+command -v verilator >/dev/null || { echo "FAIL amb_misr (verilator not found)"; exit 1; }
+
+# MISR_W INTERVALS SEED
+builds=(
+  "64 64 21"
+  "16 1 22"
+  "128 256 23"
+  "65 8 24"
+  "17 5 25"
+)
+
+run_one() {
+  local misr=$1 intervals=$2 seed=$3
+  local name="amb_misr_${misr}_${intervals}"
+  local dir="$out/$name"
+  mkdir -p "$dir"
+  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -j 4 -Irtl \
+      -GMISR_W="$misr" -GINTERVALS="$intervals" -GSEED="$seed" \
+      --top-module tb_amb_misr -Mdir "$dir/obj" \
+      rtl/amb_pkg.sv rtl/amb_misr.sv dv/unit/amb_misr/tb_amb_misr.sv >"$dir/build.log" 2>&1; then
+    echo "FAIL $name (build, see $dir/build.log)"
+    return
+  fi
+  if "$dir/obj/Vtb_amb_misr" >"$dir/sim.log" 2>&1 && grep -q "^PASS $name" "$dir/sim.log"; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name (see $dir/sim.log)"
+  fi
+}
+
+results=$(for b in "${builds[@]}"; do run_one $b & done; wait)
+echo "$results" | sort
+if echo "$results" | grep -q "^FAIL"; then
+  exit 1
+fi
+exit 0

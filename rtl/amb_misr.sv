@@ -1,0 +1,338 @@
+// ============================================================================
+// amb_misr.sv : MISR, interval signatures, golden compare and dump
+// ============================================================================
+
+`include "amb_assert.svh"
+
+module amb_misr
+  import amb_pkg::*;
+#(
+    parameter int unsigned MISR_W    = 64,
+    parameter int unsigned INTERVALS = 64
+) (
+    input  logic                     clk_i,
+    // Reset also gates the assertions, which Verilator takes for a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                     rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Shared structs, of which only some fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                     cfg_i,
+    input  load_ctl_t                load_ctl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [MISR_W-1:0] comp_i,
+    input  logic                     comp_valid_i,
+    input  logic                     comp_interval_end_i,
+    output bank_req_t                gold_req_o,
+    input  bank_rsp_t                gold_rsp_i,
+    output bank_req_t                dump_req_o,
+    // A write port sees only its grants
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bank_rsp_t                dump_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output sig_report_t              sig_report_o,
+    output logic                     idle_o
+);
+
+  if (MISR_W < 16 || MISR_W > MAX_MISR_W) begin : g_bad_misr
+    $error("MISR_W out of range");
+  end
+  if (INTERVALS < 1 || INTERVALS > MAX_INTERVALS) begin : g_bad_intervals
+    $error("INTERVALS out of range");
+  end
+  if (MEM_LATENCY < 2) begin : g_bad_latency
+    $error("the tag pipeline needs a read latency of at least two cycles");
+  end
+
+  // ==========================================================================
+  // Build constants
+  // ==========================================================================
+
+  localparam int unsigned SIG_WORDS = words_of(MISR_W);
+  localparam int unsigned WORD_SHIFT = (SIG_WORDS > 1) ? 1 : 0;
+  localparam int unsigned LAT = MEM_LATENCY;
+  localparam int unsigned PAD_W = SIG_WORDS * STORE_DW;
+
+  localparam logic [MAX_PRPG_W-1:0] POLY_TABLE = default_poly(MISR_W);
+  localparam logic [MISR_W-1:0] POLY = POLY_TABLE[MISR_W-1:0];
+
+  // ==========================================================================
+  // MISR
+  // ==========================================================================
+
+  logic [MISR_W-1:0] misr_q;
+  logic [MISR_W-1:0] misr_next;
+  logic              capture;
+
+  // m'[i] = m[i+1] ^ (Q[i] & m[0]) ^ x[i], with m[MISR_W] = 0
+  assign misr_next = {1'b0, misr_q[MISR_W-1:1]} ^ (POLY & {MISR_W{misr_q[0]}}) ^ comp_i;
+  assign capture   = comp_valid_i && comp_interval_end_i && !load_ctl_i.session_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      misr_q <= '0;
+    end else if (load_ctl_i.session_start) begin
+      misr_q <= '0;
+    end else if (comp_valid_i) begin
+      misr_q <= comp_interval_end_i ? '0 : misr_next;
+    end
+  end
+
+  // ==========================================================================
+  // Signature holding register
+  // ==========================================================================
+
+  logic [   MISR_W-1:0] sig_q;
+  logic [    PAD_W-1:0] sig_words;
+  logic                 sig_valid_q;
+  logic [  INDEX_W-1:0] sig_interval_q;
+  logic [  INDEX_W-1:0] sig_count_q;
+
+  logic [   MISR_W-1:0] gold_q;
+  logic [SIG_WORDS-1:0] gold_have_q;
+  logic [  INDEX_W-1:0] gold_interval_q;
+  logic                 gold_ready;
+  logic                 compare;
+
+  assign sig_words  = PAD_W'(sig_q);
+  assign gold_ready = gold_have_q == '1;
+  assign compare    = sig_valid_q && gold_ready && !load_ctl_i.session_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sig_q          <= '0;
+      sig_valid_q    <= 1'b0;
+      sig_interval_q <= '0;
+      sig_count_q    <= '0;
+    end else if (load_ctl_i.session_start) begin
+      sig_valid_q <= 1'b0;
+      sig_count_q <= '0;
+    end else if (capture) begin
+      sig_q          <= misr_next;
+      sig_valid_q    <= 1'b1;
+      sig_interval_q <= sig_count_q;
+      sig_count_q    <= sig_count_q + INDEX_W'(1);
+    end else if (compare) begin
+      sig_valid_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Compare and report
+  // ==========================================================================
+
+  sig_report_t report_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      report_q.valid <= compare;
+      if (compare) begin
+        report_q.interval <= sig_interval_q;
+        report_q.fail     <= sig_q != gold_q;
+      end
+    end
+  end
+
+  assign sig_report_o = report_q;
+
+  // ==========================================================================
+  // Golden fetch
+  // ==========================================================================
+
+  // A golden request waits in want_q while the previous golden is still held
+  // for its compare, which ends within a few cycles of that signature.
+  logic                             want_q;
+  logic [ INDEX_W-1:0]              want_interval_q;
+  logic                             launch;
+  logic [STORE_AW-1:0]              gold_word;
+
+  logic [   BANKS-1:0]              gold_pend_q;
+  logic [   BANKS-1:0][BANK_AW-1:0] gold_addr_q;
+  logic [   BANKS-1:0]              gold_offset_q;
+  logic [   BANKS-1:0]              gold_discard_q;
+  logic [   BANKS-1:0]              gold_granted;
+  logic [   BANKS-1:0][    LAT-1:0] inflight_q;
+  logic [   BANKS-1:0][    LAT-1:0] keep_q;
+  logic [   BANKS-1:0][    LAT-1:0] tag_q;
+  logic                             gold_busy;
+
+  assign gold_busy = (gold_pend_q != '0) || ((inflight_q & keep_q) != '0);
+  assign launch    = want_q && !gold_busy && gold_have_q == '0 && !load_ctl_i.session_start;
+  assign gold_word = cfg_i.gold_base + (STORE_AW'(want_interval_q) << WORD_SHIFT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q          <= 1'b0;
+      want_interval_q <= '0;
+      gold_interval_q <= '0;
+    end else begin
+      if (launch) begin
+        want_q          <= 1'b0;
+        gold_interval_q <= want_interval_q;
+      end
+      if (load_ctl_i.load_start && load_ctl_i.interval_end) begin
+        want_q          <= 1'b1;
+        want_interval_q <= load_ctl_i.interval;
+      end
+      if (load_ctl_i.session_start) want_q <= 1'b0;
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_gold_bank
+    logic word_offset;
+    logic used;
+
+    // Word w of the signature sits in bank (base + w) mod 2
+    assign word_offset         = gold_word[0] ^ 1'(b);
+    assign used                = (SIG_WORDS > 1) || (gold_word[0] == 1'(b));
+
+    assign gold_granted[b]     = gold_pend_q[b] && gold_rsp_i[b].gnt;
+
+    assign gold_req_o[b].valid = gold_pend_q[b];
+    assign gold_req_o[b].write = 1'b0;
+    assign gold_req_o[b].addr  = gold_addr_q[b];
+    assign gold_req_o[b].wdata = '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gold_pend_q[b]    <= 1'b0;
+        gold_addr_q[b]    <= '0;
+        gold_offset_q[b]  <= 1'b0;
+        gold_discard_q[b] <= 1'b0;
+        inflight_q[b]     <= '0;
+        keep_q[b]         <= '0;
+        tag_q[b]          <= '0;
+      end else begin
+        inflight_q[b] <= {inflight_q[b][LAT-2:0], gold_granted[b]};
+        keep_q[b] <= {
+          keep_q[b][LAT-2:0], gold_granted[b] && !gold_discard_q[b] && !load_ctl_i.session_start
+        };
+        tag_q[b] <= {tag_q[b][LAT-2:0], gold_offset_q[b]};
+        if (load_ctl_i.session_start) keep_q[b][LAT-1:1] <= '0;
+
+        // A request in progress at session start is finished and dropped
+        if (gold_granted[b]) begin
+          gold_pend_q[b]    <= 1'b0;
+          gold_discard_q[b] <= 1'b0;
+        end else if (load_ctl_i.session_start && gold_pend_q[b]) begin
+          gold_discard_q[b] <= 1'b1;
+        end
+
+        if (launch && used) begin
+          gold_pend_q[b]   <= 1'b1;
+          gold_offset_q[b] <= word_offset;
+          gold_addr_q[b]   <= gold_word[STORE_AW-1:1] + BANK_AW'(gold_word[0] && b == 0);
+        end
+      end
+    end
+  end
+
+  // Returned golden words
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gold_q      <= '0;
+      gold_have_q <= '0;
+    end else if (load_ctl_i.session_start || compare) begin
+      gold_have_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (inflight_q[b][LAT-1] && keep_q[b][LAT-1]) begin
+          for (int unsigned w = 0; w < SIG_WORDS; w++) begin
+            if (tag_q[b][LAT-1] == 1'(w)) begin
+              gold_have_q[w] <= 1'b1;
+              for (int unsigned i = 0; i < STORE_DW; i++) begin
+                if (w * STORE_DW + i < MISR_W) gold_q[w*STORE_DW+i] <= gold_rsp_i[b].rdata[i];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Signature dump
+  // ==========================================================================
+
+  logic [STORE_AW-1:0]              dump_word;
+  logic [   BANKS-1:0]              dump_pend_q;
+  logic [   BANKS-1:0][BANK_AW-1:0] dump_addr_q;
+  logic [   BANKS-1:0]              dump_offset_q;
+
+  assign dump_word = cfg_i.dump_base + (STORE_AW'(sig_count_q) << WORD_SHIFT);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_dump_bank
+    logic word_offset;
+    logic used;
+
+    assign word_offset         = dump_word[0] ^ 1'(b);
+    assign used                = (SIG_WORDS > 1) || (dump_word[0] == 1'(b));
+
+    assign dump_req_o[b].valid = dump_pend_q[b];
+    assign dump_req_o[b].write = 1'b1;
+    assign dump_req_o[b].addr  = dump_addr_q[b];
+    assign dump_req_o[b].wdata = sig_words[STORE_DW*dump_offset_q[b]+:STORE_DW];
+
+    // Writes in progress finish even across a session start
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dump_pend_q[b]   <= 1'b0;
+        dump_addr_q[b]   <= '0;
+        dump_offset_q[b] <= 1'b0;
+      end else begin
+        if (dump_pend_q[b] && dump_rsp_i[b].gnt) dump_pend_q[b] <= 1'b0;
+        if (capture && cfg_i.dump_enable && used) begin
+          dump_pend_q[b]   <= 1'b1;
+          dump_offset_q[b] <= word_offset;
+          dump_addr_q[b]   <= dump_word[STORE_AW-1:1] + BANK_AW'(dump_word[0] && b == 0);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Idle
+  // ==========================================================================
+
+  // A golden that waits for its signature is not pending work
+  assign idle_o = !sig_valid_q && !want_q && !gold_busy && dump_pend_q == '0;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_check
+    `AMB_ASSERT(GoldHeldUntilGrant,
+                (gold_req_o[b].valid && !gold_rsp_i[b].gnt) |=> (gold_req_o[b].valid && $stable(
+                    gold_req_o[b].addr
+                )))
+    `AMB_ASSERT(DumpHeldUntilGrant,
+                (dump_req_o[b].valid && !dump_rsp_i[b].gnt) |=> (dump_req_o[b].valid && $stable(
+                    dump_req_o[b].addr
+                ) && $stable(
+                    dump_req_o[b].wdata
+                )))
+    `AMB_ASSERT(GoldDataWhenExpected, gold_rsp_i[b].rvalid == inflight_q[b][LAT-1])
+    `AMB_ASSERT(DumpNeverReturnsData, !dump_rsp_i[b].rvalid)
+    `AMB_ASSERT(GoldGrantOnlyWhenRequested, gold_rsp_i[b].gnt |-> gold_req_o[b].valid)
+    `AMB_ASSERT(DumpGrantOnlyWhenRequested, dump_rsp_i[b].gnt |-> dump_req_o[b].valid)
+  end
+
+  `AMB_ASSERT(SignatureNotOverwritten, capture |-> (!sig_valid_q && dump_pend_q == '0))
+  `AMB_ASSERT(
+      GoldenRequestNotOverwritten,
+      (load_ctl_i.load_start && load_ctl_i.interval_end && !load_ctl_i.session_start) |-> !want_q)
+  `AMB_ASSERT(GoldenMatchesSignature, compare |-> (gold_interval_q == sig_interval_q))
+  `AMB_ASSERT(IntervalInRange, capture |-> (32'(sig_count_q) < INTERVALS))
+  `AMB_ASSERT_KNOWN(ReportValidKnown, sig_report_o.valid)
+  `AMB_ASSERT_KNOWN(IdleKnown, idle_o)
+
+  `AMB_COVER(GoldenBeforeSignature, capture && gold_ready)
+  `AMB_COVER(GoldenAfterSignature, compare && !$past(gold_ready))
+  `AMB_COVER(GoldenRequestWaited, want_q && !launch && !load_ctl_i.session_start)
+  `AMB_COVER(DumpBackpressure, dump_pend_q != '0 && $past(dump_pend_q != '0))
+  `AMB_COVER(Mismatch, sig_report_o.valid && sig_report_o.fail)
+
+endmodule
