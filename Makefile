@@ -9,7 +9,7 @@ export BUILD_DIR
 
 PIP_PACKAGES := galois==0.4.12 kyupy==0.0.5
 
-.PHONY: all setup lint elab test ci synth pnr clean
+.PHONY: all setup lint elab test mutants ci synth pnr clean
 
 all: ci
 
@@ -32,6 +32,9 @@ elab:
 
 test:
 	bash scripts/test.sh
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
 
 ci:
 	bash scripts/ci.sh

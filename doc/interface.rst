@@ -295,10 +295,11 @@ The sequencer then performs the steps below in order.
    the static mask and seed 0 from the store, fills the CSR, raises
    ``scan_en_o`` and starts the pattern loop after ``SETTLE`` cycles.
 5. It runs the pattern loop (section 4).
-6. After the final unload, and once the last interval has been compared and
-   dumped, it drops ``scan_en_o`` and ``test_mode_o``, raises
-   ``tile_reset_req_o``, waits for ``tile_reset_ack_i``, drops
-   ``tile_reset_req_o`` and ``isolate_o`` in the same cycle.
+6. It drops ``scan_en_o`` ``d`` cycles after the last tick of the final
+   unload. Once the last interval has been compared and dumped, it drops
+   ``test_mode_o``, raises ``tile_reset_req_o``, waits for
+   ``tile_reset_ack_i``, and drops ``tile_reset_req_o`` and ``isolate_o`` in
+   the same cycle.
 7. It drops ``quiesce_req_o`` and ``pwr_req_o``, posts the result and
    returns to idle.
 
@@ -413,12 +414,15 @@ and 0 disables it. The action for each event is listed below.
    * - abort while idle or in the cycle the result is posted
      - ignored
    * - tile-reset timeout
-     - result incomplete posted at once with ``ERR_RESET_TIMEOUT``, ``tile_reset_req_o`` and ``isolate_o`` stay high, the sequencer halts (``STATUS.halted``)
+     - result posted at once with ``ERR_RESET_TIMEOUT`` (fail when an interval failed, else incomplete), ``tile_reset_req_o`` and ``isolate_o`` stay high, the sequencer halts (``STATUS.halted``)
 
 In the halted state only ``tile_reset_ack_i`` or ``rst_ni`` releases
 ``isolate_o``. CTRL ``clear`` restarts the wait with a fresh timeout. When the
 acknowledge arrives, step 6 and step 7 complete without posting a second
 result. A start while halted is refused.
+
+An abort and a start in one CTRL write abort the new session. The power
+grant is checked before every load, load 0 and the final unload included.
 
 An abort reaches idle within 64 cycles of the request when the tile
 acknowledges reset within 16 cycles and the power and quiesce
@@ -793,7 +797,9 @@ new value.
 Registers are 32 bits at word-aligned byte addresses (``PADDR[1:0]`` is
 ignored). A register access completes with exactly one wait state. An
 access to an unmapped address below ``0x8000`` or a write to a read-only
-register ends with PSLVERR and has no effect. Reserved bits read as zero.
+register ends with PSLVERR and has no effect. Reserved bits read as zero,
+and the GROUP_ENABLE and SHAPE fields of groups at or above ``GROUPS`` are
+reserved.
 
 Programming registers (``0x080`` to ``0x1FF``) are locked from the accepted
 start until the sequencer is idle again. A write while locked ends with
@@ -902,7 +908,7 @@ The register map is listed below.
      - SHAPE
      - RW, locked
      - 3 bits per group from bit 0: ``k`` of group ``g`` in ``3g+2:3g``
-     - 0x249249 (k = 1)
+     - k = 1 for every existing group (0x249249 with 8 groups)
    * - 0x090
      - HOLD
      - RW, locked
@@ -1002,23 +1008,34 @@ wait while it is halted. Otherwise it has no effect.
 =====================
 
 The TDR is 50 bits, shifted least significant bit first. Bits 31 to 0 hold
-data, bits 47 to 32 an APB byte address, bit 48 the write flag and bit 49
-the error flag on capture (ignored on update).
+data, bits 47 to 32 an APB byte address and bit 48 the write flag. On
+capture, bit 49 holds the error flag of the last command.
 
 On Update-DR a command is performed as an APB access at that address (write
 when bit 48 is set, else read), with the same locks and errors. On the next
 Capture-DR the register loads the data read by the last read (zero after a
-write), the address of the last command and its error flag. Update-DR is
-acted on only when Capture-DR has been seen since the last ``rst_ni`` or
-``tap_reset_i``, so a reset in mid-shift never performs a partial command.
+write or an error), the address and write flag of the last command and its
+error flag. A command still in progress at Capture-DR is captured with the
+error flag set and zero data, and an Update-DR while a command is in
+progress records the new command with the error flag and performs nothing.
+Update-DR is acted on only when Capture-DR has been seen since the last
+``rst_ni`` or ``tap_reset_i``, so a reset in mid-shift never performs a
+partial command.
 
-``tck_i``, ``tdi_i`` and the four state inputs are synchronized by two flops
-and TCK edges are detected in ``clk_i``, which requires TCK at most
-``clk_i/8``. ``tdo_o`` changes after each synchronized falling edge of TCK,
-presenting the next bit a whole TCK period before the TAP samples it, and
-presents bit 0 of the captured value while Capture-DR is seen. An APB access
-and a TDR access performed in the same cycle are both performed, APB first.
-``tap_reset_i`` clears the TDR alone.
+``tck_i``, ``tdi_i`` and the five state inputs are synchronized by two flops
+and TCK edges are detected in ``clk_i``. Each TCK high and low phase must
+last at least 4 ``clk_i`` cycles (TCK at most ``clk_i/8``). The state inputs
+are latched at the synchronized falling edge of TCK and acted on at the next
+rising edge (capture, shift), ``tdi_i`` is taken at the rising edge, and
+Update-DR is acted on at the falling edge inside Update-DR. ``tdo_o`` changes
+after each synchronized falling edge, presenting the next bit a whole TCK
+period before the TAP samples it, and presents bit 0 of the captured value
+while Capture-DR is seen. A register access completes in about 4 cycles and a
+store access in at most 16, so at ``clk_i/8`` a store read needs one
+Run-Test/Idle cycle before the next Capture-DR. An APB access and a TDR
+access performed in the same cycle are both performed, APB first.
+``tap_reset_i`` clears the TDR alone, and a command already in progress
+completes with its response discarded.
 
 13 Status and safety manager
 ============================
@@ -1049,7 +1066,7 @@ error sets the overflow flag and is not stored. The codes are listed below.
      - load number, bits 15:0
    * - 0x05
      - ERR_ABORT
-     - abort source in bits 1:0, 0 when idle
+     - abort source in bits 1:0
    * - 0x06
      - ERR_WATCHDOG
      - load number, bits 15:0

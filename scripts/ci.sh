@@ -14,6 +14,8 @@ for step in lint elab test; do
   echo "== $step"
   bash "scripts/$step.sh" | tee -a "$summary"
 done
+echo "== mutants"
+python3 scripts/mutants.py run | bash scripts/known.sh | tee -a "$summary"
 
 passed=$(grep -c '^PASS ' "$summary")
 failed=$(grep -c '^FAIL ' "$summary")

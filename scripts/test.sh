@@ -15,36 +15,22 @@ run_suite() {
   "$@" >"$log" 2>&1
   local status=$?
   grep -E '^(PASS|FAIL|KNOWN) ' "$log"
+  sed -n 's/^cut \(.*\): PASS$/PASS cut-\1/p' "$log"
   if [ $status -ne 0 ] && ! grep -q '^FAIL ' "$log"; then
     echo "FAIL $name (exit $status, see $log)"
-  elif ! grep -qE '^(PASS|FAIL|KNOWN) ' "$log"; then
+  elif ! grep -qE '^(PASS|FAIL|KNOWN) |^cut .*: PASS$' "$log"; then
     echo "FAIL $name (no result lines, see $log)"
   fi
 }
 export -f run_suite
 export out
 
-# Failures listed in the known-issues file are reported as KNOWN, never hidden
-known_filter() {
-  local list=dv/tests/known_issues.txt
-  local prefixes=()
-  [ -f "$list" ] && mapfile -t prefixes < <(grep -v '^\s*#' "$list" | awk 'NF {print $1}')
-  while IFS= read -r line; do
-    for prefix in "${prefixes[@]}"; do
-      if [[ "$line" == "FAIL $prefix"* ]]; then
-        line="KNOWN ${line#FAIL }"
-        break
-      fi
-    done
-    echo "$line"
-  done
-}
-
 {
   for script in dv/unit/*/run.sh; do
     [ -f "$script" ] && echo "unit-$(basename "$(dirname "$script")") bash $script"
   done
+  echo "cut make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest"
   echo "model make -s model-selftest"
   echo "galois make -s galois"
   echo "top bash dv/scripts/run_tests.sh"
-} | xargs -P "${SUITES:-4}" -L 1 bash -c 'run_suite "$@"' _ | known_filter
+} | xargs -P "${SUITES:-4}" -L 1 bash -c 'run_suite "$@"' _ | bash scripts/known.sh

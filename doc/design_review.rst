@@ -1,0 +1,160 @@
+.. ===========================================================================
+.. design_review.rst : design review findings and their coverage
+.. ===========================================================================
+
+==========================
+Amble-LBIST Design Review
+==========================
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. Each finding below was
+shown with a failing case. The table gives the case, its severity, the fix
+in the design and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - The observe pipeline advanced only on ticks, so the last slices of a
+       load were compacted under the next load's masks and held set, the
+       last slices of an interval landed in the next interval, and the final
+       unload never drained.
+     - high
+     - The drop vector is applied as ``scan_out_i`` is sampled, the
+       compactors and the MISR advance on a valid tag, an interval-end tag
+       marks the snapshot, and the pipeline drains after the final unload.
+     - top-level tests ``mask_every_pattern`` (masks on every pattern, stride 1, every scan-in bit and signature checked) and ``fault_last_slice``; top-up ``chan_out_o`` not yet covered
+   * - R2
+     - ``scan_in_o`` kept the previous session's value where the shaper gate
+       was 0 on the first ticks, so periodic sessions failed their goldens.
+     - high
+     - Every gate is forced to 1 on the first tick of a session, and the
+       MISR and observe pipeline clear at the session start.
+     - top-level test ``back_to_back`` (k = 4 sessions back to back and after an abort, matched from the first scan-in bit)
+   * - R3
+     - An abort while waiting for the power grant or the quiesce acknowledge
+       ran the post-test reset on a tile that was still running.
+     - high
+     - An abort before ``isolate_o`` withdraws nothing early and never
+       requests a tile reset. An abort after it runs the post-test reset. An
+       abort during the post-test reset is ignored.
+     - top-level test ``abort_handshake`` and the ``amb_seq`` unit test
+   * - R4
+     - An abort in the final unload after matching intervals could post
+       pass, or nothing, and clear could erase a recorded fail mid-session.
+     - high
+     - Every accepted start posts one result. Pass needs all intervals
+       compared and matched. The result cannot be cleared in a session.
+     - top-level tests ``abort_final_unload`` and ``clear_mid_session``
+   * - R5
+     - At 1,024 chains, 128-bit ring and MISR and ``L = 16``, a masked
+       pattern on a reseed and an interval end needed more store words than
+       one port delivers within the overhead, and a starved top-up stream
+       injected stale data.
+     - high
+     - Two store banks read together, the stream ranked above seed and mask
+       reads, and ticks withheld while the stream buffer is empty.
+     - top-level test ``overhead_worst`` at 1,024 chains, 128-bit ring and MISR, ``L = 16``, masks and reseeds on every pattern with APB reading the store; top-up stream not yet covered
+   * - R6
+     - At ``PRPG_W = 24`` with 16 channels, dense cubes exceed the ring's
+       rank and a third of them fail to encode.
+     - high
+     - The active channel count is programmable and limited to
+       ``PRPG_W - 16`` by the configuration check.
+     - model self-test encoding run, failing (known issue); the decompressor is not built
+   * - R7
+     - Distinct or disjoint taps do not make the ``k`` control outputs
+       independent, so the gate probability at ``k = 4`` could be 1/8.
+     - medium
+     - The tap rule gives every shaper window five distinct top cells, so
+       its tap vectors are independent by construction.
+     - model self-test and ``make galois`` rank checks at the parameter extremes, ``amb_prpg`` unit test, top-level test ``toggle_k``
+   * - R8
+     - With fewer odd columns than chains, two equal-column chains failing
+       together cancel on ``chan_out_o``.
+     - medium
+     - The property is stated per build and repeated columns are spread
+       ``2^(CHANNELS-1)`` chains apart. Top-up verdicts also use the MISR.
+     - model self-test column checks for every tested build, ``amb_xmask`` unit test
+   * - R9
+     - A reset in mid Shift-DR performed a partial TDR command, and the
+       oversampled serial output changed after the TAP sampled it.
+     - medium
+     - Update-DR acts only after a Capture-DR seen since the last reset, and
+       ``tdo_o`` is launched a whole TCK period ahead.
+     - ``amb_tdr`` unit test (resets in mid-shift, TCK at ``clk_i/8`` with random phase)
+   * - R10
+     - The scan-cell toggle target had no margin when responses toggle at
+       0.5, and masked chains that are never held lower the held fraction.
+     - medium
+     - No change to the rule. The specification states the expected ratio
+       from the effective held fraction, and the toggle run reports it.
+     - top-level test ``toggle_hold`` reports the held fraction and the response toggle rate
+
+2 Second review
+===============
+
+A second reading of the plan found the cases below. Each was worked through
+the plan as written, and the design was changed where it held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - Load 0 and the final unload shifted every chain at the same divider,
+       about twice the shift power of the held loads that the budget was
+       set for.
+     - high
+     - With ``HOLD > 0`` these two loads are split into an outer pass and an
+       inner pass, so no load shifts more than ``CHAINS - HOLD`` chains.
+     - ``amb_hold`` unit test (a pass never shifts more than ``CHAINS - HOLD`` chains) and the top-level scoreboard on every split load
+   * - C2
+     - A 4-phase request withdrawn before its acknowledge let a stale
+       acknowledge start the next session's handshake.
+     - high
+     - A request stays high until its acknowledge is seen, the cycle
+       completes in the background, and a new session waits for it.
+     - top-level test ``handshake_race`` and the ``amb_seq`` unit test
+   * - C3
+     - One strobe could not mark both ``chan_in_i`` sampling and
+       ``chan_out_o`` validity, and it missed the warm-up words.
+     - medium
+     - ``chan_in_req_o`` leads every sampled word, warm-up included, by two
+       cycles, and ``chan_out_valid_o`` marks output words.
+     - not yet covered (top-up not built)
+   * - C4
+     - The tap search had no separation rule, so two chains could carry the
+       same data one tick apart.
+     - medium
+     - Shapes are unique and taps stay at or below cell ``M``, so no output
+       repeats another within ``SEP`` ticks. ``SEP`` stays below
+       ``MAX_LEN``, which is listed as a known issue.
+     - model self-test and ``make galois`` measure the separation at the extremes
+   * - C5
+     - Clearing a tile-reset timeout could release isolation on a tile that
+       was never reset, and the safety manager got no result.
+     - high
+     - The timeout posts incomplete at once, clear only restarts the wait,
+       and only the acknowledge or ``rst_ni`` releases ``isolate_o``.
+     - top-level test ``reset_timeout``
+   * - C6
+     - An ``sm_start_i`` refused during a session had no consistent result.
+     - medium
+     - A refused start pulses ``sm_refused_o`` and is logged, the running
+       session's result is untouched, and the result carries its source.
+     - top-level test ``start_busy``
