@@ -16,7 +16,6 @@ package amb_pkg;
   localparam int unsigned MAX_CHANNELS    = 16;
   localparam int unsigned MAX_SEEDS       = 256;
   localparam int unsigned MAX_INTERVALS   = 256;
-  localparam int unsigned MAX_STORE_WORDS = 4096;
   localparam int unsigned MAX_K           = 4;
 
   // ==========================================================================
@@ -36,7 +35,6 @@ package amb_pkg;
   localparam int unsigned TIMEOUT_W   = 16;
   localparam int unsigned WATCHDOG_W  = 32;
   localparam int unsigned CHANNEL_W   = 5;
-  localparam int unsigned TAP_W       = 7;
   localparam int unsigned MAX_TAPS    = 7;
   localparam int unsigned APB_AW      = 16;
   localparam int unsigned APB_DW      = 32;
@@ -185,6 +183,7 @@ package amb_pkg;
     logic                                   static_mask_enable;
     logic                                   pattern_mask_enable;
     logic                                   dump_enable;
+    logic                                   sig_unload;
     logic [LEN_W-1:0]                       length;
     logic [NIBBLE_W-1:0]                    settle;
     logic [NIBBLE_W-1:0]                    dead;
@@ -217,6 +216,8 @@ package amb_pkg;
   // Commands into the sequencer
   // ==========================================================================
 
+  // The field name abort is also a C library name, which Verilator flags
+  /* verilator lint_off SYMRSVDWORD */
   typedef struct packed {
     logic    start;
     source_e start_source;
@@ -224,6 +225,7 @@ package amb_pkg;
     source_e abort_source;
     logic    clear;
   } cmd_t;
+  /* verilator lint_on SYMRSVDWORD */
 
   // ==========================================================================
   // Pattern loop broadcast
@@ -353,6 +355,7 @@ package amb_pkg;
     source_e                  source;
     logic                     halted;
     logic                     paused;
+    logic                     error;
     seq_state_e               state;
     logic                     fail_valid;
     logic [INDEX_W-1:0]       fail_interval;
@@ -434,7 +437,7 @@ package amb_pkg;
   function automatic longint unsigned binomial(int unsigned n, int unsigned k);
     longint unsigned value = 1;
     if (k > n) return 0;
-    for (int unsigned i = 1; i <= k; i++) value = value * longint'(n - k + i) / longint'(i);
+    for (int unsigned i = 1; i <= k; i++) value = value * (longint'(n) - longint'(k) + longint'(i)) / longint'(i);
     return value;
   endfunction
 
@@ -499,7 +502,7 @@ package amb_pkg;
       while (next_value <= rank) begin
         value = next_value;
         element++;
-        next_value = value * longint'(element) / longint'(element - i);
+        next_value = value * longint'(element) / (longint'(element) - longint'(i));
       end
       offset[i] = element;
       rank -= value;
@@ -580,18 +583,6 @@ package amb_pkg;
       end
     end
     return column_t'(1) << (index - count);
-  endfunction
-
-  // Number of chains feeding one compactor output
-  function automatic int unsigned compactor_fanin(int unsigned outputs, int unsigned chains,
-                                                  int unsigned out);
-    int unsigned fanin = 0;
-    column_t col;
-    for (int unsigned c = 0; c < chains; c++) begin
-      col = compactor_column(outputs, chains, c);
-      if (col[out]) fanin++;
-    end
-    return fanin;
   endfunction
 
   // ==========================================================================

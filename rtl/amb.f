@@ -1,0 +1,22 @@
++incdir+.
+amb_pkg.sv
+amb_sync.sv
+amb_tdr.sv
+amb_sram_sp.sv
+amb_xor_tree.sv
+amb_hs4.sv
+amb_regfile.sv
+amb_regs.sv
+amb_status.sv
+amb_mem_arb.sv
+amb_mem.sv
+amb_seq_loop.sv
+amb_seq.sv
+amb_prpg.sv
+amb_shape.sv
+amb_hold.sv
+amb_occ.sv
+amb_mask_fetch.sv
+amb_xmask.sv
+amb_misr.sv
+amb_top.sv

@@ -1,0 +1,488 @@
+// ============================================================================
+// amb_top.sv : Amble-LBIST controller top level
+// ============================================================================
+
+module amb_top
+  import amb_pkg::*;
+#(
+  parameter int unsigned  CHAINS            = 256,
+  parameter int unsigned  MAX_LEN           = 512,
+  parameter int unsigned  PRPG_W            = 64,
+  parameter int unsigned  MISR_W            = 64,
+  parameter int unsigned  GROUPS            = 8,
+  parameter int unsigned  CHANNELS          = 8,
+  parameter int unsigned  SEEDS             = 64,
+  parameter int unsigned  INTERVALS         = 64,
+  parameter int unsigned  STORE_WORDS       = 512,
+  parameter group_first_t GROUP_FIRST_CHAIN = even_group_first(CHAINS, GROUPS)
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // APB4 slave
+  input  logic                  psel_i,
+  input  logic                  penable_i,
+  input  logic                  pwrite_i,
+  input  logic [APB_AW-1:0]     paddr_i,
+  input  logic [APB_DW-1:0]     pwdata_i,
+  input  logic [APB_DW/8-1:0]   pstrb_i,
+  input  logic [2:0]            pprot_i,
+  output logic                  pready_o,
+  output logic [APB_DW-1:0]     prdata_o,
+  output logic                  pslverr_o,
+
+  // Test-data register
+  input  logic                  tck_i,
+  input  logic                  tdi_i,
+  input  logic                  tdr_select_i,
+  input  logic                  capture_dr_i,
+  input  logic                  shift_dr_i,
+  input  logic                  update_dr_i,
+  input  logic                  tap_reset_i,
+  output logic                  tdo_o,
+
+  // Tile
+  output logic                  quiesce_req_o,
+  input  logic                  quiesce_ack_i,
+  output logic                  isolate_o,
+  output logic                  test_mode_o,
+  output logic                  tile_reset_req_o,
+  input  logic                  tile_reset_ack_i,
+
+  // PMU
+  output logic                  pwr_req_o,
+  input  logic                  pwr_grant_i,
+
+  // Scan
+  output logic                  scan_en_o,
+  output logic [CHAINS-1:0]     scan_in_o,
+  input  logic [CHAINS-1:0]     scan_out_i,
+  output logic [CHAINS-1:0]     chain_shift_en_o,
+  output logic [GROUPS-1:0]     capture_en_o,
+
+  // Tester channels, input side not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [CHANNELS-1:0]   chan_in_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                  chan_in_req_o,
+  output logic [CHANNELS-1:0]   chan_out_o,
+  output logic                  chan_out_valid_o,
+  output logic                  chan_sig_o,
+
+  // Safety manager
+  input  logic                  sm_start_i,
+  input  logic                  sm_abort_i,
+  output logic                  sm_busy_o,
+  output logic                  sm_done_o,
+  output logic                  sm_pass_o,
+  output logic                  sm_fail_o,
+  output logic                  sm_error_o,
+  output logic [INDEX_W-1:0]    sm_fail_interval_o,
+  output logic [1:0]            sm_source_o,
+  output logic                  sm_refused_o,
+  output logic                  irq_o
+);
+
+  // ==========================================================================
+  // Build checks
+  // ==========================================================================
+
+  if (CHAINS < 8 || CHAINS > MAX_CHAINS) begin : g_bad_chains
+    $error("CHAINS out of range");
+  end
+  if (MAX_LEN < 16 || MAX_LEN > MAX_LEN_LIMIT) begin : g_bad_len
+    $error("MAX_LEN out of range");
+  end
+  if (PRPG_W < 24 || PRPG_W > MAX_PRPG_W) begin : g_bad_prpg
+    $error("PRPG_W out of range");
+  end
+  if (MISR_W < 16 || MISR_W > MAX_MISR_W) begin : g_bad_misr
+    $error("MISR_W out of range");
+  end
+  if (GROUPS < 1 || GROUPS > MAX_GROUPS || GROUPS > CHAINS) begin : g_bad_groups
+    $error("GROUPS out of range");
+  end
+  if (CHANNELS < 1 || CHANNELS > MAX_CHANNELS) begin : g_bad_channels
+    $error("CHANNELS out of range");
+  end
+  if (SEEDS < 1 || SEEDS > MAX_SEEDS || INTERVALS < 1 || INTERVALS > MAX_INTERVALS)
+  begin : g_bad_store_counts
+    $error("SEEDS or INTERVALS out of range");
+  end
+  if (STORE_WORDS != 512 && STORE_WORDS != 1024 && STORE_WORDS != 2048 && STORE_WORDS != 4096)
+  begin : g_bad_store
+    $error("STORE_WORDS must be 512, 1024, 2048 or 4096");
+  end
+  if (!group_first_ok(GROUP_FIRST_CHAIN, CHAINS, GROUPS)) begin : g_bad_group_first
+    $error("GROUP_FIRST_CHAIN must ascend from chain 0");
+  end
+  if (!ps_feasible(PRPG_W, CHAINS)) begin : g_bad_phase_shifter
+    $error("no phase shifter for this PRPG_W and CHAINS");
+  end
+
+  // ==========================================================================
+  // Internal signals
+  // ==========================================================================
+
+  cfg_t           cfg;
+  cmd_t           cmd;
+  status_t        status;
+  logic           busy;
+  logic           shadow_load;
+  logic [IRQS-1:0] irq_clear;
+  logic [IRQS-1:0] irq_enable;
+
+  bus_req_t       tdr_req;
+  bus_rsp_t       tdr_rsp;
+
+  apb_store_req_t apb_store_req;
+  apb_store_rsp_t apb_store_rsp;
+  bank_req_t [CLIENTS-1:0] client_req;
+  bank_rsp_t [CLIENTS-1:0] client_rsp;
+
+  load_ctl_t      load_ctl;
+  tick_t          tick;
+  logic           abort;
+  logic           scan_on;
+  logic           occ_start;
+  logic           occ_done;
+  logic           prpg_ready;
+  logic           xmask_ready;
+  logic           misr_idle;
+
+  logic           pwr_grant_sync;
+  logic           quiesce_ack_sync;
+  logic           tile_reset_ack_sync;
+
+  logic [CHAINS-1:0]   ps_data;
+  logic [CHAINS-1:0]   ps_ctrl;
+  logic [CHAINS-1:0]   unload_mask;
+  logic [CHANNELS-1:0] inject;
+
+  logic [MISR_W-1:0]   comp;
+  logic                comp_valid;
+  logic                comp_interval_end;
+  logic [CHANNELS-1:0] chan_comp;
+  logic                chan_comp_valid;
+
+  sig_report_t    sig_report;
+  err_report_t    err_report;
+  result_post_t   result_post;
+  logic           start_accepted;
+  source_e        start_source;
+  logic           refused;
+  logic           refused_sm;
+  logic           stall;
+  logic           halted;
+  logic           paused;
+  seq_state_e     seq_state;
+  logic [PATTERN_W-1:0] pattern;
+  logic [INDEX_W-1:0]   interval;
+
+  // ==========================================================================
+  // Handshake synchronizers
+  // ==========================================================================
+
+  amb_sync #(
+    .WIDTH(3)
+  ) u_ack_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   ({pwr_grant_i, quiesce_ack_i, tile_reset_ack_i}),
+    .q_o   ({pwr_grant_sync, quiesce_ack_sync, tile_reset_ack_sync})
+  );
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  amb_regs #(
+    .CHAINS     (CHAINS),
+    .MAX_LEN    (MAX_LEN),
+    .PRPG_W     (PRPG_W),
+    .MISR_W     (MISR_W),
+    .GROUPS     (GROUPS),
+    .CHANNELS   (CHANNELS),
+    .SEEDS      (SEEDS),
+    .INTERVALS  (INTERVALS),
+    .STORE_WORDS(STORE_WORDS)
+  ) u_regs (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .psel_i         (psel_i),
+    .penable_i      (penable_i),
+    .pwrite_i       (pwrite_i),
+    .paddr_i        (paddr_i),
+    .pwdata_i       (pwdata_i),
+    .pstrb_i        (pstrb_i),
+    .pprot_i        (pprot_i),
+    .pready_o       (pready_o),
+    .prdata_o       (prdata_o),
+    .pslverr_o      (pslverr_o),
+    .tdr_req_i      (tdr_req),
+    .tdr_rsp_o      (tdr_rsp),
+    .sm_start_i     (sm_start_i),
+    .sm_abort_i     (sm_abort_i),
+    .busy_i         (busy),
+    .shadow_load_i  (shadow_load),
+    .status_i       (status),
+    .cfg_o          (cfg),
+    .cmd_o          (cmd),
+    .irq_clear_o    (irq_clear),
+    .irq_enable_o   (irq_enable),
+    .apb_store_req_o(apb_store_req),
+    .apb_store_rsp_i(apb_store_rsp)
+  );
+
+  // ==========================================================================
+  // Test-data register
+  // ==========================================================================
+
+  amb_tdr u_tdr (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .tck_i       (tck_i),
+    .tdi_i       (tdi_i),
+    .tdr_select_i(tdr_select_i),
+    .capture_dr_i(capture_dr_i),
+    .shift_dr_i  (shift_dr_i),
+    .update_dr_i (update_dr_i),
+    .tap_reset_i (tap_reset_i),
+    .tdo_o       (tdo_o),
+    .bus_req_o   (tdr_req),
+    .bus_rsp_i   (tdr_rsp)
+  );
+
+  // The channel decompressor is not built yet
+  assign inject        = '0;
+  assign chan_in_req_o = 1'b0;
+  assign client_req[CLIENT_STREAM] = '0;
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  amb_seq #(
+    .CHAINS   (CHAINS),
+    .MAX_LEN  (MAX_LEN),
+    .PRPG_W   (PRPG_W),
+    .MISR_W   (MISR_W),
+    .GROUPS   (GROUPS),
+    .CHANNELS (CHANNELS),
+    .SEEDS    (SEEDS),
+    .INTERVALS(INTERVALS),
+    .STORE_WORDS(STORE_WORDS)
+  ) u_seq (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg),
+    .cmd_i           (cmd),
+    .pwr_req_o       (pwr_req_o),
+    .pwr_grant_i     (pwr_grant_sync),
+    .quiesce_req_o   (quiesce_req_o),
+    .quiesce_ack_i   (quiesce_ack_sync),
+    .tile_reset_req_o(tile_reset_req_o),
+    .tile_reset_ack_i(tile_reset_ack_sync),
+    .isolate_o       (isolate_o),
+    .test_mode_o     (test_mode_o),
+    .busy_o          (busy),
+    .shadow_load_o   (shadow_load),
+    .load_ctl_o      (load_ctl),
+    .tick_o          (tick),
+    .abort_o         (abort),
+    .scan_on_o       (scan_on),
+    .occ_start_o     (occ_start),
+    .occ_done_i      (occ_done),
+    .prpg_ready_i    (prpg_ready),
+    .xmask_ready_i   (xmask_ready),
+    .misr_idle_i     (misr_idle),
+    .sig_report_i    (sig_report),
+    .start_accepted_o(start_accepted),
+    .start_source_o  (start_source),
+    .refused_o       (refused),
+    .refused_sm_o    (refused_sm),
+    .err_report_o    (err_report),
+    .result_post_o   (result_post),
+    .stall_o         (stall),
+    .halted_o        (halted),
+    .paused_o        (paused),
+    .state_o         (seq_state),
+    .pattern_o       (pattern),
+    .interval_o      (interval)
+  );
+
+  // ==========================================================================
+  // Stimulus path
+  // ==========================================================================
+
+  amb_prpg #(
+    .CHAINS  (CHAINS),
+    .PRPG_W  (PRPG_W),
+    .CHANNELS(CHANNELS)
+  ) u_prpg (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .cfg_i     (cfg),
+    .load_ctl_i(load_ctl),
+    .tick_i    (tick),
+    .inject_i  (inject),
+    .seed_req_o(client_req[CLIENT_SEED]),
+    .seed_rsp_i(client_rsp[CLIENT_SEED]),
+    .ready_o   (prpg_ready),
+    .data_o    (ps_data),
+    .ctrl_o    (ps_ctrl)
+  );
+
+  amb_shape #(
+    .CHAINS           (CHAINS),
+    .GROUPS           (GROUPS),
+    .GROUP_FIRST_CHAIN(GROUP_FIRST_CHAIN)
+  ) u_shape (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .cfg_i    (cfg),
+    .tick_i   (tick),
+    .data_i   (ps_data),
+    .ctrl_i   (ps_ctrl),
+    .scan_in_o(scan_in_o)
+  );
+
+  amb_hold #(
+    .CHAINS(CHAINS)
+  ) u_hold (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg),
+    .load_ctl_i      (load_ctl),
+    .tick_i          (tick),
+    .abort_i         (abort),
+    .unload_mask_i   (unload_mask),
+    .chain_shift_en_o(chain_shift_en_o)
+  );
+
+  amb_occ #(
+    .GROUPS(GROUPS)
+  ) u_occ (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .cfg_i       (cfg),
+    .scan_on_i   (scan_on),
+    .occ_start_i (occ_start),
+    .abort_i     (abort),
+    .scan_en_o   (scan_en_o),
+    .capture_en_o(capture_en_o),
+    .occ_done_o  (occ_done)
+  );
+
+  // ==========================================================================
+  // Observe path
+  // ==========================================================================
+
+  amb_xmask #(
+    .CHAINS  (CHAINS),
+    .MISR_W  (MISR_W),
+    .CHANNELS(CHANNELS)
+  ) u_xmask (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cfg_i              (cfg),
+    .load_ctl_i         (load_ctl),
+    .tick_i             (tick),
+    .scan_out_i         (scan_out_i),
+    .chain_shift_en_i   (chain_shift_en_o),
+    .mask_req_o         (client_req[CLIENT_MASK]),
+    .mask_rsp_i         (client_rsp[CLIENT_MASK]),
+    .unload_mask_o      (unload_mask),
+    .ready_o            (xmask_ready),
+    .comp_o             (comp),
+    .comp_valid_o       (comp_valid),
+    .comp_interval_end_o(comp_interval_end),
+    .chan_comp_o        (chan_comp),
+    .chan_comp_valid_o  (chan_comp_valid)
+  );
+
+  amb_misr #(
+    .MISR_W   (MISR_W),
+    .INTERVALS(INTERVALS)
+  ) u_misr (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cfg_i              (cfg),
+    .load_ctl_i         (load_ctl),
+    .comp_i             (comp),
+    .comp_valid_i       (comp_valid),
+    .comp_interval_end_i(comp_interval_end),
+    .gold_req_o         (client_req[CLIENT_GOLD]),
+    .gold_rsp_i         (client_rsp[CLIENT_GOLD]),
+    .dump_req_o         (client_req[CLIENT_DUMP]),
+    .dump_rsp_i         (client_rsp[CLIENT_DUMP]),
+    .sig_report_o       (sig_report),
+    .idle_o             (misr_idle)
+  );
+
+  // Channel output waits for the top-up change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_out_o       <= '0;
+      chan_out_valid_o <= 1'b0;
+    end else begin
+      chan_out_o       <= (cfg.topup && chan_comp_valid) ? chan_comp : '0;
+      chan_out_valid_o <= cfg.topup && chan_comp_valid;
+    end
+  end
+  assign chan_sig_o = 1'b0;
+
+  // ==========================================================================
+  // Store
+  // ==========================================================================
+
+  amb_mem #(
+    .STORE_WORDS(STORE_WORDS)
+  ) u_mem (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .apb_store_req_i(apb_store_req),
+    .apb_store_rsp_o(apb_store_rsp),
+    .client_req_i   (client_req),
+    .client_rsp_o   (client_rsp)
+  );
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  amb_status #(
+    .INTERVALS(INTERVALS)
+  ) u_status (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .start_accepted_i  (start_accepted),
+    .start_source_i    (start_source),
+    .busy_i            (busy),
+    .halted_i          (halted),
+    .paused_i          (paused),
+    .state_i           (seq_state),
+    .pattern_i         (pattern),
+    .interval_i        (interval),
+    .stall_i           (stall),
+    .refused_i         (refused),
+    .refused_sm_i      (refused_sm),
+    .err_report_i      (err_report),
+    .result_post_i     (result_post),
+    .sig_report_i      (sig_report),
+    .clear_i           (cmd.clear),
+    .irq_clear_i       (irq_clear),
+    .irq_enable_i      (irq_enable),
+    .status_o          (status),
+    .sm_busy_o         (sm_busy_o),
+    .sm_done_o         (sm_done_o),
+    .sm_pass_o         (sm_pass_o),
+    .sm_fail_o         (sm_fail_o),
+    .sm_error_o        (sm_error_o),
+    .sm_fail_interval_o(sm_fail_interval_o),
+    .sm_source_o       (sm_source_o),
+    .sm_refused_o      (sm_refused_o),
+    .irq_o             (irq_o)
+  );
+
+endmodule
