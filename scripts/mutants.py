@@ -18,6 +18,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -174,9 +175,10 @@ def run(selected):
     if not rows:
         print("FAIL mutants (empty table)")
         return 1
-    for row in rows:
-        verdict, reason = run_one(row)
-        print(f"{verdict} mutant-{row['id']} {row['file']}:{row['line']} {reason}")
+    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, (verdict, reason) in zip(rows, pool.map(run_one, rows)):
+            print(f"{verdict} mutant-{row['id']} {row['file']}:{row['line']} {reason}", flush=True)
     return 0
 
 

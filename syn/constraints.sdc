@@ -4,11 +4,13 @@
 
 set clk_period 3125.0
 set io_max     [expr {$clk_period * 0.30}]
-set io_min     20.0
+set io_min     400.0
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 60.0 [get_clocks clk]
 
+# The minimum delays stand for neighbours clocked from the same tree, whose
+# insertion delay is about that of this block, so they are not zero
 set inputs [all_inputs -no_clocks]
 set_input_delay  -max $io_max -clock clk $inputs
 set_input_delay  -min $io_min -clock clk $inputs
