@@ -1,0 +1,1117 @@
+// ============================================================================
+// amb_tb_top.sv : top-level testbench of amb_top
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module amb_tb_top;
+
+  import amb_pkg::*;
+  import amb_tb_pkg::*;
+
+  // ==========================================================================
+  // Clock, reset and cycle count
+  // ==========================================================================
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(CLOCK_PS / 2 + 1) clk = 1'b1;
+      #(CLOCK_PS / 2) clk = 1'b0;
+    end
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Block under test
+  // ==========================================================================
+
+  amb_apb_if apb_bus (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  assign apb_bus.cycle = cycle;
+
+  logic                tck;
+  logic                tdi;
+  logic                tdr_select;
+  logic                capture_dr;
+  logic                shift_dr;
+  logic                update_dr;
+  logic                tap_reset;
+  logic                tdo;
+  logic                quiesce_req;
+  logic                quiesce_ack;
+  logic                isolate;
+  logic                test_mode;
+  logic                tile_reset_req;
+  logic                tile_reset_ack;
+  logic                pwr_req;
+  logic                pwr_grant;
+  logic                scan_en;
+  logic [CHAINS-1:0]   scan_in;
+  logic [CHAINS-1:0]   scan_out;
+  logic [CHAINS-1:0]   chain_shift_en;
+  logic [GROUPS-1:0]   capture_en;
+  logic [CHANNELS-1:0] chan_in;
+  logic                chan_in_req;
+  logic [CHANNELS-1:0] chan_out;
+  logic                chan_out_valid;
+  logic                chan_sig;
+  logic                sm_start;
+  logic                sm_abort;
+  logic                sm_busy;
+  logic                sm_done;
+  logic                sm_pass;
+  logic                sm_fail;
+  logic                sm_error;
+  logic [7:0]          sm_fail_interval;
+  logic [1:0]          sm_source;
+  logic                sm_refused;
+  logic                irq;
+
+  amb_top #(
+    .CHAINS           (CHAINS),
+    .MAX_LEN          (MAX_LEN),
+    .PRPG_W           (PRPG_W),
+    .MISR_W           (MISR_W),
+    .GROUPS           (GROUPS),
+    .CHANNELS         (CHANNELS),
+    .SEEDS            (SEEDS),
+    .INTERVALS        (INTERVALS),
+    .STORE_WORDS      (STORE_WORDS),
+    .GROUP_FIRST_CHAIN(GROUP_FIRST)
+  ) dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .psel_i            (apb_bus.psel),
+    .penable_i         (apb_bus.penable),
+    .pwrite_i          (apb_bus.pwrite),
+    .paddr_i           (apb_bus.paddr),
+    .pwdata_i          (apb_bus.pwdata),
+    .pstrb_i           (apb_bus.pstrb),
+    .pprot_i           (apb_bus.pprot),
+    .pready_o          (apb_bus.pready),
+    .prdata_o          (apb_bus.prdata),
+    .pslverr_o         (apb_bus.pslverr),
+    .tck_i             (tck),
+    .tdi_i             (tdi),
+    .tdr_select_i      (tdr_select),
+    .capture_dr_i      (capture_dr),
+    .shift_dr_i        (shift_dr),
+    .update_dr_i       (update_dr),
+    .tap_reset_i       (tap_reset),
+    .tdo_o             (tdo),
+    .quiesce_req_o     (quiesce_req),
+    .quiesce_ack_i     (quiesce_ack),
+    .isolate_o         (isolate),
+    .test_mode_o       (test_mode),
+    .tile_reset_req_o  (tile_reset_req),
+    .tile_reset_ack_i  (tile_reset_ack),
+    .pwr_req_o         (pwr_req),
+    .pwr_grant_i       (pwr_grant),
+    .scan_en_o         (scan_en),
+    .scan_in_o         (scan_in),
+    .scan_out_i        (scan_out),
+    .chain_shift_en_o  (chain_shift_en),
+    .capture_en_o      (capture_en),
+    .chan_in_i         (chan_in),
+    .chan_in_req_o     (chan_in_req),
+    .chan_out_o        (chan_out),
+    .chan_out_valid_o  (chan_out_valid),
+    .chan_sig_o        (chan_sig),
+    .sm_start_i        (sm_start),
+    .sm_abort_i        (sm_abort),
+    .sm_busy_o         (sm_busy),
+    .sm_done_o         (sm_done),
+    .sm_pass_o         (sm_pass),
+    .sm_fail_o         (sm_fail),
+    .sm_error_o        (sm_error),
+    .sm_fail_interval_o(sm_fail_interval),
+    .sm_source_o       (sm_source),
+    .sm_refused_o      (sm_refused),
+    .irq_o             (irq)
+  );
+
+  // ==========================================================================
+  // Tile: CUT, handshakes and PMU
+  // ==========================================================================
+
+  localparam int unsigned LANES = amb_cut_pkg::lanes_for(CHAINS, MAX_LEN);
+
+  localparam int unsigned CUT_FLOPS = amb_cut_pkg::flop_count(LANES);
+
+  logic [CHAINS-1:0]    x_out;
+  logic [CHAINS-1:0]    cut_scan_out;
+  chain_vec_t           fault_flip = '0;
+  logic [CUT_FLOPS-1:0] cut_state;
+  logic [CUT_FLOPS-1:0] cut_x_flag;
+
+  amb_cut #(
+    .CHAINS           (CHAINS),
+    .GROUPS           (GROUPS),
+    .GROUP_FIRST_CHAIN(GROUP_FIRST),
+    .LANES            (LANES)
+  ) cut (
+    .clk_i           (clk),
+    .scan_en_i       (scan_en),
+    .scan_in_i       (scan_in),
+    .scan_out_o      (cut_scan_out),
+    .chain_shift_en_i(chain_shift_en),
+    .capture_en_i    (capture_en),
+    .x_out_o         (x_out),
+    .state_o         (cut_state),
+    .x_flag_o        (cut_x_flag)
+  );
+
+  // Testbench faults on the way back from the chains
+  assign scan_out = cut_scan_out ^ fault_flip;
+
+  amb_tile_model tile (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .quiesce_req_i   (quiesce_req),
+    .quiesce_ack_o   (quiesce_ack),
+    .isolate_i       (isolate),
+    .test_mode_i     (test_mode),
+    .tile_reset_req_i(tile_reset_req),
+    .tile_reset_ack_o(tile_reset_ack)
+  );
+
+  amb_pmu_model pmu (
+    .clk_i      (clk),
+    .pwr_req_i  (pwr_req),
+    .pwr_grant_o(pwr_grant)
+  );
+
+  amb_tb_checkers checkers (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .cycle_i           (cycle),
+    .quiesce_req_i     (quiesce_req),
+    .quiesce_ack_i     (quiesce_ack),
+    .isolate_i         (isolate),
+    .test_mode_i       (test_mode),
+    .tile_reset_req_i  (tile_reset_req),
+    .tile_reset_ack_i  (tile_reset_ack),
+    .pwr_req_i         (pwr_req),
+    .pwr_grant_i       (pwr_grant),
+    .scan_en_i         (scan_en),
+    .scan_in_i         (scan_in),
+    .chain_shift_en_i  (chain_shift_en),
+    .capture_en_i      (capture_en),
+    .chan_in_req_i     (chan_in_req),
+    .chan_out_i        (chan_out),
+    .chan_out_valid_i  (chan_out_valid),
+    .chan_sig_i        (chan_sig),
+    .sm_busy_i         (sm_busy),
+    .sm_done_i         (sm_done),
+    .sm_pass_i         (sm_pass),
+    .sm_fail_i         (sm_fail),
+    .sm_error_i        (sm_error),
+    .sm_fail_interval_i(sm_fail_interval),
+    .sm_source_i       (sm_source),
+    .sm_refused_i      (sm_refused),
+    .irq_i             (irq),
+    .tdo_i             (tdo),
+    .pready_i          (apb_bus.pready),
+    .pslverr_i         (apb_bus.pslverr),
+    .prdata_i          (apb_bus.prdata)
+  );
+
+  // ==========================================================================
+  // Safety-manager pins
+  // ==========================================================================
+
+  int unsigned refused_pulses;
+
+  always @(negedge clk) begin
+    if (rst_n && sm_refused) refused_pulses++;
+  end
+
+  // ==========================================================================
+  // TAP side of the test-data register
+  // ==========================================================================
+
+  localparam int unsigned TDR_BITS = 50;
+
+  int unsigned tck_half = 5;
+
+  // Cycles from a TCK rising edge to the TAP state change
+  int unsigned tap_lag = 1;
+
+  // ==========================================================================
+  // Test infrastructure
+  // ==========================================================================
+
+  amb_rng         rng;
+  amb_rng         apb_rng;
+  amb_apb_master  apb;
+  amb_store_image store;
+  longint         max_cycles;
+  bit [63:0]      seed;
+
+  // Cycle watchdog of the test itself
+  initial begin
+    wait (max_cycles > 0);
+    wait (cycle >= max_cycles);
+    tb_error($sformatf("test watchdog: still running after %0d cycles", max_cycles));
+    finish_test();
+  end
+
+  function automatic void finish_test();
+    $display("[%0t] %s: %0d cycles, %0d errors", $time, test_name, cycle, error_count);
+    if (error_count == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, error_count);
+    $finish;
+  endfunction
+
+  // ==========================================================================
+  // Reference model and CUT reference
+  // ==========================================================================
+
+  typedef amb_cut_pkg::amb_cut_ref#(CHAINS, GROUPS, LANES) cut_ref_t;
+
+  localparam int unsigned LONGEST = amb_cut_pkg::max_chain_length(CHAINS, LANES);
+  localparam chain_vec_t  X_CHAINS = chain_vec_t'(amb_cut_pkg::x_chain_mask(CHAINS, LANES));
+
+  // The scoreboard's model follows the block, the golden model runs ahead
+  amb_model       run_model;
+  amb_model       gold_model;
+  amb_session_cfg cfg;
+  sig_t           golden[$];
+  chain_vec_t     pmask_of[int];
+
+  // Drop vector by the rules of the observation section
+  function automatic chain_vec_t drop_vector(model_tick_t tick);
+    chain_vec_t drop = ~tick.shift_en;
+    if (!tick.observe) return '1;
+    if (cfg.static_mask_enable) drop |= cfg.static_mask;
+    if (cfg.pattern_mask_enable && pmask_of.exists(tick.load - 1)) drop |= pmask_of[tick.load - 1];
+    return drop;
+  endfunction
+
+  // Scan-cell activity of the software session
+  bit     count_cell_toggles;
+  longint gold_shift_cycles;
+  longint gold_cell_toggles;
+  longint gold_response_pairs;
+  longint gold_response_toggles;
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  bit          sb_active;
+  bit          run_started;
+  int unsigned sb_ticks;
+  int unsigned sb_mismatches;
+  int unsigned sb_x_hits;
+  bit          sb_overrun;
+  int          sb_load;
+  int          sb_index;
+  int          sb_pass;
+  int unsigned unobserved_run[CHAINS];
+
+  // Shift-power statistics of the session
+  longint      stat_shift_cycles;
+  longint      stat_input_toggles;
+  longint      stat_input_samples;
+  longint      stat_held;
+  longint      stat_held_loads;
+  chain_vec_t  stat_prev_in;
+  int          stat_load;
+
+  function automatic void scoreboard_start();
+    sb_active     = 1;
+    sb_ticks      = 0;
+    sb_mismatches = 0;
+    sb_x_hits     = 0;
+    sb_overrun    = 0;
+    sb_load       = -1;
+    sb_index      = -1;
+    sb_pass       = 0;
+    foreach (unobserved_run[c]) unobserved_run[c] = 0;
+    stat_shift_cycles  = 0;
+    stat_input_toggles = 0;
+    stat_input_samples = 0;
+    stat_held          = 0;
+    stat_held_loads    = 0;
+    stat_load          = -1;
+  endfunction
+
+  function automatic string chain_diff(chain_vec_t expected, chain_vec_t seen);
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      if (expected[c] != seen[c]) return $sformatf("first at chain %0d, expected %0b seen %0b",
+                                                  c, expected[c], seen[c]);
+    end
+    return "";
+  endfunction
+
+  // Held chains of loads 1 to P-1 and scan-input toggles between ticks of one pass
+  function automatic void account_toggles(model_tick_t tick);
+    chain_vec_t in_toggle = (scan_in ^ stat_prev_in) & chain_shift_en;
+    if (tick.load != stat_load) begin
+      stat_load = tick.load;
+      if (stat_load >= 1 && stat_load < int'(cfg.patterns())) begin
+        stat_held += $countones(~chain_shift_en);
+        stat_held_loads++;
+      end
+    end
+    if (tick.index != 0) begin
+      stat_shift_cycles++;
+      stat_input_samples += $countones(chain_shift_en);
+      stat_input_toggles += $countones(in_toggle);
+    end
+    stat_prev_in = scan_in;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && sb_active && (|chain_shift_en)) begin
+      model_tick_t tick;
+      chain_vec_t  slice;
+      chain_vec_t  drop;
+      int          status;
+      status = run_model.next_tick(tick);
+      if (status != MODEL_OK) begin
+        if (!sb_overrun) tb_error($sformatf("tick at cycle %0d after the model's last tick", cycle));
+        sb_overrun = 1;
+      end else begin
+        sb_ticks++;
+        sb_load  = tick.load;
+        sb_index = tick.index;
+        sb_pass  = tick.pass;
+        if (tick.shift_en != chain_shift_en || tick.scan_in != scan_in) begin
+          sb_mismatches++;
+          if (sb_mismatches <= 3) begin
+            tb_error($sformatf("cycle %0d load %0d pass %0d tick %0d: %s%s", cycle, tick.load,
+                               tick.pass, tick.index,
+                               tick.shift_en != chain_shift_en ?
+                                 {"chain_shift_en_o ", chain_diff(tick.shift_en, chain_shift_en)} :
+                                 "",
+                               tick.scan_in != scan_in ?
+                                 {" scan_in_o ", chain_diff(tick.scan_in, scan_in)} : ""));
+          end
+        end
+        drop = drop_vector(tick);
+        if (tick.observe) begin
+          slice = run_model.observe(scan_out);
+          if (slice != (scan_out & ~drop) && sb_x_hits++ < 3) begin
+            tb_error($sformatf("cycle %0d load %0d: model slice differs from the drop rule, %s", cycle,
+                               tick.load, chain_diff(scan_out & ~drop, slice)));
+          end
+          if (cfg.topup) begin
+            chan_expect_cycle.push_back(cycle + CHAN_LAT);
+            chan_expect_value.push_back(run_model.chan_out);
+          end
+          if ((x_out & ~drop) != '0) begin
+            sb_x_hits++;
+            if (sb_x_hits <= 3) begin
+              tb_error($sformatf("cycle %0d load %0d: unknown scan_out of an observed chain, %s",
+                                 cycle, tick.load, chain_diff('0, x_out & ~drop)));
+            end
+          end
+          if (!cfg.pattern_mask_enable) begin
+            for (int unsigned c = 0; c < CHAINS; c++) begin
+              if (cfg.static_mask_enable && cfg.static_mask[c]) continue;
+              if (tick.last) begin
+                if (unobserved_run[c] >= CHAINS) begin
+                  tb_error($sformatf("chain %0d unobserved for %0d loads", c, unobserved_run[c]));
+                end
+              end
+            end
+            if (tick.first) begin
+              for (int unsigned c = 0; c < CHAINS; c++) unobserved_run[c]++;
+            end
+            for (int unsigned c = 0; c < CHAINS; c++) if (!drop[c]) unobserved_run[c] = 0;
+          end
+        end
+        account_toggles(tick);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tester channels
+  // ==========================================================================
+
+  function automatic int unsigned deepest_channel_output();
+    int unsigned fanin[CHANNELS];
+    int unsigned deepest = 0;
+    column_t     column;
+    foreach (fanin[out]) fanin[out] = 0;
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      column = compactor_column(CHANNELS, CHAINS, c);
+      for (int unsigned out = 0; out < CHANNELS; out++) fanin[out] += column[out];
+    end
+    foreach (fanin[out]) if (fanin[out] > deepest) deepest = fanin[out];
+    return deepest;
+  endfunction
+
+  localparam int unsigned CHAN_LAT = deepest_channel_output() > 256 ? 4 : 3;
+
+  longint                chan_expect_cycle[$];
+  bit [CHANNELS-1:0]     chan_expect_value[$];
+  bit [CHANNELS-1:0]     chan_words[$];
+  longint                chan_due[$];
+  int unsigned           chan_word_index;
+  int unsigned           chan_errors;
+  int unsigned           chan_slices;
+
+  // A request in cycle x is answered by the word driven in cycle x + 2
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      chan_due.delete();
+    end else begin
+      if (chan_due.size() > 0 && chan_due[0] == cycle) begin
+        void'(chan_due.pop_front());
+        chan_in <= chan_word_index < chan_words.size() ? chan_words[chan_word_index] : '0;
+        chan_word_index++;
+      end else begin
+        chan_in <= CHANNELS'(rng.next());
+      end
+      if (chan_in_req) chan_due.push_back(cycle + 2);
+    end
+  end
+
+  // Signature words of SIG_UNLOAD and channel slices of BIST sessions
+  bit [CHANNELS-1:0] sig_words_seen[$];
+  int unsigned       bist_chan_slices;
+
+  always @(negedge clk) begin
+    if (rst_n && sb_active && chan_out_valid) begin
+      if (chan_sig) sig_words_seen.push_back(chan_out);
+      else if (cfg != null && !cfg.topup) bist_chan_slices++;
+    end
+  end
+
+  // Compactor output of every observed slice of a top-up session
+  always @(negedge clk) begin
+    if (rst_n && sb_active && cfg != null && cfg.topup) begin
+      if (chan_out_valid && !chan_sig) begin
+        chan_slices++;
+        if (chan_expect_cycle.size() == 0) begin
+          if (chan_errors++ < 3) tb_error($sformatf("chan_out_valid_o in cycle %0d without a slice", cycle));
+        end else begin
+          longint            due;
+          bit [CHANNELS-1:0] value;
+          due   = chan_expect_cycle.pop_front();
+          value = chan_expect_value.pop_front();
+          if ((due != cycle || value != chan_out) && chan_errors++ < 3) begin
+            tb_error($sformatf("chan_out_o %0h in cycle %0d, model %0h due in cycle %0d", chan_out,
+                               cycle, value, due));
+          end
+        end
+      end
+      if (chan_expect_cycle.size() > 0 && chan_expect_cycle[0] < cycle) begin
+        if (chan_errors++ < 3) tb_error($sformatf("no chan_out_o word in cycle %0d", chan_expect_cycle[0]));
+        void'(chan_expect_cycle.pop_front());
+        void'(chan_expect_value.pop_front());
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Session steps
+  // ==========================================================================
+
+  int unsigned done_rises;
+  longint      done_cycle;
+  logic        done_q;
+
+  always @(negedge clk) begin
+    if (rst_n && sm_done && !done_q) begin
+      done_rises++;
+      done_cycle = cycle;
+    end
+    done_q = rst_n ? sm_done : 1'b0;
+  end
+
+  // ==========================================================================
+  // Result checks
+  // ==========================================================================
+
+  typedef struct {
+    result_e     result;
+    bit          error;
+    int          fail_interval;
+    int unsigned intervals_done;
+  } outcome_t;
+
+  // Chain that a test wants to see held
+  int held_chain = -1;
+  bit held_seen;
+
+  always @(negedge clk) begin
+    if (held_chain >= 0 && (|chain_shift_en) && !chain_shift_en[held_chain] && sb_load > 0) held_seen = 1;
+  end
+
+  // ==========================================================================
+  // Test sequences
+  // ==========================================================================
+
+  // Sequences live in a class because Verilator inlines every module task at
+  // each call site, which makes one very large coroutine of the test list.
+  class amb_tb_runner;
+
+    // Rising level in the cycle returned
+    task automatic sm_pulse_start(output longint request_cycle);
+      @(negedge clk);
+      sm_start      <= 1'b1;
+      request_cycle = cycle;
+      repeat (2) @(negedge clk);
+      sm_start <= 1'b0;
+    endtask
+
+    task automatic sm_pulse_abort(output longint request_cycle);
+      @(negedge clk);
+      sm_abort      <= 1'b1;
+      request_cycle = cycle;
+      repeat (2) @(negedge clk);
+      sm_abort <= 1'b0;
+    endtask
+
+    task automatic tck_rise();
+      repeat (tck_half) @(negedge clk);
+      tck <= 1'b1;
+    endtask
+
+    task automatic tck_fall();
+      repeat (tck_half) @(negedge clk);
+      tck <= 1'b0;
+    endtask
+
+    // One Capture-DR, Shift-DR, Update-DR pass; returns the value shifted out
+    task automatic tdr_scan(input bit [TDR_BITS-1:0] value, output bit [TDR_BITS-1:0] captured,
+                            output longint update_cycle);
+      // A TAP enters Capture-DR at a rising edge and stays there until the next
+      tck_rise();
+      repeat (tap_lag) @(negedge clk);
+      tdr_select <= 1'b1;
+      capture_dr <= 1'b1;
+      tck_fall();
+      tck_rise();
+      repeat (tap_lag) @(negedge clk);
+      capture_dr <= 1'b0;
+      shift_dr   <= 1'b1;
+      // The TAP takes tdo_o on the falling edge, as its TDO retiming flop does
+      for (int unsigned i = 0; i < TDR_BITS; i++) begin
+        tck_fall();
+        captured[i] = tdo;
+        tdi <= value[i];
+        repeat (tck_half) @(negedge clk);
+        tck <= 1'b1;
+      end
+      repeat (tap_lag) @(negedge clk);
+      shift_dr <= 1'b0;
+      tck_fall();
+      tck_rise();
+      repeat (tap_lag) @(negedge clk);
+      update_dr <= 1'b1;
+      tck_fall();
+      update_cycle = cycle;
+      tck_rise();
+      repeat (tap_lag) @(negedge clk);
+      update_dr  <= 1'b0;
+      tdr_select <= 1'b0;
+      tck_fall();
+    endtask
+
+    task automatic tdr_write(input bit [15:0] address, input bit [31:0] data,
+                             output longint update_cycle);
+      bit [TDR_BITS-1:0] captured;
+      tdr_scan({1'b0, 1'b1, address, data}, captured, update_cycle);
+    endtask
+
+    // A read needs a second scan to bring its data out
+    task automatic tdr_read(input bit [15:0] address, output bit [31:0] data, output bit error);
+      bit [TDR_BITS-1:0] captured;
+      longint            update_cycle;
+      tdr_scan({1'b0, 1'b0, address, 32'd0}, captured, update_cycle);
+      repeat (8) @(negedge clk);
+      tdr_scan({1'b0, 1'b0, address, 32'd0}, captured, update_cycle);
+      data  = captured[31:0];
+      error = captured[49];
+      if (captured[47:32] != address) begin
+        tb_error($sformatf("TDR captured address %04h, expected %04h", captured[47:32], address));
+      end
+    endtask
+
+    task automatic idle_inputs();
+      sm_start   <= 1'b0;
+      sm_abort   <= 1'b0;
+      tck        <= 1'b0;
+      tdi        <= 1'b0;
+      tdr_select <= 1'b0;
+      capture_dr <= 1'b0;
+      shift_dr   <= 1'b0;
+      update_dr  <= 1'b0;
+      tap_reset  <= 1'b0;
+      apb.idle();
+    endtask
+
+    // Reset asserted at a random phase, released on a falling edge
+    task automatic apply_reset(int unsigned cycles);
+      #(rng.below(CLOCK_PS - 2) + 1);
+      rst_n = 1'b0;
+      repeat (cycles) @(negedge clk);
+      rst_n <= 1'b1;
+    endtask
+
+    // One pulse of each capture cycle, in the order the capture window gives
+    function automatic void reference_capture(cut_ref_t cut_ref);
+      group_vec_t enable = cfg.group_enable[GROUPS-1:0];
+      if (!cfg.stagger) begin
+        for (int unsigned pulse = 0; pulse < cfg.pulses(); pulse++) begin
+          cut_ref.capture(enable, cut.u_logic.next_state(cut_ref.value, '0));
+        end
+      end else begin
+        for (int unsigned g = 0; g < GROUPS; g++) begin
+          if (!enable[g]) continue;
+          for (int unsigned pulse = 0; pulse < cfg.pulses(); pulse++) begin
+            cut_ref.capture(group_vec_t'(1) << g, cut.u_logic.next_state(cut_ref.value, '0));
+          end
+        end
+      end
+    endfunction
+
+    function automatic void count_shift_toggles(cut_ref_t cut_ref, model_tick_t tick);
+      gold_shift_cycles++;
+      for (int unsigned c = 0; c < CHAINS; c++) begin
+        if (!tick.shift_en[c]) continue;
+        gold_cell_toggles += longint'(tick.scan_in[c] != cut_ref.value[cut_ref.cells[cut_ref.first[c]]]);
+        for (int unsigned p = cut_ref.first[c] + 1; p < cut_ref.first[c+1]; p++) begin
+          gold_cell_toggles += longint'(cut_ref.value[cut_ref.cells[p]] !=
+                                        cut_ref.value[cut_ref.cells[p-1]]);
+        end
+      end
+    endfunction
+
+    // Adjacent-cell toggle rate of the captured responses
+    function automatic void count_response_toggles(cut_ref_t cut_ref);
+      for (int unsigned c = 0; c < CHAINS; c++) begin
+        if (cfg.static_mask[c] && cfg.static_mask_enable) continue;
+        for (int unsigned p = cut_ref.first[c] + 1; p < cut_ref.first[c+1]; p++) begin
+          gold_response_pairs++;
+          gold_response_toggles += longint'(cut_ref.value[cut_ref.cells[p]] !=
+                                            cut_ref.value[cut_ref.cells[p-1]]);
+        end
+      end
+    endfunction
+
+    // Whole session in software: model stimulus, CUT reference responses
+    task automatic compute_goldens();
+      cut_ref_t    cut_ref = new(GROUP_FIRST);
+      model_tick_t tick;
+      chain_vec_t  scan_out;
+      chain_vec_t  x_out;
+      chain_vec_t  slice;
+      chain_vec_t  drop;
+      int          patterns;
+      int unsigned x_reports = 0;
+
+      cut_ref.set_state(cut_state, cut_x_flag);
+      golden.delete();
+      gold_shift_cycles     = 0;
+      gold_cell_toggles     = 0;
+      gold_response_pairs   = 0;
+      gold_response_toggles = 0;
+      if (gold_model.start() != 0) return;
+      foreach (chan_words[n]) gold_model.chan_push(32'(chan_words[n]));
+      patterns = gold_model.patterns();
+      while (gold_model.next_tick(tick) == MODEL_OK) begin
+        for (int unsigned c = 0; c < CHAINS; c++) begin
+          scan_out[c] = cut_ref.scan_out(c);
+          x_out[c]    = cut_ref.x_out(c);
+        end
+        if (tick.observe) begin
+          slice = gold_model.observe(scan_out);
+          drop  = drop_vector(tick);
+          if (slice != (scan_out & ~drop) && x_reports++ < 3) begin
+            tb_error($sformatf("model slice of load %0d tick %0d differs from the drop rule",
+                               tick.load, tick.index));
+          end
+          if ((x_out & ~drop) != '0 && x_reports++ < 3) begin
+            tb_error($sformatf("session lets an unknown response reach the MISR in load %0d",
+                               tick.load));
+          end
+        end
+        if (count_cell_toggles && tick.load > 0) count_shift_toggles(cut_ref, tick);
+        cut_ref.shift(tick.shift_en, tick.scan_in);
+        if (tick.last && tick.load < patterns) begin
+          reference_capture(cut_ref);
+          if (count_cell_toggles) count_response_toggles(cut_ref);
+        end
+      end
+      for (int k = 0; k < int'(cfg.intervals); k++) golden.push_back(gold_model.signature(k));
+    endtask
+
+    task automatic store_put(int unsigned word);
+      if (word < STORE_WORDS) apb.store_write(word, store.words[word]);
+    endtask
+
+    // The session starts from the CUT's present state, so a power-up X in a
+    // functional flop is replaced first: it would flag every later capture.
+    task automatic make_cut_known();
+      logic [CUT_FLOPS-1:0] value;
+      if (cut_x_flag[amb_cut_pkg::functional_count(LANES)-1:0] == '0) return;
+      for (int unsigned f = 0; f < CUT_FLOPS; f += 64) begin
+        word_t word = rng.next();
+        for (int unsigned b = 0; b < 64 && f + b < CUT_FLOPS; b++) value[f+b] = word[b];
+      end
+      @(negedge clk);
+      cut.force_state(value, '0);
+      @(negedge clk);
+    endtask
+
+    // Store contents, registers and goldens of one session
+    task automatic prepare_session(amb_session_cfg session, bit with_goldens = 1);
+      cfg = session;
+      pmask_of.delete();
+      foreach (cfg.pmask_pattern[i]) pmask_of[cfg.pmask_pattern[i]] = cfg.pmask_value[i];
+      store.put_session(cfg);
+      foreach (cfg.seeds[j]) begin
+        for (int unsigned w = 0; w < SW; w++) begin
+          store_put(cfg.seed_base + j * SW + w);
+        end
+      end
+      if (cfg.static_mask_enable) begin
+        for (int unsigned w = 0; w < CW; w++) store_put(cfg.smask_base + w);
+      end
+      if (cfg.pattern_mask_enable) begin
+        for (int unsigned w = 0; w < cfg.pmask_count * (CW + 1); w++) begin
+          store_put(cfg.pmask_base + w);
+        end
+      end
+      program_registers(apb, cfg);
+      chan_words.delete();
+      if (cfg.topup && gold_model.words_per_load() > 0) begin
+        int unsigned count = (cfg.patterns() + 1) * gold_model.words_per_load();
+        for (int unsigned n = 0; n < count; n++) chan_words.push_back(CHANNELS'(rng.next()));
+      end
+      if (!with_goldens) return;
+      make_cut_known();
+      compute_goldens();
+      foreach (golden[k]) store.put_sig(cfg.gold_base, k, golden[k]);
+      for (int unsigned w = 0; w < golden.size() * MW; w++) begin
+        store_put(cfg.gold_base + w);
+      end
+
+      // A marker in the dump region shows a signature that was never written
+      for (int unsigned w = 0; w < cfg.intervals * MW; w++) begin
+        apb.store_write(cfg.dump_base + w, dump_marker(w));
+      end
+    endtask
+
+    function automatic word_t dump_marker(int unsigned word);
+      return 64'hDEAD_0000_0000_0000 | 64'(word);
+    endfunction
+
+    // Results posted before the current session started
+    int unsigned session_rises;
+
+    // Checkers, scoreboard and model ready for a session about to start
+    function automatic void arm_session();
+      checkers.cfg = cfg;
+      checkers.start_session_monitor();
+      checkers.window_checks = !cfg.topup;
+      checkers.quiet_from = -1;
+      scoreboard_start();
+      chan_expect_cycle.delete();
+      chan_expect_value.delete();
+      chan_word_index  = 0;
+      chan_slices      = 0;
+      chan_errors      = 0;
+      bist_chan_slices = 0;
+      sig_words_seen.delete();
+      run_started = run_model.start() == 0;
+      if (!run_started) sb_active = 0;
+      if (cfg.topup) foreach (chan_words[n]) run_model.chan_push(32'(chan_words[n]));
+      tile.clear_counts();
+      session_rises = done_rises;
+    endfunction
+
+    // Session start from one source; the request cycle is returned
+    task automatic start_session(source_e source, output longint request_cycle);
+      arm_session();
+      case (source)
+        SRC_SM:  sm_pulse_start(request_cycle);
+        SRC_TDR: tdr_write(REG_CTRL, 32'h1, request_cycle);
+        default: begin
+          apb.write_ok(REG_CTRL, 32'h1);
+          request_cycle = apb.last_cycle;
+        end
+      endcase
+
+      // Accepted once busy or a result shows up
+      for (int unsigned n = 0; n < 64 && !sm_busy && done_rises == session_rises; n++) @(negedge clk);
+    endtask
+
+    // Waits for the session's result and a few cycles more
+    task automatic wait_result(longint limit, output bit posted);
+      longint deadline = cycle + limit;
+      posted = 0;
+      while (cycle < deadline && !posted) begin
+        @(negedge clk);
+        posted = done_rises > session_rises;
+      end
+      if (!posted) tb_error($sformatf("no result posted within %0d cycles", limit));
+      repeat (4) @(negedge clk);
+    endtask
+
+    // Posted result against the model's view of the session
+    task automatic finish_session(source_e source, bit ended_early = 0);
+      bit posted;
+      wait_result(session_limit(cfg), posted);
+      check_result(expected_result(ended_early), source);
+    endtask
+
+    // Abort at a known cycle, with the enables checked from two cycles later
+    task automatic abort_session(source_e source, output longint request_cycle);
+      longint update_cycle;
+      checkers.window_checks = 0;
+      case (source)
+        SRC_SM: begin
+          fork
+            sm_pulse_abort(request_cycle);
+            begin
+              @(negedge clk);
+              checkers.quiet_from = cycle + 2;
+            end
+          join
+        end
+        SRC_TDR: begin
+          tdr_write(REG_CTRL, 32'h2, update_cycle);
+          request_cycle = update_cycle;
+        end
+        default: begin
+          apb.write_ok(REG_CTRL, 32'h2);
+          request_cycle = apb.last_cycle;
+          checkers.quiet_from = request_cycle + 2;
+        end
+      endcase
+    endtask
+
+
+    // What the block must report, from the model's view of the session
+    function automatic outcome_t expected_result(bit ended_early);
+      outcome_t outcome;
+      int      done = run_started ? run_model.intervals_done() : 0;
+      outcome.intervals_done = done;
+      outcome.fail_interval  = -1;
+      outcome.error          = ended_early;
+      for (int k = 0; k < done; k++) begin
+        if (run_model.signature(k) != golden[k] && outcome.fail_interval < 0) outcome.fail_interval = k;
+      end
+      if (outcome.fail_interval >= 0) outcome.result = RESULT_FAIL;
+      else if (!ended_early && done == int'(cfg.intervals)) outcome.result = RESULT_PASS;
+      else outcome.result = RESULT_INCOMPLETE;
+      return outcome;
+    endfunction
+
+    function automatic string result_name(result_e result);
+      case (result)
+        RESULT_PASS:       return "pass";
+        RESULT_FAIL:       return "fail";
+        RESULT_INCOMPLETE: return "incomplete";
+        default:           return "none";
+      endcase
+    endfunction
+
+    // Posted result, registers, fail map and dumped signatures
+    task automatic check_result(outcome_t outcome, source_e source);
+      bit [31:0] status;
+      bit [31:0] value;
+      result_e   result;
+      int        done = outcome.intervals_done;
+      sig_t      dumped;
+      word_t     word;
+
+      apb.read_ok(REG_STATUS, status);
+      result = result_e'(status[3:2]);
+      if (result != outcome.result || !status[1]) begin
+        tb_error($sformatf("[%s] result %s (done %0b), expected %s after %0d of %0d intervals",
+                           cfg.describe(), result_name(result), status[1], result_name(outcome.result),
+                           done, cfg.intervals));
+      end
+      if (sm_pass != (outcome.result == RESULT_PASS) || sm_fail != (outcome.result == RESULT_FAIL) ||
+          !sm_done) begin
+        tb_error($sformatf("sm_done_o %0b sm_pass_o %0b sm_fail_o %0b, expected %s", sm_done, sm_pass,
+                           sm_fail, result_name(outcome.result)));
+      end
+      if (sm_error != outcome.error || status[8] != outcome.error) begin
+        tb_error($sformatf("sm_error_o %0b STATUS.error %0b, expected %0b", sm_error, status[8],
+                           outcome.error));
+      end
+      if (sm_source != source || status[5:4] != source) begin
+        tb_error($sformatf("source %0d (STATUS %0d), expected %0d", sm_source, status[5:4], source));
+      end
+
+      // First failing interval and fail map
+      apb.read_ok(REG_FAIL_INTERVAL, value);
+      if (outcome.fail_interval >= 0) begin
+        if (!value[31] || value[7:0] != outcome.fail_interval || sm_fail_interval != outcome.fail_interval) begin
+          tb_error($sformatf("first failing interval %0d (valid %0b, pin %0d), expected %0d",
+                             value[7:0], value[31], sm_fail_interval, outcome.fail_interval));
+        end
+      end else if (value[31] || sm_fail_interval != 0) begin
+        tb_error($sformatf("failing interval %0d reported, none expected", value[7:0]));
+      end
+      for (int unsigned n = 0; n < (cfg.intervals + 31) / 32 && n < 8; n++) begin
+        bit [31:0] map = '0;
+        apb.read_ok(16'(REG_FAIL_MAP0 + 4 * n), value);
+        for (int unsigned b = 0; b < 32; b++) begin
+          int k = 32 * n + b;
+          if (k < done) map[b] = run_model.signature(k) != golden[k];
+        end
+        if (value != map) begin
+          tb_error($sformatf("FAIL_MAP%0d %08h, expected %08h", n, value, map));
+        end
+      end
+
+      // Signature words on the channels
+      if (cfg.sig_unload) begin
+        bit [CHANNELS-1:0] expected_words[$];
+        sig_t              signature;
+        for (int k = 0; k < done; k++) begin
+          signature = run_model.signature(k);
+          for (int unsigned i = 0; i < (MISR_W + CHANNELS - 1) / CHANNELS; i++) begin
+            bit [CHANNELS-1:0] chunk = '0;
+            for (int unsigned b = 0; b < CHANNELS; b++) begin
+              if (i * CHANNELS + b < MISR_W) chunk[b] = signature[i*CHANNELS+b];
+            end
+            expected_words.push_back(chunk);
+          end
+        end
+        if (sig_words_seen != expected_words) begin
+          tb_error($sformatf("%0d signature words on chan_out_o, expected %0d, first differs at %0d",
+                             sig_words_seen.size(), expected_words.size(),
+                             first_difference(sig_words_seen, expected_words)));
+        end
+      end
+
+      // Dumped signatures against the model, the region untouched without DUMP_ENABLE
+      if (!cfg.dump_enable) begin
+        for (int unsigned w = 0; w < cfg.intervals * MW && w < 4; w++) begin
+          apb.store_read(cfg.dump_base + w, word);
+          if (word != dump_marker(w)) tb_error("signature dumped without DUMP_ENABLE");
+        end
+      end
+      if (cfg.dump_enable) begin
+        for (int k = 0; k < done; k++) begin
+          for (int unsigned w = 0; w < MW; w++) begin
+            apb.store_read(cfg.dump_base + k * MW + w, word);
+            store.words[cfg.dump_base+k*MW+w] = word;
+          end
+          dumped = store.get_sig(cfg.dump_base, k);
+          if (dumped != run_model.signature(k)) begin
+            tb_error($sformatf("[%s] seed %0d interval %0d: dumped signature %0h, model %0h",
+                               cfg.describe(), seed, k, dumped, run_model.signature(k)));
+          end
+        end
+      end
+    endtask
+
+    function automatic int first_difference(bit [CHANNELS-1:0] seen[$], bit [CHANNELS-1:0] expected[$]);
+      foreach (seen[i]) if (i >= expected.size() || seen[i] != expected[i]) return i;
+      return seen.size();
+    endfunction
+
+    // Checks that only hold for a session that ran to its end
+    task automatic check_complete_session();
+      model_tick_t tick;
+      bit [31:0]   stalls;
+      if (sb_active && run_model.next_tick(tick) == MODEL_OK) begin
+        tb_error($sformatf("session ended after %0d ticks, the model has more (load %0d)", sb_ticks,
+                           tick.load));
+      end
+      if (sb_mismatches > 0) tb_error($sformatf("%0d ticks differ from the model", sb_mismatches));
+      apb.read_ok(REG_STALLS, stalls);
+      if (cfg.topup) begin
+        if (chan_expect_cycle.size() > 0) tb_error("chan_out_o words missing at the end");
+      end else if (int'(stalls[15:0]) != checkers.extra_overhead()) begin
+        tb_error($sformatf("STALLS %0d, measured %0d cycles beyond the 2-cycle boundary overhead",
+                           stalls[15:0], checkers.extra_overhead()));
+      end
+      if (!cfg.topup && checkers.windows_checked != cfg.patterns()) begin
+        tb_error($sformatf("%0d capture windows checked, expected %0d", checkers.windows_checked,
+                           cfg.patterns()));
+      end
+      if (!cfg.topup && checkers.boundaries != cfg.patterns()) begin
+        tb_error($sformatf("%0d load boundaries seen, expected %0d", checkers.boundaries,
+                           cfg.patterns()));
+      end
+      if (tile.reset_requests != 1 || tile.isolations != 1) begin
+        tb_error($sformatf("%0d tile resets and %0d isolations in one session", tile.reset_requests,
+                           tile.isolations));
+      end
+      if (isolate || tile_reset_req || quiesce_req || test_mode || scan_en) begin
+        tb_error("tile outputs still asserted after the result");
+      end
+    endtask
+
+    // A whole session from start to checked result
+    task automatic run_session(amb_session_cfg session, source_e source = SRC_APB);
+      longint   request_cycle;
+      bit       posted;
+      outcome_t outcome;
+      prepare_session(session);
+      start_session(source, request_cycle);
+      wait_result(session_limit(cfg), posted);
+      if (!posted) return;
+      outcome = expected_result(0);
+      tb_note($sformatf("[%s] %s after %0d ticks, %0d of %0d intervals, %0d BIST slices on chan_out_o",
+                        cfg.describe(), result_name(outcome.result), sb_ticks, outcome.intervals_done,
+                        cfg.intervals, bist_chan_slices));
+      check_result(outcome, source);
+      check_complete_session();
+    endtask
+
+    // Cycle bound of one session, well above its nominal length
+    function automatic longint session_limit(amb_session_cfg session);
+      longint per_load = longint'(2 * session.length * session.shift_period() + session.window() + 40);
+      return 4000 + 2 * (session.patterns() + 2) * per_load;
+    endfunction
+
+
+    `include "amb_top_tests.sv"
+  endclass
+
+  amb_tb_runner runner;
+
+  initial begin
+    string name;
+    rst_n      = 1'b0;
+    max_cycles = 0;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("TAP_LAG=%d", tap_lag));
+    test_name = name;
+    rng   = new(seed);
+    apb_rng = new(seed ^ 64'h5a5a);
+    apb   = new(apb_bus, apb_rng);
+    apb.idle_max = rng.below(3);
+    store = new();
+    run_model  = new();
+    gold_model = new();
+    apb.mirrors.push_back(run_model);
+    apb.mirrors.push_back(gold_model);
+    runner = new();
+    runner.idle_inputs();
+    $display("[%0t] %s: seed %0d, build CHAINS=%0d MAX_LEN=%0d PRPG_W=%0d MISR_W=%0d GROUPS=%0d CHANNELS=%0d",
+             $time, test_name, seed, CHAINS, MAX_LEN, PRPG_W, MISR_W, GROUPS, CHANNELS);
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(negedge clk);
+    runner.run_test(name);
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,92 @@
+# ============================================================================
+# tb.mk : top-level testbench builds and test runs
+# ============================================================================
+
+TB_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+TB_BUILD := $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb
+
+# ----------------------------------------------------------------------------
+# Build configurations (parameter overrides of amb_top)
+# ----------------------------------------------------------------------------
+
+TB_CONFIGS_FAST := default small mixed wide
+
+TB_PARAMS_default :=
+TB_PARAMS_small   := CHAINS=8 MAX_LEN=64 PRPG_W=24 MISR_W=16 GROUPS=1 CHANNELS=1 SEEDS=4 INTERVALS=8
+TB_PARAMS_mixed   := CHAINS=40 MAX_LEN=128 PRPG_W=32 MISR_W=16 GROUPS=4 CHANNELS=2 SEEDS=8 INTERVALS=16 SINGLE_CHAIN_GROUP=1
+TB_PARAMS_wide    := CHAINS=64 MAX_LEN=64 PRPG_W=128 MISR_W=128 GROUPS=8 CHANNELS=16 SEEDS=16 INTERVALS=32
+TB_PARAMS_dense   := CHAINS=1024 MAX_LEN=64 PRPG_W=24 MISR_W=16 CHANNELS=16 STORE_WORDS=1024
+TB_PARAMS_big     := CHAINS=1024 MAX_LEN=16 PRPG_W=128 MISR_W=128 CHANNELS=16 STORE_WORDS=1024
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+
+TB_CUT_SOURCES := $(TB_ROOT)/dv/tb/amb_cut_pkg.sv \
+                  $(TB_ROOT)/dv/tb/amb_cut_logic.sv \
+                  $(TB_ROOT)/dv/tb/amb_cut.sv
+
+TB_SOURCES := $(TB_ROOT)/dv/tb/amb_tb_pkg.sv \
+              $(TB_ROOT)/dv/tb/amb_tile_model.sv \
+              $(TB_ROOT)/dv/tb/amb_pmu_model.sv \
+              $(TB_ROOT)/dv/tb/amb_tb_checkers.sv \
+              $(TB_ROOT)/dv/tb/amb_tb_top.sv
+
+# The model fragment names the model's sources and its generated table
+ifndef MODEL_SRCS
+include $(TB_ROOT)/dv/model/model.mk
+endif
+
+TB_MODEL_LIB := $(TB_BUILD)/model/libamb_model_tb.a
+TB_SVDPI     := $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+
+$(TB_MODEL_LIB): $(MODEL_SRCS) $(MODEL_DPI) $(MODEL_DIR)/amb_model.h $(MODEL_POLY_H)
+	@mkdir -p $(dir $@)
+	cd $(dir $@) && $(MODEL_CC) -O2 -std=gnu11 -c -I$(abspath $(MODEL_DIR)) \
+	  -I$(abspath $(MODEL_BUILD)) -I$(TB_SVDPI) $(abspath $(MODEL_SRCS) $(MODEL_DPI))
+	ar rcs $@ $(patsubst %.c,$(dir $@)%.o,$(notdir $(MODEL_SRCS) $(MODEL_DPI)))
+
+TB_DEPS := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.svh $(TB_ROOT)/rtl/amb.f) \
+           $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB) \
+           $(wildcard $(TB_ROOT)/dv/tests/cases/*.sv)
+
+TB_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                      --top-module amb_tb_top --timescale 1ps/1ps -O3 --x-assign fast --x-initial fast \
+                      -CFLAGS -O2 \
+                      +incdir+$(TB_ROOT)/rtl +incdir+$(TB_ROOT)/dv/tb +incdir+$(TB_ROOT)/dv/tests/cases
+
+tb_defines = $(foreach p,$(TB_PARAMS_$(1)),+define+AMB_$(p))
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+
+.PHONY: tb-build tb-test tb-long tb-keyon tb-run
+
+# A failed build must not leave the previous binary to be run
+$(TB_BUILD)/%/Vamb_tb_top: $(TB_DEPS)
+	@mkdir -p $(TB_BUILD)/$*
+	@rm -f $@
+	verilator $(TB_VERILATOR_FLAGS) $(call tb_defines,$*) -Mdir $(TB_BUILD)/$* \
+	  -j $(or $(TB_JOBS),4) -F $(TB_ROOT)/rtl/amb.f $(TB_CUT_SOURCES) $(TB_SOURCES) \
+	  -LDFLAGS $(TB_MODEL_LIB) > $(TB_BUILD)/$*/build.log 2>&1 \
+	  || (tail -n 40 $(TB_BUILD)/$*/build.log; exit 1)
+
+tb-build: $(foreach c,$(TB_CONFIGS_FAST),$(TB_BUILD)/$(c)/Vamb_tb_top)
+
+# Fast suite, also run from the project test target
+tb-test:
+	bash $(TB_ROOT)/dv/scripts/run_tests.sh $(TB_ROOT)/dv/tests/cases/fast.cfg
+
+# Use case 1 alone: 4,096 patterns at the default build
+tb-keyon: $(TB_BUILD)/default/Vamb_tb_top
+	$(TB_BUILD)/default/Vamb_tb_top +TEST=keyon_full +SEED=1 +verilator+quiet | tee $(TB_BUILD)/keyon_full.log
+	grep -q "^PASS keyon_full" $(TB_BUILD)/keyon_full.log
+
+# Long runs: the largest builds and many random sessions
+tb-long:
+	bash $(TB_ROOT)/dv/scripts/run_tests.sh $(TB_ROOT)/dv/tests/cases/long.cfg
+
+# One test: make tb-run TEST=smoke CFG=small SEED=1
+tb-run: $(TB_BUILD)/$(or $(CFG),default)/Vamb_tb_top
+	$(TB_BUILD)/$(or $(CFG),default)/Vamb_tb_top +TEST=$(or $(TEST),smoke) +SEED=$(or $(SEED),1) $(ARGS)

@@ -1,0 +1,1374 @@
+// ============================================================================
+// amb_top_tests.sv : top-level test bodies, included in amb_tb_top
+// ============================================================================
+
+// ============================================================================
+// Session configurations
+// ============================================================================
+
+localparam int unsigned BASE_LENGTH = LONGEST < 16 ? 16 : LONGEST;
+
+function automatic void place_or_fail(amb_session_cfg session);
+  if (!session.place_regions()) tb_error($sformatf("store too small for [%s]", session.describe()));
+endfunction
+
+// Short-length loads that fill every chain, X chains masked
+function automatic amb_session_cfg base_cfg(int unsigned intervals, int unsigned interval_length);
+  amb_session_cfg session = new();
+  session.length             = BASE_LENGTH;
+  session.intervals          = intervals;
+  session.interval_length    = interval_length;
+  session.static_mask_enable = 1;
+  session.static_mask        = X_CHAINS;
+  session.dump_enable        = 1;
+  session.settle             = 2;
+  session.dead               = 1;
+  session.gap                = 1;
+  session.seed_count         = 1;
+  session.fill_seeds(rng);
+  place_or_fail(session);
+  return session;
+endfunction
+
+function automatic void set_k(amb_session_cfg session, int unsigned k);
+  foreach (session.k[g]) session.k[g] = k;
+endfunction
+
+function automatic void set_seeds(amb_session_cfg session, int unsigned count, int unsigned period);
+  session.seed_count    = count;
+  session.reseed_period = period;
+  session.fill_seeds(rng);
+  place_or_fail(session);
+endfunction
+
+// Key-on programming: k = 1, a fifth of the chains held, reseeding, LOC staggered
+function automatic amb_session_cfg keyon_cfg(int unsigned intervals, int unsigned interval_length,
+                                             int unsigned divider);
+  amb_session_cfg session = base_cfg(intervals, interval_length);
+  set_k(session, 1);
+  session.divider      = 2'(divider);
+  session.hold         = CHAINS / 5;
+  session.stride       = CHAINS > 8 ? 7 : 3;
+  session.double_pulse = 1;
+  session.stagger      = 1;
+  set_seeds(session, SEEDS < 4 ? SEEDS : 4, 16);
+  return session;
+endfunction
+
+// ============================================================================
+// Status helpers
+// ============================================================================
+
+task automatic read_error_log(output int unsigned count, output bit [31:0] entries[ERR_DEPTH]);
+  bit [31:0] value;
+  apb.read_ok(REG_ERR_STATUS, value);
+  count = value[3:0];
+  for (int unsigned i = 0; i < ERR_DEPTH; i++) apb.read_ok(16'(REG_ERR_LOG0 + 4 * i), entries[i]);
+endtask
+
+// Some entry holds the code (and the detail, when not negative)
+task automatic expect_logged(err_code_e code, int detail = -1, int source = -1);
+  int unsigned count;
+  bit [31:0]   entries[ERR_DEPTH];
+  bit          found = 0;
+  read_error_log(count, entries);
+  for (int unsigned i = 0; i < count && i < ERR_DEPTH; i++) begin
+    if (entries[i][7:0] == code && (detail < 0 || entries[i][31:16] == detail) &&
+        (source < 0 || entries[i][9:8] == source)) begin
+      found = 1;
+    end
+  end
+  if (!found) begin
+    string text = "";
+    for (int unsigned i = 0; i < count && i < ERR_DEPTH; i++) text = {text, $sformatf(" %08h", entries[i])};
+    tb_error($sformatf("error log lacks code %02h detail %0d source %0d, holds%s", code, detail,
+                       source, text));
+  end
+endtask
+
+task automatic clear_results();
+  apb.write_ok(REG_CTRL, 32'h4);
+  apb.write_ok(REG_IRQ_STATUS, 32'hF);
+endtask
+
+task automatic wait_cycles(int unsigned cycles);
+  repeat (cycles) @(negedge clk);
+endtask
+
+// Returns just after the falling edge of the first tick at or past the point
+task automatic wait_load(int load, int index = 0);
+  do begin
+    @(negedge clk);
+    #1;
+  end while (!(sb_load > load || (sb_load == load && sb_index >= index)) && sm_busy);
+endtask
+
+task automatic wait_idle(longint limit, output longint idle_cycle);
+  longint deadline = cycle + limit;
+  while (sm_busy && cycle < deadline) @(negedge clk);
+  idle_cycle = cycle;
+  if (sm_busy) tb_error($sformatf("still busy %0d cycles later", limit));
+endtask
+
+// Result of a session that ended early, from the model's intervals
+task automatic check_early_result(source_e source);
+  outcome_t outcome = expected_result(1);
+  check_result(outcome, source);
+  if (sb_mismatches > 0) tb_error($sformatf("%0d ticks differ from the model", sb_mismatches));
+endtask
+
+// The TDR source has its own tests, so its slow scans stay out of the others
+function automatic source_e pick_source();
+  return rng.chance(50) ? SRC_SM : SRC_APB;
+endfunction
+
+// ============================================================================
+// Sessions that end normally
+// ============================================================================
+
+task automatic test_smoke();
+  amb_session_cfg session = base_cfg(1, 4);
+  session.hold   = CHAINS / 8;
+  session.stride = 1;
+  max_cycles = 200_000;
+  run_session(session);
+endtask
+
+// Overhead per boundary for every shift divider
+task automatic test_keyon_short();
+  max_cycles = 2_000_000;
+  for (int unsigned divider = 0; divider < 4; divider++) begin
+    amb_session_cfg session = keyon_cfg(INTERVALS < 8 ? INTERVALS : 8, 8, divider);
+    run_session(session, divider == 0 ? SRC_SM : SRC_APB);
+    report_overhead(divider);
+  end
+endtask
+
+task automatic report_overhead(int unsigned divider);
+  int unsigned at_two = 0;
+  int          total = 0;
+  foreach (checkers.overhead[i]) begin
+    total += checkers.overhead[i];
+    if (checkers.overhead[i] == 2) at_two++;
+  end
+  tb_note($sformatf("overhead d=%0d: %0d boundaries, max %0d, mean %.2f, %0d at 2 cycles",
+                    1 << divider, checkers.overhead.size(), checkers.max_overhead(),
+                    checkers.overhead.size() ? real'(total) / checkers.overhead.size() : 0.0,
+                    at_two));
+  if (checkers.max_overhead() > 6) begin
+    tb_error($sformatf("per-pattern overhead %0d cycles at d=%0d, the limit is 6",
+                       checkers.max_overhead(), 1 << divider));
+  end
+endtask
+
+// Use case 1 at full length
+task automatic test_keyon_full();
+  int unsigned    intervals = INTERVALS < 64 ? INTERVALS : 64;
+  amb_session_cfg session = keyon_cfg(intervals, 4096 / intervals, 0);
+  set_seeds(session, SEEDS < 16 ? SEEDS : 16, 256);
+  max_cycles = 20_000_000;
+  run_session(session, SRC_SM);
+  report_overhead(0);
+  tb_note($sformatf("%0d patterns, %0d ticks checked, %0d intervals", session.patterns(), sb_ticks,
+                    session.intervals));
+endtask
+
+task automatic test_rand_cfg();
+  amb_session_cfg session = new();
+  int unsigned    sessions = 3;
+  void'($value$plusargs("SESSIONS=%d", sessions));
+  max_cycles = 5_000_000;
+  for (int unsigned n = 0; n < sessions; n++) begin
+    session.randomize_session(rng, X_CHAINS, BASE_LENGTH, 40);
+    tb_note(session.describe());
+    run_session(session, pick_source());
+  end
+endtask
+
+// Masks on every pattern with stride 1
+task automatic test_mask_every_pattern();
+  amb_session_cfg session = base_cfg(INTERVALS < 4 ? INTERVALS : 4, 5);
+  set_k(session, 2);
+  session.hold   = CHAINS / 4;
+  session.stride = 1;
+  session.pattern_mask_enable = 1;
+  for (int unsigned p = 0; p < session.patterns(); p++) begin
+    session.pmask_pattern.push_back(p);
+    session.pmask_value.push_back(rng.chain_bits(25));
+  end
+  place_or_fail(session);
+  max_cycles = 1_000_000;
+  run_session(session);
+endtask
+
+// k = 4 back to back: the second session must match from its first bit
+task automatic test_back_to_back();
+  max_cycles = 1_000_000;
+  for (int unsigned n = 0; n < 3; n++) begin
+    amb_session_cfg session = base_cfg(2, 3);
+    set_k(session, 4);
+    session.hold   = n == 1 ? CHAINS / 2 : 0;
+    session.stride = 3;
+    run_session(session, pick_source());
+  end
+endtask
+
+// ============================================================================
+// Corner cases
+// ============================================================================
+
+task automatic test_reseed_last();
+  amb_session_cfg session = base_cfg(INTERVALS < 3 ? INTERVALS : 3, 4);
+  set_seeds(session, SEEDS < 3 ? SEEDS : 3, 3);
+  session.hold   = CHAINS / 4;
+  session.stride = 5 % CHAINS;
+  max_cycles = 1_000_000;
+  run_session(session);
+endtask
+
+task automatic test_hold_extremes();
+  max_cycles = 1_000_000;
+  for (int unsigned n = 0; n < 2; n++) begin
+    amb_session_cfg session = base_cfg(2, 4);
+    session.hold   = n == 0 ? 0 : CHAINS / 2;
+    session.stride = CHAINS / 2 - 1 > 0 ? CHAINS / 2 - 1 : 1;
+    run_session(session);
+  end
+endtask
+
+// The longest unmasked chain falls inside the CSR set
+task automatic test_longest_held();
+  amb_session_cfg session = base_cfg(2, 4);
+  int             longest_chain = -1;
+  for (int unsigned c = 0; c < CHAINS; c++) begin
+    if (!X_CHAINS[c] && amb_cut_pkg::chain_length(CHAINS, LANES, c) == LONGEST && longest_chain < 0) begin
+      longest_chain = c;
+    end
+  end
+  if (longest_chain < 0) begin
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      if (!X_CHAINS[c] && (longest_chain < 0 || amb_cut_pkg::chain_length(CHAINS, LANES, c) >
+                           amb_cut_pkg::chain_length(CHAINS, LANES, longest_chain))) begin
+        longest_chain = c;
+      end
+    end
+  end
+
+  // csr(1) covers chains 0 to H-1, so stride 1 reaches the chain within its index
+  session.length = amb_cut_pkg::chain_length(CHAINS, LANES, longest_chain) < 16 ? 16 :
+                   amb_cut_pkg::chain_length(CHAINS, LANES, longest_chain);
+  session.hold   = CHAINS / 2;
+  session.stride = 1;
+  session.interval_length = (longest_chain + 2) / 2 + 2;
+  place_or_fail(session);
+  tb_note($sformatf("chain %0d of length %0d held", longest_chain,
+                    amb_cut_pkg::chain_length(CHAINS, LANES, longest_chain)));
+  max_cycles = 2_000_000;
+  held_chain = longest_chain;
+  held_seen  = 0;
+  run_session(session);
+  if (!held_seen) tb_error($sformatf("chain %0d was never held", longest_chain));
+endtask
+
+
+// ============================================================================
+// Abort
+// ============================================================================
+
+// Abort at a random cycle of the pattern loop from a random source
+task automatic test_abort_random();
+  max_cycles = 3_000_000;
+  for (int unsigned n = 0; n < 4; n++) begin
+    amb_session_cfg session = keyon_cfg(2, 4, rng.below(3));
+    session.double_pulse = rng.chance(70);
+    abort_in_loop(session, pick_source(), 0);
+  end
+
+  // A full session after the aborts matches from its first bit
+  clear_results();
+  run_session(keyon_cfg(2, 4, 0));
+endtask
+
+// Abort raised in the first cycle of a double pulse
+task automatic test_abort_double_pulse();
+  max_cycles = 2_000_000;
+  for (int unsigned n = 0; n < 3; n++) begin
+    amb_session_cfg session = keyon_cfg(2, 4, 0);
+    session.double_pulse = 1;
+    session.stagger      = n != 0;
+    abort_in_loop(session, SRC_SM, 1);
+  end
+endtask
+
+task automatic abort_in_loop(amb_session_cfg session, source_e abort_source, bit at_pulse);
+  longint      request_cycle;
+  longint      abort_cycle;
+  longint      idle_cycle;
+  source_e     start_source = pick_source();
+  bit          posted;
+  int          target_load;
+
+  tile.reset_latency_min = 1;
+  tile.reset_latency_max = 12;
+  prepare_session(session);
+  start_session(start_source, request_cycle);
+  target_load = rng.range(0, session.patterns() - 1);
+  wait_load(target_load, rng.below(session.length));
+  if (at_pulse) begin
+    while (!(|capture_en) && sm_busy) @(negedge clk);
+  end else begin
+    wait_cycles(rng.below(session.window() + 4));
+  end
+  if (!sm_busy || !isolate) begin
+    tb_note("session already past the loop, abort skipped");
+    wait_result(session_limit(session), posted);
+    return;
+  end
+  abort_session(abort_source, abort_cycle);
+  wait_idle(200, idle_cycle);
+  if (idle_cycle - abort_cycle > 64) begin
+    tb_error($sformatf("idle %0d cycles after the abort request, limit 64", idle_cycle - abort_cycle));
+  end
+  if (|capture_en) tb_error("capture enable left asserted after the abort");
+  wait_result(100, posted);
+  tb_note($sformatf("abort from source %0d at load %0d, idle after %0d cycles", abort_source,
+                    sb_load, idle_cycle - abort_cycle));
+  check_early_result(start_source);
+  expect_logged(ERR_ABORT, abort_source);
+  if (tile.reset_requests != 1) tb_error("the abort after isolation did not reset the tile");
+endtask
+
+// Abort in the final unload: incomplete, never pass
+task automatic test_abort_final_unload();
+  amb_session_cfg session = keyon_cfg(2, 3, 0);
+  longint         request_cycle;
+  longint         abort_cycle;
+  bit             posted;
+  max_cycles = 1_000_000;
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  wait_load(session.patterns(), session.length / 2);
+  abort_session(SRC_SM, abort_cycle);
+  wait_result(400, posted);
+  if (sm_pass) tb_error("abort in the final unload posted pass");
+  check_early_result(SRC_APB);
+
+  // In the post-test reset the abort is ignored
+  session = keyon_cfg(2, 3, 0);
+  clear_results();
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  while (!tile_reset_req && sm_busy) @(negedge clk);
+  abort_session(SRC_SM, abort_cycle);
+  checkers.quiet_from = -1;
+  wait_result(400, posted);
+  check_result(expected_result(0), SRC_APB);
+  check_complete_session();
+endtask
+
+// Abort while waiting for each handshake: no tile reset, requests complete later
+task automatic test_abort_handshake();
+  max_cycles = 1_000_000;
+  for (int unsigned wait_step = 0; wait_step < 2; wait_step++) begin
+    amb_session_cfg session = base_cfg(1, 2);
+    longint         request_cycle;
+    longint         abort_cycle;
+    longint         idle_cycle;
+    bit             posted;
+    prepare_session(session);
+    pmu.hold_off          = wait_step == 0;
+    tile.withhold_quiesce = wait_step == 1;
+    start_session(pick_source(), request_cycle);
+    if (wait_step == 0) wait (pwr_req);
+    else wait (quiesce_req);
+    wait_cycles(rng.range(2, 30));
+    abort_session(pick_source(), abort_cycle);
+    wait_result(400, posted);
+    wait_idle(100, idle_cycle);
+    wait_cycles(50);
+    if (wait_step == 0 && !pwr_req) tb_error("pwr_req_o withdrawn before the grant");
+    if (wait_step == 1 && !quiesce_req) tb_error("quiesce_req_o withdrawn before the acknowledge");
+    if (tile.reset_requests != 0 || tile.isolations != 0) begin
+      tb_error("abort before isolation touched the tile");
+    end
+    if (sm_pass || sm_fail || !sm_error) tb_error("abort before isolation did not post incomplete");
+    expect_logged(ERR_ABORT);
+
+    // The handshake completes in the background once the tile answers
+    pmu.hold_off          = 0;
+    tile.withhold_quiesce = 0;
+    wait_cycles(100);
+    if (pwr_req || quiesce_req) tb_error("requests still high after their acknowledges");
+    if (tile.reset_requests != 0) tb_error("tile_reset_req_o rose after an abort before isolation");
+    clear_results();
+  end
+
+  // A normal session afterwards
+  run_session(base_cfg(1, 2));
+endtask
+
+// ============================================================================
+// Results, clear and faults
+// ============================================================================
+
+// Wrong golden for interval 0, clear written after it failed
+task automatic test_clear_mid_session();
+  amb_session_cfg session = base_cfg(INTERVALS < 3 ? INTERVALS : 3, 3);
+  longint         request_cycle;
+  bit [31:0]      value;
+  max_cycles = 1_000_000;
+  prepare_session(session);
+  golden[0][0] = ~golden[0][0];
+  store.put_sig(session.gold_base, 0, golden[0]);
+  apb.store_write(session.gold_base, store.words[session.gold_base]);
+  start_session(SRC_APB, request_cycle);
+  do apb.read_ok(REG_FAIL_INTERVAL, value); while (!value[31] && sm_busy);
+  if (!sm_busy) tb_error("session ended before the clear could be written");
+  apb.write_ok(REG_CTRL, 32'h4);
+  finish_session(SRC_APB);
+  if (!sm_fail) tb_error("clear in mid-session removed the fail");
+endtask
+
+// Stuck-at on a CUT flop of an observed chain
+localparam int unsigned FAULT_CHAIN = (CHAINS / 2) ^ (X_CHAINS[CHAINS/2] ? 1 : 0);
+localparam int unsigned FAULT_FLOP = amb_cut_pkg::chain_cell_flop(CHAINS, LANES, FAULT_CHAIN, 0);
+
+task automatic test_fault_stuck();
+  amb_session_cfg session = base_cfg(INTERVALS < 4 ? INTERVALS : 4, 3);
+  longint         request_cycle;
+  bit             posted;
+  outcome_t        outcome;
+  max_cycles = 1_000_000;
+  prepare_session(session);
+  force cut.next[FAULT_FLOP] = 1'b1;
+  start_session(SRC_SM, request_cycle);
+  wait_result(session_limit(session), posted);
+  release cut.next[FAULT_FLOP];
+  outcome = expected_result(0);
+  tb_note($sformatf("stuck-at 1 on the capture input of flop %0d, chain %0d: first failing interval %0d", FAULT_FLOP,
+                    FAULT_CHAIN, outcome.fail_interval));
+  if (outcome.fail_interval < 0) tb_error("the stuck-at fault was not detected by the model");
+  check_result(outcome, SRC_SM);
+endtask
+
+// One wrong bit in the last slice of an interval's last pattern
+task automatic test_fault_last_slice();
+  amb_session_cfg session = base_cfg(INTERVALS < 3 ? INTERVALS : 3, 3);
+  longint         request_cycle;
+  bit             posted;
+  outcome_t        outcome;
+  int unsigned    target = session.intervals > 1 ? 1 : 0;
+  int unsigned    load = (target + 1) * session.interval_length;
+  int unsigned    flip_chain = 0;
+  session.hold   = CHAINS / 4;
+  session.stride = 1;
+  place_or_fail(session);
+  max_cycles = 1_000_000;
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+
+  // From the tick before the last one, flip one shifting chain in the last tick alone
+  wait_load(load, session.length - 2);
+  if (sb_load != int'(load) || sb_index != int'(session.length) - 2) begin
+    tb_error($sformatf("missed the tick before the last of load %0d", load));
+  end
+  for (int unsigned c = 0; c < CHAINS; c++) begin
+    if (chain_shift_en[c] && !session.static_mask[c]) begin
+      flip_chain = c;
+      break;
+    end
+  end
+  repeat (session.shift_period()) @(posedge clk);
+  #1;
+  fault_flip[flip_chain] = 1'b1;
+  @(posedge clk);
+  #1;
+  fault_flip = '0;
+  wait_result(session_limit(session), posted);
+  outcome = expected_result(0);
+  if (outcome.fail_interval != int'(target)) begin
+    tb_error($sformatf("model places the flipped bit in interval %0d, expected %0d",
+                       outcome.fail_interval, target));
+  end
+  tb_note($sformatf("bit of chain %0d flipped in the last tick of load %0d", flip_chain, load));
+  check_result(outcome, SRC_APB);
+endtask
+
+// ============================================================================
+// Configuration check
+// ============================================================================
+
+// Breaks exactly one check of the table
+function automatic amb_session_cfg broken_cfg(int unsigned code);
+  amb_session_cfg session = base_cfg(2, 2);
+  session.hold   = 1;
+  session.stride = 1;
+  case (code)
+    0: session.length = 15;
+    1: session.hold = CHAINS / 2 + 1;
+    2: session.stride = 0;
+    3: session.k[GROUPS-1] = 5;
+    4: session.interval_length = 0;
+    5: session.intervals = INTERVALS + 1;
+    6: session.seed_count = SEEDS + 1;
+    7: session.seed_base = STORE_WORDS - SW * session.seed_count + 1;
+    8: session.gold_base = STORE_WORDS - MW * session.intervals + 1;
+    9: session.dump_base = STORE_WORDS - MW * session.intervals + 1;
+    10: session.smask_base = STORE_WORDS - CW + 1;
+    11: begin
+      session.pattern_mask_enable = 1;
+      session.pmask_count = 1;
+      session.pmask_base  = STORE_WORDS - CW;
+    end
+    12: session.settle = 0;
+    13: session.group_enable = 8'(~((1 << GROUPS) - 1));
+    14: session.poly[PRPG_W-1] = 1'b0;
+    15: begin
+      session.topup    = 1;
+      session.channels = 0;
+    end
+    16: begin
+      session.topup             = 1;
+      session.channels          = 1;
+      session.stream_from_store = 1;
+      session.stream_words      = 0;
+    end
+    default: ;
+  endcase
+  return session;
+endfunction
+
+task automatic test_config_errors();
+  max_cycles = 2_000_000;
+  for (int unsigned code = 0; code <= 16; code++) begin
+    amb_session_cfg session = broken_cfg(code);
+    longint         request_cycle;
+    bit             posted;
+    int             model_code;
+    source_e        source = pick_source();
+
+    // Fields too wide for their register cannot be broken this way
+    if (code == 5 && INTERVALS >= 511) continue;
+    if (code == 6 && SEEDS >= 511) continue;
+    if (code == 10 && STORE_WORDS - CW + 1 > 4095) continue;
+    clear_results();
+    prepare_session(session, 0);
+    model_code = run_model.config_check();
+    if (model_code != int'(code)) begin
+      tb_error($sformatf("testbench meant to break check %0d, the model finds %0d", code, model_code));
+      continue;
+    end
+    golden.delete();
+    pmu.requests = 0;
+    tile.clear_counts();
+    start_session(source, request_cycle);
+    wait_result(2000, posted);
+    if (pmu.requests != 0 || tile.quiesce_requests != 0 || tile.isolations != 0) begin
+      tb_error($sformatf("check %0d: a request reached the ports", code));
+    end
+    check_result(expected_result(1), source);
+    expect_logged(ERR_CONFIG, code);
+  end
+endtask
+
+// ============================================================================
+// Starts that meet a session
+// ============================================================================
+
+// Every pair of sources, the pairs with the TDR on their own
+task automatic test_start_busy(bit with_tdr);
+  max_cycles = 2_000_000;
+  for (int unsigned first = 1; first <= 3; first++) begin
+    for (int unsigned second = 1; second <= 3; second++) begin
+      amb_session_cfg session = base_cfg(1, 3);
+      longint         request_cycle;
+      longint         second_cycle;
+      int unsigned    pulses;
+      bit             posted;
+      bit [31:0]      value;
+      if ((first == SRC_TDR || second == SRC_TDR) != with_tdr) continue;
+      clear_results();
+      prepare_session(session);
+      start_session(source_e'(first), request_cycle);
+      wait_load(1);
+      pulses = refused_pulses;
+      case (source_e'(second))
+        SRC_SM:  sm_pulse_start(second_cycle);
+        SRC_TDR: tdr_write(REG_CTRL, 32'h1, second_cycle);
+        default: apb.write_ok(REG_CTRL, 32'h1);
+      endcase
+      wait_cycles(4);
+      if (refused_pulses - pulses != (second == SRC_SM)) begin
+        tb_error($sformatf("%0d sm_refused_o pulses for a refused start from source %0d",
+                           refused_pulses - pulses, second));
+      end
+      apb.read_ok(REG_IRQ_STATUS, value);
+      if (!value[IRQ_REFUSED]) tb_error("refused interrupt bit not set");
+      expect_logged(ERR_START_REFUSED, -1, second);
+      wait_result(session_limit(session), posted);
+      check_result(expected_result(0), source_e'(first));
+      check_complete_session();
+    end
+  end
+endtask
+
+// ============================================================================
+// Resets
+// ============================================================================
+
+task automatic block_reset(int unsigned cycles);
+  apply_reset(cycles);
+  run_model.reset();
+  gold_model.reset();
+  sb_active = 0;
+  checkers.window_checks = 0;
+  checkers.quiet_from = -1;
+endtask
+
+// Registers at reset values and the store kept
+task automatic check_after_reset(amb_session_cfg session);
+  bit [31:0] value;
+  word_t     word;
+  apb.read_ok(REG_STATUS, value);
+  if (value != 0) tb_error($sformatf("STATUS %08h after reset", value));
+  apb.read_ok(REG_MODE, value);
+  if (value != 32'((1 << GROUPS) - 1) << 16) tb_error($sformatf("MODE %08h after reset", value));
+  apb.read_ok(REG_LENGTH, value);
+  if (value != 16) tb_error($sformatf("LENGTH %08h after reset", value));
+  apb.read_ok(REG_CAPTURE, value);
+  if (value != 32'h112) tb_error($sformatf("CAPTURE %08h after reset", value));
+  apb.read_ok(REG_ERR_STATUS, value);
+  if (value != 0) tb_error($sformatf("ERR_STATUS %08h after reset", value));
+  apb.store_read(session.seed_base, word);
+  if (word != store.words[session.seed_base]) tb_error("store lost a seed word through rst_ni");
+endtask
+
+task automatic test_reset_mid_session();
+  max_cycles = 2_000_000;
+  for (int unsigned n = 0; n < 3; n++) begin
+    amb_session_cfg session = keyon_cfg(2, 3, rng.below(2));
+    longint         request_cycle;
+    prepare_session(session);
+    start_session(pick_source(), request_cycle);
+    wait_load(rng.below(session.patterns()), rng.below(session.length));
+    wait_cycles(rng.below(20));
+    block_reset(rng.range(1, 5));
+    @(negedge clk);
+    check_after_reset(session);
+  end
+  run_session(keyon_cfg(2, 3, 0));
+endtask
+
+// Acknowledges still high when rst_ni rises are handshakes in progress
+task automatic test_reset_ack_pending();
+  max_cycles = 2_000_000;
+  for (int unsigned n = 0; n < 2; n++) begin
+    amb_session_cfg session = keyon_cfg(2, 3, 0);
+    longint         request_cycle;
+    tile.release_delay = 400;
+    pmu.release_delay  = 400;
+    prepare_session(session);
+    start_session(pick_source(), request_cycle);
+    wait_load(rng.below(session.patterns()), rng.below(session.length));
+    block_reset(2);
+    @(negedge clk);
+    if (!pwr_grant || !quiesce_ack) tb_error("acknowledges fell before the reset test could use them");
+
+    // The checkers flag a request that rises while its acknowledge is high
+    session = keyon_cfg(2, 3, 0);
+    run_session(session, SRC_SM);
+  end
+  tile.release_delay = 0;
+  pmu.release_delay  = 0;
+endtask
+
+// rst_ni in the access phase, then an access in the first cycle after it
+task automatic test_reset_mid_apb();
+  bit [31:0] value;
+  max_cycles = 500_000;
+  for (int unsigned n = 0; n < 4; n++) begin
+    fork
+      begin
+        bit slverr;
+        apb.write(REG_LENGTH, 32'd40 + n, slverr);
+      end
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        wait_cycles(n % 2);
+        block_reset(2);
+      end
+    join
+    apb.idle();
+    apb.idle_max = 0;
+
+    // First access right after the release
+    wait (rst_n);
+    apb.read_ok(REG_ID, value);
+    if (value != ID_VALUE) tb_error($sformatf("ID %08h in the first access after reset", value));
+    apb.read_ok(REG_LENGTH, value);
+    if (value != 16) tb_error($sformatf("LENGTH %0d, the write in reset took effect", value));
+    apb.write_ok(REG_LENGTH, 32'd33);
+    apb.read_ok(REG_LENGTH, value);
+    if (value != 33) tb_error($sformatf("LENGTH %0d after a write", value));
+  end
+  run_session(base_cfg(1, 2));
+endtask
+
+// ============================================================================
+// Bus rules
+// ============================================================================
+
+task automatic test_apb_rules();
+  amb_session_cfg session = base_cfg(2, 4);
+  longint         request_cycle;
+  bit [31:0]      value;
+  bit             slverr;
+  apb_result_t    result;
+  word_t          word;
+  max_cycles = 1_000_000;
+
+  // Idle: strobes, read-only and unmapped addresses
+  apb.access(1'b1, 16'(STORE_WINDOW + 8 * (STORE_WORDS - 1)), 32'h1234_5678, 4'b0111, result);
+  if (!result.slverr) tb_error("store write with partial strobes completed");
+  apb.write_err(REG_ID, 32'h1);
+  apb.write_err(REG_STATUS, 32'h1);
+  apb.write_err(16'h0070, 32'h1);
+  apb.read(16'h0070, value, slverr);
+  if (!slverr) tb_error("read of an unmapped address completed");
+  apb.read_ok(REG_BUILD0, value);
+  if (value != {16'(MAX_LEN), 16'(CHAINS)}) tb_error($sformatf("BUILD0 %08h", value));
+  apb.read_ok(REG_BUILD1, value);
+  if (value != {7'd0, 5'(CHANNELS), 4'(GROUPS), 8'(MISR_W), 8'(PRPG_W)}) begin
+    tb_error($sformatf("BUILD1 %08h", value));
+  end
+
+  // In a session: store and programming registers locked, CTRL and IRQ open
+  apb.idle_max = 3;
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  wait_load(1);
+  apb.write_err(16'(STORE_WINDOW + 8 * session.seed_base), 32'hFFFF_FFFF);
+  apb.write_err(REG_LENGTH, 32'd99);
+  apb.write_err(REG_POLY0, 32'h0);
+  apb.write_ok(REG_IRQ_ENABLE, 32'hF);
+  apb.read_ok(REG_LENGTH, value);
+  if (value != session.length) tb_error($sformatf("LENGTH %0d after a locked write", value));
+  apb.store_read(session.seed_base, word);
+  if (word != store.words[session.seed_base]) tb_error("store word changed by a refused write");
+  while (sm_busy) begin
+    apb.read_ok(REG_PROGRESS, value);
+    apb.store_read(rng.below(STORE_WORDS), word);
+  end
+  finish_session(SRC_APB);
+  check_complete_session();
+  if (!irq) tb_error("irq_o low with done enabled and set");
+  apb.write_ok(REG_IRQ_STATUS, 32'hF);
+  wait_cycles(3);
+  if (irq) tb_error("irq_o high after IRQ_STATUS was cleared");
+endtask
+
+// ============================================================================
+// Handshake timeouts and the power grant
+// ============================================================================
+
+task automatic test_reset_timeout();
+  amb_session_cfg session = base_cfg(1, 2);
+  longint         request_cycle;
+  bit             posted;
+  bit [31:0]      value;
+  longint         second_cycle;
+  max_cycles = 1_000_000;
+  session.reset_timeout = 4;
+  prepare_session(session);
+  tile.withhold_reset = 1;
+  start_session(SRC_APB, request_cycle);
+  wait_result(session_limit(session), posted);
+  apb.read_ok(REG_STATUS, value);
+  if (value[3:2] != RESULT_INCOMPLETE || !value[6]) begin
+    tb_error($sformatf("STATUS %08h after a tile-reset timeout, expected incomplete and halted", value));
+  end
+  if (!isolate || !tile_reset_req) tb_error("isolate_o or tile_reset_req_o dropped in the halt");
+  expect_logged(ERR_RESET_TIMEOUT);
+
+  // Locked while halted, a start is refused, clear restarts the wait
+  apb.write_err(REG_LENGTH, 32'd20);
+  sm_pulse_start(second_cycle);
+  wait_cycles(4);
+  expect_logged(ERR_START_REFUSED, -1, SRC_SM);
+  apb.write_ok(REG_CTRL, 32'h4);
+  wait_cycles(40);
+  if (!isolate) tb_error("isolate_o fell without the acknowledge");
+  tile.withhold_reset = 0;
+  wait_cycles(100);
+  if (isolate || tile_reset_req || sm_busy) tb_error("the acknowledge did not release the halt");
+  if (done_rises != session_rises + 1) tb_error("a second result was posted after the halt");
+  apb.read_ok(REG_STATUS, value);
+  if (value[3:2] != RESULT_INCOMPLETE) tb_error("the halt release changed the result");
+endtask
+
+// Power and quiesce timeouts, then a start that finds the handshake busy
+task automatic test_handshake_race();
+  max_cycles = 1_000_000;
+  for (int unsigned step = 0; step < 2; step++) begin
+    amb_session_cfg session = base_cfg(1, 2);
+    longint         request_cycle;
+    bit             posted;
+    session.pwr_timeout     = 4;
+    session.quiesce_timeout = 4;
+    prepare_session(session);
+    clear_results();
+    pmu.hold_off          = step == 0;
+    tile.withhold_quiesce = step == 1;
+    start_session(SRC_APB, request_cycle);
+    wait_result(2000, posted);
+    if (sm_pass || sm_fail || !sm_error) tb_error("timeout did not post incomplete");
+    expect_logged(step == 0 ? ERR_PWR_TIMEOUT : ERR_QUIESCE_TIMEOUT);
+    if (tile.isolations != 0) tb_error("isolate_o rose after a handshake timeout");
+    wait_cycles(30);
+    if (step == 0 && !pwr_req) tb_error("pwr_req_o withdrawn before its grant");
+    if (step == 1 && !quiesce_req) tb_error("quiesce_req_o withdrawn before its acknowledge");
+
+    // The next start waits for the old handshake and gives up
+    start_session(SRC_SM, request_cycle);
+    wait_result(2000, posted);
+    if (sm_pass || sm_fail || !sm_error) tb_error("start with a busy handshake did not post incomplete");
+    expect_logged(ERR_HANDSHAKE_BUSY);
+
+    pmu.hold_off          = 0;
+    tile.withhold_quiesce = 0;
+    wait_cycles(100);
+    if (pwr_req || quiesce_req) tb_error("requests still high after their acknowledges");
+  end
+  clear_results();
+  run_session(base_cfg(1, 2));
+endtask
+
+// Grant taken away in the loop: pause, resume, STALLS counts
+task automatic test_grant_withdraw();
+  amb_session_cfg session = keyon_cfg(2, 4, 0);
+  longint         request_cycle;
+  bit             posted;
+  bit [31:0]      value;
+  bit             paused_seen = 0;
+  max_cycles = 2_000_000;
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  // Taken away just before a load ends, so the next load must wait
+  for (int unsigned n = 0; n < 2; n++) begin
+    wait_load(2 + 3 * n, session.length - 2);
+    fork
+      pmu.withdraw(session.window() + 80 + rng.below(40));
+      begin
+        wait_cycles(session.window() + 20);
+        apb.read_ok(REG_STATUS, value);
+        paused_seen |= value[7];
+      end
+    join
+  end
+  wait_result(session_limit(session), posted);
+  if (!paused_seen) tb_error("STATUS.paused not seen while the grant was withdrawn");
+  check_result(expected_result(0), SRC_APB);
+  check_complete_session();
+  apb.read_ok(REG_STALLS, value);
+  tb_note($sformatf("STALLS %0d after two withdrawals", value[15:0]));
+  if (value[15:0] < 80) tb_error("STALLS did not count the pause");
+
+  // Withdrawn past the power timeout: ERR_GRANT_TIMEOUT and abort
+  session = keyon_cfg(2, 4, 0);
+  session.pwr_timeout = 3;
+  clear_results();
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  wait_load(3);
+  checkers.window_checks = 0;
+  fork
+    pmu.withdraw(400);
+  join_none
+  wait_result(session_limit(session), posted);
+  check_early_result(SRC_APB);
+  expect_logged(ERR_GRANT_TIMEOUT);
+  wait_cycles(500);
+endtask
+
+// ============================================================================
+// Shift power
+// ============================================================================
+
+// Scan-input toggle probability against 0.5 * 2^-k
+task automatic test_toggle_k();
+  int unsigned length = MAX_LEN < 256 ? MAX_LEN : 256;
+  max_cycles = 40_000_000;
+  for (int unsigned k = 1; k <= 4; k++) begin
+    amb_session_cfg session = base_cfg(1, (65536 + length - 1) / length + 1);
+    real            measured;
+    real            target = 0.5 / real'(1 << k);
+    set_k(session, k);
+    session.length = length;
+    place_or_fail(session);
+    run_session(session);
+    measured = real'(stat_input_toggles) / real'(stat_input_samples);
+    tb_note($sformatf("k=%0d: scan-input toggle probability %.5f over %0d shift cycles, target %.5f",
+                      k, measured, stat_shift_cycles, target));
+    if (stat_shift_cycles < 65536) tb_error("fewer than 65,536 shift cycles measured");
+    if (measured > 1.05 * target || measured < 0.95 * target) begin
+      tb_error($sformatf("toggle probability %.5f at k=%0d outside 5%% of %.5f", measured, k, target));
+    end
+  end
+endtask
+
+// Scan-cell toggles at k = 1 with 20% held, against plain mode
+task automatic test_toggle_hold();
+  real plain_rate;
+  real low_rate;
+  real held_fraction;
+  real response_rate;
+  real expected;
+  max_cycles = 20_000_000;
+  count_cell_toggles = 1;
+  for (int unsigned mode = 0; mode < 2; mode++) begin
+    amb_session_cfg session = base_cfg(INTERVALS < 4 ? INTERVALS : 4, 1024 / (INTERVALS < 4 ? INTERVALS : 4));
+    if (mode == 0) begin
+      session.plain = 1;
+    end else begin
+      set_k(session, 1);
+      session.hold   = CHAINS / 5;
+      session.stride = CHAINS > 8 ? 7 : 3;
+    end
+    set_seeds(session, SEEDS < 4 ? SEEDS : 4, 128);
+    run_session(session);
+    if (mode == 0) begin
+      plain_rate = real'(gold_cell_toggles) / real'(gold_shift_cycles);
+    end else begin
+      low_rate      = real'(gold_cell_toggles) / real'(gold_shift_cycles);
+      held_fraction = real'(stat_held) / real'(stat_held_loads) / real'(CHAINS);
+      response_rate = real'(gold_response_toggles) / real'(gold_response_pairs);
+    end
+  end
+  expected = (1.0 - held_fraction) * (response_rate + 0.25) / (response_rate + 0.5);
+  tb_note($sformatf("scan-cell toggles per shift cycle: plain %.2f, k=1 with hold %.2f, ratio %.3f",
+                    plain_rate, low_rate, low_rate / plain_rate));
+  tb_note($sformatf("effective held fraction %.3f, response toggle rate %.3f, expected ratio %.3f",
+                    held_fraction, response_rate, expected));
+  if (low_rate / plain_rate > 0.60) begin
+    tb_error($sformatf("scan-cell toggle ratio %.3f above 0.60", low_rate / plain_rate));
+  end
+endtask
+
+// ============================================================================
+// Test-data register
+// ============================================================================
+
+task automatic test_tdr();
+  bit [31:0] value;
+  bit        error;
+  longint    update_cycle;
+  max_cycles = 1_000_000;
+  tdr_read(REG_ID, value, error);
+  if (value != ID_VALUE || error) tb_error($sformatf("TDR read of ID gave %08h error %0b", value, error));
+  tdr_write(REG_LENGTH, 32'd48, update_cycle);
+  apb.read_ok(REG_LENGTH, value);
+  if (value != 48) tb_error($sformatf("LENGTH %0d after a TDR write", value));
+  tdr_read(REG_LENGTH, value, error);
+  if (value != 48 || error) tb_error($sformatf("TDR read of LENGTH gave %0d error %0b", value, error));
+  tdr_write(REG_IRQ_ENABLE, 32'h5, update_cycle);
+  apb.read_ok(REG_IRQ_ENABLE, value);
+  if (value != 5) tb_error($sformatf("IRQ_ENABLE %0h after a TDR write", value));
+  apb.write_ok(REG_IRQ_ENABLE, 32'h0);
+  tdr_read(REG_ID + 16'h0070, value, error);
+  if (!error) tb_error("TDR read of an unmapped address without the error flag");
+
+  // tap_reset and rst_ni in mid-shift perform no command
+  for (int unsigned n = 0; n < 2; n++) begin
+    bit [TDR_BITS-1:0] captured;
+    fork
+      tdr_scan({1'b0, 1'b1, REG_LENGTH, 32'd77}, captured, update_cycle);
+      begin
+        wait (shift_dr);
+        wait_cycles(tck_half * 2 * 20);
+        if (n == 0) begin
+          tap_reset <= 1'b1;
+          wait_cycles(3);
+          tap_reset <= 1'b0;
+        end else begin
+          block_reset(3);
+        end
+      end
+    join
+    wait_cycles(20);
+    apb.read_ok(REG_LENGTH, value);
+    if (value != (n == 0 ? 48 : 16)) begin
+      tb_error($sformatf("LENGTH %0d, a partial TDR command was performed after %s", value,
+                         n == 0 ? "tap_reset_i" : "rst_ni"));
+    end
+  end
+  run_session(base_cfg(1, 2), SRC_TDR);
+endtask
+
+// ============================================================================
+// Top-up
+// ============================================================================
+
+// Channel data from the pins, compactor output on chan_out_o
+task automatic test_topup();
+  max_cycles = 2_000_000;
+  for (int unsigned n = 0; n < 2; n++) begin
+    amb_session_cfg session = base_cfg(2, 3);
+    session.topup    = 1;
+    session.channels = rng.range(1, CHANNELS < PRPG_W - 16 ? CHANNELS : PRPG_W - 16);
+    session.divider  = 2'(n);
+    session.sig_unload = n;
+    run_session(session);
+    if (chan_slices == 0) tb_error("no chan_out_o word in a top-up session");
+    tb_note($sformatf("top-up with %0d channels: %0d slices on chan_out_o", session.channels, chan_slices));
+  end
+endtask
+
+// Interval signatures unloaded on the channels in a BIST session
+task automatic test_sig_unload();
+  max_cycles = 1_000_000;
+  for (int unsigned n = 0; n < 2; n++) begin
+    amb_session_cfg session = keyon_cfg(INTERVALS < 3 ? INTERVALS : 3, 2, n);
+    session.sig_unload  = 1;
+    session.dump_enable = n;
+    run_session(session);
+    tb_note($sformatf("%0d signature words on chan_out_o", sig_words_seen.size()));
+  end
+endtask
+
+// Several CTRL bits in one write: clear, then start, then abort
+task automatic test_ctrl_multi();
+  amb_session_cfg session = base_cfg(1, 2);
+  bit             posted;
+  max_cycles = 500_000;
+
+  // Start and clear: the clear acts first, the session runs
+  prepare_session(session);
+  arm_session();
+  apb.write_ok(REG_CTRL, 32'h5);
+  finish_session(SRC_APB);
+  check_complete_session();
+
+  // Start and abort: the abort meets a session still before isolation
+  prepare_session(session);
+  clear_results();
+  arm_session();
+  apb.write_ok(REG_CTRL, 32'h3);
+  wait_result(2000, posted);
+  wait_cycles(30);
+  if (sm_pass || sm_fail || !sm_error) tb_error("start with abort did not post incomplete");
+  expect_logged(ERR_ABORT, SRC_APB);
+  if (tile.isolations != 0 || tile.reset_requests != 0) tb_error("start with abort touched the tile");
+  wait_cycles(100);
+  if (pwr_req || quiesce_req) tb_error("requests still high after the abort");
+endtask
+
+// Aborts in the last cycles before the result: ignored, the result stands
+task automatic test_abort_at_post();
+  amb_session_cfg session = base_cfg(1, 2);
+  longint         request_cycle;
+  longint         abort_cycle;
+  bit             posted;
+  longint         span;
+  int unsigned    applied = 0;
+  max_cycles = 1_000_000;
+  tile.reset_latency_min   = 4;
+  tile.reset_latency_max   = 4;
+  tile.quiesce_latency_min = 4;
+  tile.quiesce_latency_max = 4;
+  pmu.latency_min          = 4;
+  pmu.latency_max          = 4;
+
+  // Reference run for the distance from the start to the result
+  prepare_session(session);
+  start_session(SRC_SM, request_cycle);
+  wait_result(session_limit(session), posted);
+  span = done_cycle - request_cycle;
+  for (int unsigned back = 0; back <= 6; back++) begin
+    prepare_session(session);
+    start_session(SRC_SM, request_cycle);
+    while (cycle < request_cycle + span - back) @(negedge clk);
+    if (done_rises != session_rises) begin
+      tb_note("result came early, abort skipped");
+      continue;
+    end
+    applied++;
+    abort_session(SRC_SM, abort_cycle);
+    checkers.quiet_from = -1;
+    wait_result(200, posted);
+    tb_note($sformatf("abort %0d cycles before the expected result: %s", back,
+                      sm_pass ? "pass stands" : "not pass"));
+    check_result(expected_result(0), SRC_SM);
+  end
+  if (applied < 3) tb_error($sformatf("only %0d aborts reached the end of a session", applied));
+endtask
+
+// ============================================================================
+// Registers and status
+// ============================================================================
+
+// Programming registers read back as the model keeps them, reserved bits zero
+task automatic test_register_readback();
+  bit [15:0] registers[$] = '{REG_MODE, REG_LENGTH, REG_CAPTURE, REG_SHAPE, REG_HOLD, REG_PATTERNS,
+                              REG_RESEED, REG_TOPUP, REG_TIMEOUT0, REG_TIMEOUT1, REG_WATCHDOG,
+                              REG_SEED_BASE, REG_GOLD_BASE, REG_DUMP_BASE, REG_SMASK_BASE,
+                              REG_PMASK_BASE, REG_PMASK_COUNT, REG_STREAM_BASE, REG_STREAM_WORDS,
+                              16'(REG_POLY0), 16'(REG_POLY0 + 4), 16'(REG_POLY0 + 8),
+                              16'(REG_POLY0 + 12)};
+  bit [31:0] value;
+  bit [31:0] written;
+  max_cycles = 200_000;
+  apb.read_ok(REG_BUILD2, value);
+  if (value != {4'($clog2(STORE_WORDS)), 3'd0, 9'(INTERVALS), 7'd0, 9'(SEEDS)}) begin
+    tb_error($sformatf("BUILD2 %08h", value));
+  end
+  apb.read_ok(REG_ID, value);
+  if (value != ID_VALUE) tb_error($sformatf("ID %08h", value));
+  for (int unsigned round = 0; round < 4; round++) begin
+    foreach (registers[i]) begin
+      written = round == 0 ? 32'hFFFF_FFFF : round == 1 ? 32'h0 : 32'(rng.next());
+      apb.write_ok(registers[i], written);
+      apb.read_ok(registers[i], value);
+
+      // Fields of absent groups are not defined either way
+      for (int unsigned g = GROUPS; g < MAX_GROUPS; g++) begin
+        if (registers[i] == REG_MODE) value[16+g] = 1'b0;
+        if (registers[i] == REG_SHAPE) value[3*g+:3] = '0;
+      end
+      if (value != amb_dpi_reg_read(run_model.handle, registers[i])) begin
+        tb_error($sformatf("register %03h reads %08h after writing %08h, model keeps %08h",
+                           registers[i], value, written,
+                           amb_dpi_reg_read(run_model.handle, registers[i])));
+      end
+    end
+  end
+  block_reset(2);
+  run_session(base_cfg(1, 2));
+endtask
+
+// Status that clear empties while idle
+bit [15:0] registers_cleared[$] = '{REG_STATUS, REG_FAIL_INTERVAL, REG_STALLS, REG_ERR_STATUS,
+                                    REG_ERR_LOG0, REG_FAIL_MAP0};
+
+// Clear and abort while idle, a result that stays, the error log overflow
+task automatic test_idle_commands();
+  amb_session_cfg session = base_cfg(INTERVALS < 2 ? INTERVALS : 2, 2);
+  longint         request_cycle;
+  bit             posted;
+  bit [31:0]      value;
+  max_cycles = 1_000_000;
+
+  // A failing session, then an abort while idle leaves its result alone
+  prepare_session(session);
+  golden[0][MISR_W-1] = ~golden[0][MISR_W-1];
+  store.put_sig(session.gold_base, 0, golden[0]);
+  for (int unsigned w = 0; w < MW; w++) apb.store_write(session.gold_base + w, store.words[session.gold_base+w]);
+  start_session(SRC_SM, request_cycle);
+  wait_result(session_limit(session), posted);
+  sm_pulse_abort(request_cycle);
+  apb.write_ok(REG_CTRL, 32'h2);
+  wait_cycles(10);
+  if (sm_busy || pwr_req || quiesce_req) tb_error("abort while idle started something");
+  check_result(expected_result(0), SRC_SM);
+
+  // Clear while idle
+  apb.write_ok(REG_CTRL, 32'h4);
+  wait_cycles(3);
+  if (sm_done || sm_pass || sm_fail || sm_error || sm_fail_interval != 0) begin
+    tb_error("clear left a result on the safety-manager pins");
+  end
+  // The start source stays until the next accepted start
+  foreach (registers_cleared[i]) begin
+    apb.read_ok(registers_cleared[i], value);
+    if (registers_cleared[i] == REG_STATUS) value[5:4] = '0;
+    if (value != 0) tb_error($sformatf("register %03h %08h after clear", registers_cleared[i], value));
+  end
+
+  // An accepted start clears the result and the fail map at once
+  prepare_session(session);
+  golden[0][0] = ~golden[0][0];
+  store.put_sig(session.gold_base, 0, golden[0]);
+  for (int unsigned w = 0; w < MW; w++) apb.store_write(session.gold_base + w, store.words[session.gold_base+w]);
+  start_session(SRC_APB, request_cycle);
+  wait_result(session_limit(session), posted);
+  session = base_cfg(INTERVALS < 2 ? INTERVALS : 2, 2);
+  prepare_session(session);
+  start_session(SRC_SM, request_cycle);
+  if (sm_done || sm_fail || sm_fail_interval != 0) tb_error("an accepted start left the old result on the pins");
+  apb.read_ok(REG_FAIL_MAP0, value);
+  if (value != 0) tb_error($sformatf("FAIL_MAP0 %08h after an accepted start", value));
+  apb.read_ok(REG_FAIL_INTERVAL, value);
+  if (value[31]) tb_error("FAIL_INTERVAL valid after an accepted start");
+  finish_session(SRC_SM);
+
+  // Nine logged errors: eight kept, the overflow flag set
+  for (int unsigned n = 0; n < 9; n++) begin
+    amb_session_cfg broken = broken_cfg(12);
+    prepare_session(broken, 0);
+    start_session(pick_source(), request_cycle);
+    wait_result(2000, posted);
+  end
+  apb.read_ok(REG_ERR_STATUS, value);
+  if (value[3:0] != 8 || !value[4]) tb_error($sformatf("ERR_STATUS %08h after nine errors", value));
+  apb.write_ok(REG_CTRL, 32'h4);
+  apb.read_ok(REG_ERR_STATUS, value);
+  if (value != 0) tb_error($sformatf("ERR_STATUS %08h after clear", value));
+endtask
+
+// Starts from the pins and the bus that meet in one cycle give one session
+task automatic test_start_same_cycle();
+  amb_session_cfg session = base_cfg(1, 2);
+  int unsigned    pulses;
+  bit [31:0]      value;
+  max_cycles = 500_000;
+  prepare_session(session);
+  clear_results();
+  pulses = refused_pulses;
+  arm_session();
+
+  // The APB write's last cycle is two cycles after its setup cycle
+  fork
+    apb.write_ok(REG_CTRL, 32'h1);
+    begin
+      do begin
+        @(negedge clk);
+        #1;
+      end while (!(apb_bus.psel && !apb_bus.penable));
+      @(negedge clk);
+      @(negedge clk);
+      sm_start <= 1'b1;
+      wait_cycles(3);
+      sm_start <= 1'b0;
+    end
+  join
+  finish_session(SRC_SM);
+  check_complete_session();
+  apb.read_ok(REG_ERR_STATUS, value);
+  if (value != 0 || refused_pulses != pulses) tb_error("a start in the same cycle was refused");
+endtask
+
+// Session watchdog: abort, tile reset, incomplete with the load number
+task automatic test_watchdog();
+  amb_session_cfg session = keyon_cfg(2, 40, 0);
+  longint         request_cycle;
+  longint         idle_cycle;
+  bit             posted;
+  int unsigned    count;
+  bit [31:0]      entries[ERR_DEPTH];
+  longint         limit;
+  max_cycles = 1_000_000;
+  session.watchdog = 1;
+  prepare_session(session);
+  clear_results();
+  start_session(SRC_APB, request_cycle);
+  limit = request_cycle + WATCHDOG_UNIT;
+
+  // The expiry counts from the acceptance, a cycle or two after the request
+  wait (cycle >= limit - 4);
+  checkers.window_checks = 0;
+  checkers.quiet_from = limit + 8;
+  wait_result(4 * WATCHDOG_UNIT, posted);
+  idle_cycle = cycle;
+  wait_cycles(4);
+  if (idle_cycle > limit + 64) tb_error($sformatf("idle %0d cycles after the watchdog expired", idle_cycle - limit));
+  check_early_result(SRC_APB);
+  read_error_log(count, entries);
+  if (count == 0 || entries[0][7:0] != ERR_WATCHDOG) begin
+    tb_error($sformatf("watchdog not logged first, log %08h", entries[0]));
+  end else if (int'(entries[0][31:16]) > sb_load || int'(entries[0][31:16]) + 1 < sb_load) begin
+    tb_error($sformatf("watchdog logged load %0d, the last tick was in load %0d", entries[0][31:16],
+                       sb_load));
+  end
+  if (tile.reset_requests != 1) tb_error("the watchdog after isolation did not reset the tile");
+
+  // Before isolation: no tile reset, the power request completes later
+  session = base_cfg(1, 2);
+  session.watchdog = 1;
+  clear_results();
+  prepare_session(session);
+  pmu.hold_off = 1;
+  start_session(SRC_SM, request_cycle);
+  wait_result(4 * WATCHDOG_UNIT, posted);
+  check_early_result(SRC_SM);
+  expect_logged(ERR_WATCHDOG);
+  if (tile.isolations != 0 || tile.reset_requests != 0) tb_error("watchdog before isolation touched the tile");
+  if (!pwr_req) tb_error("pwr_req_o withdrawn before its grant");
+  pmu.hold_off = 0;
+  wait_cycles(100);
+  if (pwr_req) tb_error("pwr_req_o still high after its grant");
+endtask
+
+// Worst store traffic: masks, reseed and interval end on every pattern, APB reading
+task automatic test_overhead_worst();
+  amb_session_cfg session = base_cfg(INTERVALS < 32 ? INTERVALS : 32, 1);
+  longint         request_cycle;
+  word_t          word;
+  max_cycles = 2_000_000;
+  set_seeds(session, SEEDS < 4 ? SEEDS : 4, 1);
+  session.length = 16 > BASE_LENGTH ? 16 : BASE_LENGTH;
+  session.hold   = CHAINS / 4;
+  session.stride = 1;
+  session.pattern_mask_enable = 1;
+  for (int unsigned p = 0; p < session.patterns(); p++) begin
+    session.pmask_pattern.push_back(p);
+    session.pmask_value.push_back(rng.chain_bits(10));
+  end
+  while (!session.place_regions()) begin
+    void'(session.pmask_pattern.pop_back());
+    void'(session.pmask_value.pop_back());
+  end
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  while (sm_busy) apb.store_read(rng.below(STORE_WORDS), word);
+  finish_session(SRC_APB);
+  check_complete_session();
+  report_overhead(session.divider);
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+
+task automatic run_test(string name);
+  case (name)
+    "smoke":              test_smoke();
+    "keyon_short":        test_keyon_short();
+    "keyon_full":         test_keyon_full();
+    "rand_cfg":           test_rand_cfg();
+    "mask_every_pattern": test_mask_every_pattern();
+    "back_to_back":       test_back_to_back();
+    "reseed_last":        test_reseed_last();
+    "hold_extremes":      test_hold_extremes();
+    "longest_held":       test_longest_held();
+    "abort_random":       test_abort_random();
+    "abort_double_pulse": test_abort_double_pulse();
+    "abort_final_unload": test_abort_final_unload();
+    "abort_handshake":    test_abort_handshake();
+    "clear_mid_session":  test_clear_mid_session();
+    "fault_stuck":        test_fault_stuck();
+    "fault_last_slice":   test_fault_last_slice();
+    "config_errors":      test_config_errors();
+    "start_busy":         test_start_busy(0);
+    "start_busy_tdr":     test_start_busy(1);
+    "reset_mid_session":  test_reset_mid_session();
+    "reset_mid_apb":      test_reset_mid_apb();
+    "reset_ack_pending":  test_reset_ack_pending();
+    "apb_rules":          test_apb_rules();
+    "reset_timeout":      test_reset_timeout();
+    "handshake_race":     test_handshake_race();
+    "grant_withdraw":     test_grant_withdraw();
+    "toggle_k":           test_toggle_k();
+    "toggle_hold":        test_toggle_hold();
+    "tdr":                test_tdr();
+    "topup":              test_topup();
+    "sig_unload":         test_sig_unload();
+    "register_readback":  test_register_readback();
+    "idle_commands":      test_idle_commands();
+    "start_same_cycle":   test_start_same_cycle();
+    "watchdog":           test_watchdog();
+    "ctrl_multi":         test_ctrl_multi();
+    "abort_at_post":      test_abort_at_post();
+    "overhead_worst":     test_overhead_worst();
+    default:              tb_error($sformatf("unknown test %s", name));
+  endcase
+endtask
