@@ -580,7 +580,8 @@ task automatic test_start_busy(bit with_tdr);
   max_cycles = 2_000_000;
   for (int unsigned first = 1; first <= 3; first++) begin
     for (int unsigned second = 1; second <= 3; second++) begin
-      amb_session_cfg session = base_cfg(1, 3);
+      // A TDR scan takes about 600 cycles, so the session must outlast it
+      amb_session_cfg session = base_cfg(1, with_tdr ? 40 : 3);
       longint         request_cycle;
       longint         second_cycle;
       int unsigned    pulses;
@@ -597,7 +598,8 @@ task automatic test_start_busy(bit with_tdr);
         SRC_TDR: tdr_write(REG_CTRL, 32'h1, second_cycle);
         default: apb.write_ok(REG_CTRL, 32'h1);
       endcase
-      wait_cycles(4);
+      // The TDR command reaches the sequencer a few cycles after Update-DR
+      wait_cycles(second == SRC_TDR ? 24 : 4);
       if (refused_pulses - pulses != (second == SRC_SM)) begin
         tb_error($sformatf("%0d sm_refused_o pulses for a refused start from source %0d",
                            refused_pulses - pulses, second));

@@ -8,7 +8,6 @@ start of the simulation. Every case is reproduced with
 
 | Test | Build | Seed | Cycle | Expected | Seen |
 |------|-------|------|-------|----------|------|
-| start_busy_tdr | small | 16 | 803 | a TDR start while busy is refused, logged as ERR_START_REFUSED with source 3 and sets IRQ_STATUS.refused | nothing logged, refused bit clear, and scan enable stays low for 401 cycles after load 3 |
 | topup | small | 25 | 239 | `scan_in_o` of load 0 tick 0 from the decompressor (model bits, first difference at chain 0) | all zero |
 | topup | default | 26 | 262 | as above | all zero |
 | sig_unload | default | 34 | 669 | with MODE.SIG_UNLOAD, 8 words per interval with `chan_sig_o` high (24 for 3 intervals) | none |
