@@ -755,9 +755,10 @@ A high ``chan_in_req_o`` in cycle ``x`` means that ``chan_in_i`` is sampled
 at the edge that ends cycle ``x + 2``, for exactly one channel word per
 high cycle. It covers warm-up and load ticks alike, in tick order.
 
-``chan_out_valid_o`` is high for one cycle per observed slice and per
-signature word. For a slice, ``chan_out_o`` is the channel compactor output
-of that slice, ``CHAN_LAT`` cycles after the tick, where ``CHAN_LAT`` is 3, or
+``chan_out_valid_o`` is high for one cycle per observed slice of a top-up
+session and per signature word of either kind of session. A BIST session
+puts no slices on ``chan_out_o``. For a slice, ``chan_out_o`` is the channel
+compactor output of that slice, ``CHAN_LAT`` cycles after the tick, where ``CHAN_LAT`` is 3, or
 4 when the deepest channel compactor output has more than 256 chains. When
 MODE ``SIG_UNLOAD`` is set, each interval signature follows as
 ``ceil(MISR_W/CHANNELS)`` words with ``chan_sig_o`` high, least significant
