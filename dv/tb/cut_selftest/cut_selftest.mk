@@ -6,7 +6,7 @@
 # Makefile, or run it alone:
 #   make -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest cut-netlist
 
-CUT_BUILD ?= build/cut
+CUT_BUILD ?= $(or $(BUILD_DIR),build)/cut
 CUT_LANES ?= 12
 
 CUT_SOURCES := dv/tb/cut_selftest/amb_cut_tb.vlt \
@@ -30,6 +30,7 @@ CUT_SIMS := $(foreach config,$(CUT_CONFIGS),$(CUT_BUILD)/$(config)/Vamb_cut_tb)
 .PHONY: cut-selftest cut-netlist
 
 $(CUT_BUILD)/%/Vamb_cut_tb: $(CUT_SOURCES)
+	@mkdir -p $(CUT_BUILD)/$*
 	verilator $(CUT_VFLAGS) $(CUT_PARAMS_$*) -Mdir $(CUT_BUILD)/$* -o Vamb_cut_tb $(CUT_SOURCES)
 
 # Every build must pass, and X values must follow +amb_cut_seed alone
