@@ -6,8 +6,10 @@ cluster or accelerator tile. It drives up to 1,024 scan chains of up to
 holds a rotating fraction of the chains during shift, captures in up to
 eight at-speed groups and compacts the responses into an X-masked MISR whose
 interval signatures are compared with goldens from an SRAM store. The block
-is written in SystemVerilog for ASAP7 at 320 MHz. The specification is
-`doc/interface.rst` and the design review is `doc/design_review.rst`.
+is written in SystemVerilog for ASAP7 at 320 MHz. The Amble-LBIST
+Interface Specification (`doc/interface.rst`) defines everything seen at the
+ports and registers, and the design review table (`doc/design_review.rst`)
+lists each review finding with the test that covers it.
 
 ## Block diagram
 
@@ -78,7 +80,7 @@ that measured it.
 | Stuck-at coverage against plain mode | within 1.0 point | not measured | |
 | Diagnosis dumps against the C model | at least 98% | not measured | |
 | Top-up encoding | at least 95% of cubes | not met in the model (see known issues) | `make model-selftest` |
-| 320 MHz on ASAP7 | no negative slack | see known issues | `make pnr` |
+| 320 MHz on ASAP7, default build | no negative slack at the slow and fast corners | after global route: worst setup slack +1,280 ps at the slow corner, hold met at both corners; 28,173 cells and four macros after synthesis | `make pnr` (detailed routing not finished, see known issues) |
 
 ## Known issues
 
@@ -89,4 +91,5 @@ that measured it.
 | Phase-shifter separation is below `MAX_LEN` | the guaranteed separation `SEP` is 2 to 113 ticks depending on the build, so two chains can repeat each other within one load |
 | Stuck-at coverage and diagnosis runs with kyupy not built | the CUT netlist script exists, the fault-simulation flow does not |
 | Coverage and formal targets not built | no `make coverage` or `make formal` yet |
-| Layout | see the results above, from the last `make pnr` run |
+| Layout not signed off | `make pnr` was run to global route on the default build; detailed routing, DRC and the netlist simulation from X have not completed yet |
+| Mutants | survivors without a test are listed in `dv/tests/known_issues.txt` |
