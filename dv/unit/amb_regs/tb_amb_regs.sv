@@ -333,6 +333,12 @@ module tb_amb_regs;
   task automatic fail(string text);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+
+    // A broken design fails every cycle, so stop rather than run on
+    if (errors == 20) begin
+      $display("FAIL amb_regs");
+      $fatal(1);
+    end
   endtask
 
   // Coverage of the cases the test must reach
