@@ -133,8 +133,9 @@ def draw(count):
             new = mutate(text)
             if new is None:
                 continue
+            next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
             rows.append({
-                "id": f"M{len(rows) + 1:02d}", "file": file_name, "line": line, "kind": kind,
+                "id": f"M{next_id:02d}", "file": file_name, "line": line, "kind": kind,
                 "old": text.strip(), "new": new.strip(),
                 "test": TESTS[file_name[:-3]], "waiver": "",
             })
