@@ -92,4 +92,4 @@ that measured it.
 | Stuck-at coverage and diagnosis runs with kyupy not built | the CUT netlist script exists, the fault-simulation flow does not |
 | Coverage and formal targets not built | no `make coverage` or `make formal` yet |
 | Layout not signed off | `make pnr` was run to global route on the default build; detailed routing, DRC and the netlist simulation from X have not completed yet |
-| Mutants | survivors without a test are listed in `dv/tests/known_issues.txt` |
+| Mutants M11 and M31 survive | both change a reset or clear value that is reloaded before it is read, so they are equivalent by reasoning, but neither is proved with eqy and the two allowed waivers are used by M04 and M22 |
