@@ -80,7 +80,7 @@ that measured it.
 | Stuck-at coverage against plain mode | within 1.0 point | not measured | |
 | Diagnosis dumps against the C model | at least 98% | not measured | |
 | Top-up encoding | at least 95% of cubes | not met in the model (see known issues) | `make model-selftest` |
-| 320 MHz on ASAP7, default build | no negative slack at the slow and fast corners | after global route: worst setup slack +1,280 ps at the slow corner, hold met at both corners; 28,173 cells and four macros after synthesis | `make pnr` (detailed routing not finished, see known issues) |
+| 320 MHz on ASAP7, default build | no negative slack at the slow and fast corners | after global route: worst setup slack +1,280 ps at the slow corner, hold met at both corners; 28,173 cells and four macros after synthesis | `make pnr` (detailed routing not completed, see known issues) |
 
 ## Known issues
 
@@ -91,5 +91,5 @@ that measured it.
 | Phase-shifter separation is below `MAX_LEN` | the guaranteed separation `SEP` is 2 to 113 ticks depending on the build, so two chains can repeat each other within one load |
 | Stuck-at coverage and diagnosis runs with kyupy not built | the CUT netlist script exists, the fault-simulation flow does not |
 | Coverage and formal targets not built | no `make coverage` or `make formal` yet |
-| Layout not signed off | `make pnr` was run to global route on the default build; detailed routing, DRC and the netlist simulation from X have not completed yet |
+| Layout not signed off | `make pnr` on the default build completed global route; detailed routing was killed (signal 9) at 50% of its first iteration while other builds shared the machine, so routed timing, router DRC and the netlist simulation from X are not done |
 | Mutants M11 and M31 survive | both change a reset or clear value that is reloaded before it is read, so they are equivalent by reasoning, but neither is proved with eqy and the two allowed waivers are used by M04 and M22 |
