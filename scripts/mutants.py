@@ -162,9 +162,10 @@ def run_one(row):
                             capture_output=True, text=True)
     output = result.stdout + result.stderr
     (work / "test.log").write_text(output)
-    if re.search(r"^FAIL .*\(build", output, re.M):
+    failures = re.findall(r"^FAIL .*$", output, re.M)
+    if failures and all("(build" in line for line in failures):
         return "FAIL", "does not build"
-    if result.returncode != 0 or re.search(r"^FAIL", output, re.M):
+    if result.returncode != 0 or failures:
         return "PASS", "killed"
     if row["waiver"]:
         return "KNOWN", f"survived, waived: {row['waiver']}"
