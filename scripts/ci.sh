@@ -10,12 +10,22 @@ cd "$root" || exit 2
 
 summary="$out/ci-results.txt"
 : >"$summary"
-for step in lint elab test; do
-  echo "== $step"
-  bash "scripts/$step.sh" | tee -a "$summary"
-done
-echo "== mutants"
-python3 scripts/mutants.py run | bash scripts/known.sh | tee -a "$summary"
+# A step that exits non-zero without a FAIL line of its own has crashed
+run_step() {
+  local name=$1; shift
+  local log="$out/ci-$name.log"
+  echo "== $name"
+  "$@" | bash scripts/known.sh | tee "$log" | tee -a "$summary"
+  local status=${PIPESTATUS[0]}
+  if [ "$status" -ne 0 ] && ! grep -q '^FAIL ' "$log"; then
+    echo "FAIL $name (exit $status)" | tee -a "$summary"
+  fi
+}
+
+run_step lint bash scripts/lint.sh
+run_step elab bash scripts/elab.sh
+run_step test bash scripts/test.sh
+run_step mutants python3 scripts/mutants.py run
 
 passed=$(grep -c '^PASS ' "$summary")
 failed=$(grep -c '^FAIL ' "$summary")
