@@ -352,7 +352,7 @@ table, is reported as the detail of ``ERR_CONFIG``.
    * - 0
      - ``16 <= LENGTH <= MAX_LEN``
    * - 1
-     - ``HOLD <= floor(CHAINS/2)``, and ``HOLD = 0`` in a top-up session is not required (hold is ignored there)
+     - ``HOLD <= floor(CHAINS/2)``
    * - 2
      - ``1 <= STRIDE <= CHAINS-1`` when ``HOLD > 0``
    * - 3
@@ -383,6 +383,8 @@ table, is reported as the detail of ``ERR_CONFIG``.
      - top-up only: ``1 <= CHANNELS field <= min(CHANNELS, PRPG_W-16)``
    * - 16
      - top-up from the store only: ``STREAM_WORDS >= 1`` and ``STREAM_BASE + STREAM_WORDS <= STORE_WORDS``
+   * - 17
+     - top-up from the store with dumping enabled: the stream region and the dump region do not overlap
 
 ``SW = ceil(PRPG_W/64)``, ``MW = ceil(MISR_W/64)`` and ``CW = ceil(CHAINS/64)``
 are the store words of a seed, a signature and a chain mask.
@@ -435,8 +437,8 @@ acknowledges are already high. The request cycle is the cycle in which
 4.1 Patterns and intervals
 --------------------------
 
-A BIST session has ``P = I*N`` patterns, where ``I`` is ``INTERVAL_LENGTH`` and
-``N`` is ``INTERVALS``. The load of pattern ``p`` unloads the responses of
+A session of either kind has ``P = I*N`` patterns, where ``I`` is
+``INTERVAL_LENGTH`` and ``N`` is ``INTERVALS``. The load of pattern ``p`` unloads the responses of
 pattern ``p-1``, so the loop runs ``P`` loads and one final unload, called
 load ``P``. The unload during load 0 is not observed.
 
@@ -453,19 +455,21 @@ reseed may fall on any pattern, an interval's last one included.
 4.2 Loads and ticks
 -------------------
 
-Each load has ``L`` ticks (``L`` is ``LENGTH``) issued ``d`` cycles apart. A
+Each load has ``L`` ticks (``L`` is ``LENGTH``) issued ``d`` cycles apart,
+except where a top-up word or the signature queue holds a tick back
+(sections 9.4 and 9.6). A
 tick is the cycle in which ``chain_shift_en_o`` has its bits set for that
 tick. Every bit of ``chain_shift_en_o`` is low outside ticks. In a tick the
 chains that shift have their bit high, ``scan_in_o`` holds the bit they take,
 and ``scan_out_i`` is sampled at the clock edge that ends the tick. Between
 ticks ``scan_in_o`` is stable.
 
-When ``HOLD > 0``, load 0 and the final unload are split loads of two passes
+In a BIST session with ``HOLD > 0``, load 0 and the final unload are split loads of two passes
 of ``L`` ticks each, so that no load shifts more than ``CHAINS - HOLD``
 chains. The first (outer) pass shifts the chains outside the CSR set of
 section 7, the second (inner) pass shifts the chains inside it, and the
 second pass follows the first with no gap (``d`` cycles from its last tick).
-When ``HOLD = 0`` every load is one pass of ``L`` ticks.
+Otherwise every load is one pass of ``L`` ticks.
 
 4.3 Capture window
 ------------------
@@ -518,9 +522,10 @@ never see ``capture_en_o``. No ``capture_en_o`` bit is high while
 The per-pattern overhead is the number of cycles from the first tick of one
 load to the first tick of the next, minus ``L*d`` (``2*L*d`` for a split
 load), minus ``2*S + D + span``. It is 2 at every boundary (reseed, interval
-end and masked patterns included) unless a prefetch is late or the grant is
-withdrawn. Every extra cycle increments ``STALLS``. The requirement limit is
-6 cycles.
+end and masked patterns included) unless a prefetch is late, the grant is
+withdrawn or a tick is held back (sections 9.4 and 9.6). Every extra cycle
+counts once in ``STALLS``. The requirement limit is 6 cycles, for loads
+without such extra cycles.
 
 The final unload is followed by the end of the session: ``scan_en_o`` falls
 ``d`` cycles after its last tick and no capture follows.
@@ -731,38 +736,158 @@ same format. The session continues after a mismatch.
 9 Top-up sessions
 =================
 
-A top-up session uses ``C`` active channels (the TOPUP ``CHANNELS`` field),
-channel ``ch`` injecting into ring cell ``floor(ch*PRPG_W/CHANNELS)``. Before
-each pattern's load the ring is cleared, and ``WARMUP = ceil(PRPG_W/C)``
-injection ticks advance the ring with the chains stopped (no shift enable,
-no sample, no shaper update). Every one of the ``L`` ticks of the load then
-also injects. Each injection tick consumes one channel word, bit ``ch`` of
-the word going to channel ``ch`` for ``ch < C``. The shaper is in plain mode,
-no chain is held and the ring is never reseeded. The responses enter the
-MISR as in a BIST session and also leave on ``chan_out_o``.
+9.1 Loads
+---------
 
-Channel words come from the pins or, when ``STREAM_FROM_STORE`` is set, from
-the store region of ``STREAM_WORDS`` words at ``STREAM_BASE``. A store word
-holds ``floor(64/C)`` channel words from bit 0 upward, and the region is
-read cyclically. If the stream buffer runs empty inside a load, ticks are
-withheld until it refills, each withheld cycle counts in ``STALLS``, and the
-data is unchanged.
+A top-up session uses ``C`` active channels (the TOPUP ``CHANNELS`` field,
+at most ``min(CHANNELS, PRPG_W-16)``). The shaper is in plain mode, no chain
+is held, the ring is never reseeded and no seed is read. The ring is cleared
+at the start of every load, the final unload included, in a cycle that is
+not a tick. Loads 0 to ``P-1`` begin with ``WARMUP = ceil(V/C)`` warm-up
+ticks (``V`` is given in section 9.2), ``d`` cycles apart, which advance the
+ring with injection while every chain is stopped (no shift enable, no
+sample, no shaper update). The ``L`` ticks of the load follow with no gap
+(``d`` cycles after the last warm-up tick), and every one of them also
+injects. The final unload has no warm-up, but its ``L`` ticks
+inject as well, so a session consumes exactly ``P*(WARMUP+L) + L`` channel
+words. Each injecting tick consumes one channel word in tick order, bit
+``ch`` going to channel ``ch`` for ``ch < C``.
 
-9.1 Channel protocol
---------------------
+HOLD, STRIDE and the seed registers are not used in a top-up session, but
+the configuration checks of section 3.5 apply to them as in a BIST session.
+In the timing of section 4.3 the first tick of a top-up load is its first
+warm-up tick. The per-pattern overhead of a top-up session is therefore
+``WARMUP*d`` cycles plus the overhead of a BIST load, 2 cycles beyond the
+warm-up at every boundary unless a tick is held back (sections 9.4 and 9.6). The
+responses enter the MISR as in a BIST session and also leave on
+``chan_out_o`` (section 9.5).
 
-A high ``chan_in_req_o`` in cycle ``x`` means that ``chan_in_i`` is sampled
-at the edge that ends cycle ``x + 2``, for exactly one channel word per
-high cycle. It covers warm-up and load ticks alike, in tick order.
+9.2 Injectors and top-up data
+-----------------------------
+
+In a top-up session every cell that feeds a scan input is visible to the
+solver within one tick of its injection. The data outputs of section 5.2
+read only cells 0 to ``M``, and above ``M`` the ring is a delay line, so a
+top-up session takes its scan-in data from a wider set of taps. With
+
+- ``U = min(PRPG_W - 1 - M, CHAINS, M + 1)``, the number of upper cells used,
+- ``V = M + 1 + U``, the visible span (cells 0 to ``V-1``),
+- ``S``, the largest integer not above ``U/2`` that is coprime to ``U``
+  (1 when ``U <= 2``),
+
+the top-up data bit of chain ``c`` is
+
+``data[c] XOR ctrl[c] XOR ctrl[c+1] XOR r[M+1+(c mod U)] XOR r[M+1+((c+S) mod U)]``
+
+with chain indices mod ``CHAINS`` and the ring taken before the tick's
+advance, as for the phase shifter. In a top-up session this bit replaces
+``data[c]`` at the shaper, whose gate is always 1. The three phase-shifter
+terms are independent by the rank property of section 5.2, and the two
+upper cells spread the rest of the ring over the chains with no short cycle
+of repeated pairs.
+
+Channel ``ch`` injects into ring cell
+``V - 1 - floor(rev(ch) * V / 2^b)``, where ``N = min(CHANNELS, PRPG_W-16)``
+is the number of channels that can be active, ``b = ceil(log2 N)`` and
+``rev`` reverses the ``b`` low bits of ``ch``. Channels at or above ``N``
+have no injector. The cells are distinct, lie inside the visible span, and
+every prefix of channels is spread over it, so a session with fewer active
+channels than the build still fills the span during its warm-up.
+``amb_pkg::injector_cell`` and ``amb_pkg::topup_span`` compute these values
+at elaboration. The encoding rates that the reference model measures with
+this rule are given in section 9.8.
+
+9.3 Channel sources
+-------------------
+
+Channel words come from the pins, or from the store when MODE
+``STREAM_FROM_STORE`` is set. Either source fills a buffer of 8 channel
+words ahead of the ticks.
+
+From the pins, a high ``chan_in_req_o`` in cycle ``x`` means that
+``chan_in_i`` is sampled at the edge that ends cycle ``x + 2``, for exactly
+one channel word per high cycle, in tick order. Requests start in the
+cycle after ``isolate_o`` rises and stop after the session's
+``P*(WARMUP+L) + L`` words, so a tester that answers every request supplies
+each word exactly once. The words requested minus the words consumed by
+issued ticks (warm-up ticks included) never exceed 8. Bits of ``chan_in_i``
+at or above ``C`` are ignored.
+
+From the store, the region of ``STREAM_WORDS`` words at ``STREAM_BASE`` is
+read cyclically from ``STREAM_BASE`` at every session start and across
+pattern boundaries. Up to three store words are read ahead of the buffer,
+so that one channel word per cycle is sustained with ``C = 16`` while other
+clients take some of the stream's slots. A store word holds ``floor(64/C)`` channel words, ``C``
+bits each, from bit 0 upward, and its remaining upper bits are unused.
+``chan_in_req_o`` stays low.
+
+9.4 Stalls
+----------
+
+A tick of a top-up session, warm-up or shift, is issued only when its
+channel word is in the buffer. Otherwise the tick is held back, which delays
+it and every later tick of the load by one cycle. Every cycle by which a
+tick is later than the timing of section 4.3 counts once in ``STALLS``,
+whatever held it back, the first tick of load 0 included. The data is
+unchanged. The pins and the store both
+sustain one word per tick at every divider, so with ``d = 1`` the buffer
+runs empty only when the store stream loses its slots to the dump and
+golden clients and to APB for longer than the buffer covers.
+
+9.5 Channel output
+------------------
 
 ``chan_out_valid_o`` is high for one cycle per observed slice of a top-up
-session and per signature word of either kind of session. A BIST session
-puts no slices on ``chan_out_o``. For a slice, ``chan_out_o`` is the channel
-compactor output of that slice, ``CHAN_LAT`` cycles after the tick, where ``CHAN_LAT`` is 3, or
-4 when the deepest channel compactor output has more than 256 chains. When
-MODE ``SIG_UNLOAD`` is set, each interval signature follows as
-``ceil(MISR_W/CHANNELS)`` words with ``chan_sig_o`` high, least significant
-bits first. ``chan_out_o`` is zero when ``chan_out_valid_o`` is low.
+session and per signature word of either kind of session (section 9.6). A
+BIST session puts no slices on ``chan_out_o``. For a slice, ``chan_out_o``
+is the channel compactor output of that slice, taken after the same drop
+vector as the MISR input, ``CHAN_LAT`` cycles after the tick. ``CHAN_LAT``
+is 3, or 4 when the deepest channel compactor output has more than 256
+chains. ``chan_out_o`` and ``chan_sig_o`` are zero when ``chan_out_valid_o``
+is low. Load 0 produces no slices. Every tick of loads 1 to ``P`` produces
+one slice, also when every chain is dropped (its value is then zero).
+
+9.6 Signature unload
+--------------------
+
+When MODE ``SIG_UNLOAD`` is set, each interval signature is sent on
+``chan_out_o`` as ``ceil(MISR_W/CHANNELS)`` words with ``chan_sig_o`` high,
+on all ``CHANNELS`` bits (the build parameter, not ``C``).
+Word ``j`` holds signature bits ``j*CHANNELS`` to ``j*CHANNELS+CHANNELS-1``,
+zero above ``MISR_W-1``. Signatures leave in interval order, each starting
+after the previous one has left. A signature is queued when it is taken
+(section 8.3), and its words leave one per cycle in cycles in which no slice
+occupies ``chan_out_o``, so slices keep their fixed latency.
+
+The queue holds two signatures. The last tick of a load that ends an
+interval is held back while the two entries are taken by signatures not
+fully sent or still in the observe pipeline, and each held cycle counts in
+``STALLS``. No word is therefore dropped, duplicated or reordered. The last
+word leaves before ``test_mode_o`` falls at step 6 of section 3.2. In a BIST
+session every cycle is free of slices, so the words of a signature leave in
+consecutive cycles and ticks are held back only when an interval lasts
+fewer cycles than its signature words.
+
+9.7 Abort and reset
+-------------------
+
+An abort or watchdog in a top-up session, in warm-up or shift, acts as in a
+BIST session (section 3.6). In addition, from the second cycle after the
+request, ``chan_in_req_o`` and ``chan_out_valid_o`` are low. No new store
+stream read is requested; a read already requested completes and its data
+is dropped. Words requested or buffered are discarded, and signature words
+not yet sent are discarded, in both kinds of session. Signatures still in
+the observe pipeline are compared and dumped as section 8.3 states but not
+sent. ``rst_ni`` clears the buffer, the signature queue and every request.
+
+9.8 Encoding rate
+-----------------
+
+The reference model solves random test cubes whose care bits fill 80% of
+the injected bits ``C*(WARMUP+L)``, placed uniformly over the ``CHAINS*L``
+scan cells with random values. Its measured rates per build, ``C`` and
+``L`` are listed in the README with the make target that measures them.
+The requirement is 95% of such cubes encoded.
 
 10 Store
 ========
@@ -1082,7 +1207,7 @@ error sets the overflow flag and is not stored. The codes are listed below.
      - 0
    * - 0x0A
      - ERR_STREAM_EMPTY
-     - load number, bits 15:0
+     - reserved, never logged (stream stalls count in STALLS, section 9.4)
 
 13.2 Outputs
 ------------
@@ -1169,6 +1294,22 @@ ones are listed below.
      - logic
      - amb_prpg, amb_xmask to amb_seq
      - next reseed seed and next masks are in place
+   * - ``word_ready``
+     - logic
+     - amb_decomp to amb_seq
+     - a channel word is buffered for the next top-up tick
+   * - ``inject``
+     - logic [CHANNELS]
+     - amb_decomp to amb_prpg
+     - channel word injected at the current tick
+   * - ``sig_room``
+     - logic
+     - amb_misr to amb_seq
+     - the signature queue can take the signature of the next interval-end tick
+   * - ``chan_comp``
+     - logic [CHANNELS]
+     - amb_xmask to amb_misr
+     - channel compactor output of an observed slice, with its valid tag
    * - ``occ_start``, ``occ_done``
      - logic
      - amb_seq, amb_occ

@@ -140,6 +140,49 @@ int amb_ps_params(int prpg_w, int chains, int *taps, int *m, int *span,
   return 0;
 }
 
+static int gcd(int a, int b) {
+  while (b) {
+    int t = a % b;
+    a     = b;
+    b     = t;
+  }
+  return a;
+}
+
+int amb_topup_params(int prpg_w, int chains, int *span, int *upper, int *visible,
+                     int *stride) {
+  int big_m;
+  if (amb_ps_params(prpg_w, chains, NULL, NULL, &big_m, NULL) != 0) return -1;
+  int u = prpg_w - 1 - big_m;
+  if (u > chains) u = chains;
+  if (u > big_m + 1) u = big_m + 1;
+  if (u < 1) return -1;
+  int s = 1;
+  for (int q = u / 2; q >= 1; q--)
+    if (gcd(q, u) == 1) {
+      s = q;
+      break;
+    }
+  if (span) *span = big_m;
+  if (upper) *upper = u;
+  if (visible) *visible = big_m + 1 + u;
+  if (stride) *stride = s;
+  return 0;
+}
+
+int amb_injector_cell(int prpg_w, int chains, int channels, int channel) {
+  int visible;
+  if (amb_topup_params(prpg_w, chains, NULL, NULL, &visible, NULL) != 0) return -1;
+  int n = channels < prpg_w - 16 ? channels : prpg_w - 16;
+  if (channel < 0 || channel >= n) return -1;
+  int b = 0;
+  while ((1 << b) < n) b++;
+  int rev = 0;
+  for (int i = 0; i < b; i++)
+    if ((channel >> i) & 1) rev |= 1 << (b - 1 - i);
+  return visible - 1 - (int)(((int64_t)rev * visible) >> b);
+}
+
 // Offsets o1 < ... < o(k) of colex rank `rank`, rank = sum C(o_i - 1, i).
 static void colex_unrank(uint64_t rank, int k, int *offsets) {
   for (int i = k; i >= 1; i--) {
@@ -446,6 +489,8 @@ typedef struct {
   // fixed structure
   int      ps_taps;
   int      taps[2 * AMB_MAX_CHAINS][7];
+  int      topup_span, topup_upper, topup_visible, topup_stride;
+  int      inject_cell[AMB_MAX_CHANNELS];
   column_t misr_col[AMB_MAX_CHAINS];
   uint32_t chan_col[AMB_MAX_CHAINS];
   uint32_t misr_poly[AMB_WIDE_WORDS];
@@ -593,6 +638,10 @@ int amb_model_new(int chains, int max_len, int prpg_w, int misr_w, int groups,
   int ok = amb_ps_params(prpg_w, chains, &m->ps_taps, NULL, NULL, NULL) == 0;
   for (int j = 0; ok && j < 2 * chains; j++)
     ok = amb_ps_taps(prpg_w, chains, j, m->taps[j]) == m->ps_taps;
+  ok = ok && amb_topup_params(prpg_w, chains, &m->topup_span, &m->topup_upper,
+                              &m->topup_visible, &m->topup_stride) == 0;
+  for (int ch = 0; ch < AMB_MAX_CHANNELS; ch++)
+    m->inject_cell[ch] = ch < channels ? amb_injector_cell(prpg_w, chains, channels, ch) : -1;
   ok = ok && column_table(misr_w, chains, m->misr_col) == 0;
   column_t *chan = (column_t *)calloc((size_t)chains, sizeof(column_t));
   ok = ok && chan && column_table(channels, chains, chan) == 0;
@@ -775,6 +824,9 @@ int amb_model_config_check(int handle) {
   if (topup && (mode & AMB_MODE_STREAM_STORE) &&
       (stream_len < 1 || base_stream + stream_len > words))
     return 16;
+  if (topup && (mode & AMB_MODE_STREAM_STORE) && (mode & AMB_MODE_DUMP) &&
+      base_stream < base_dump + icount * m->sig_words && base_dump < base_stream + stream_len)
+    return 17;
   return -1;
 }
 
@@ -833,13 +885,13 @@ static uint32_t chan_take(model_t *m) {
 int amb_model_inject_cell(int handle, int channel) {
   model_t *m = get(handle);
   if (!m || channel < 0 || channel >= m->channels) return -1;
-  return channel * m->prpg_w / m->channels;
+  return m->inject_cell[channel];
 }
 
 static void injection(const model_t *m, uint32_t word, uint32_t *inject) {
   vclear(inject, m->prpg_w);
   for (int ch = 0; ch < m->active_channels; ch++)
-    if ((word >> ch) & 1u) vflip(inject, ch * m->prpg_w / m->channels);
+    if ((word >> ch) & 1u) vflip(inject, m->inject_cell[ch]);
 }
 
 // ----------------------------------------------------------------------------
@@ -867,7 +919,7 @@ int amb_model_session_start(int handle) {
   m->hold            = m->topup ? 0 : (int)field(m->reg[R_HOLD], 10, 0);
   m->stride          = (int)field(m->reg[R_HOLD], 26, 16);
   m->active_channels = (int)field(m->reg[R_TOPUP], 4, 0);
-  m->warmup          = m->topup ? (m->prpg_w + m->active_channels - 1) / m->active_channels : 0;
+  m->warmup          = m->topup ? (m->topup_visible + m->active_channels - 1) / m->active_channels : 0;
   for (int w = 0; w < AMB_WIDE_WORDS; w++) m->poly[w] = m->reg[R_POLY0 + w];
 
   for (int c = 0; c < m->chains; c++) {
@@ -974,6 +1026,20 @@ static int ps_output(const model_t *m, int j) {
   return value;
 }
 
+// Top-up data bit of a chain: data, two control outputs and two upper cells.
+static void topup_cells(const model_t *m, int chain, int *first, int *second) {
+  *first  = m->topup_span + 1 + chain % m->topup_upper;
+  *second = m->topup_span + 1 + (chain + m->topup_stride) % m->topup_upper;
+}
+
+static int topup_data(const model_t *m, int chain) {
+  int first, second;
+  topup_cells(m, chain, &first, &second);
+  return ps_output(m, 2 * chain) ^ ps_output(m, 2 * chain + 1) ^
+         ps_output(m, 2 * ((chain + 1) % m->chains) + 1) ^ vget(m->ring, first) ^
+         vget(m->ring, second);
+}
+
 int amb_model_next_tick(int handle, uint32_t *scan_in, uint32_t *shift_en,
                         int *info) {
   model_t *m = get(handle);
@@ -989,7 +1055,8 @@ int amb_model_next_tick(int handle, uint32_t *scan_in, uint32_t *shift_en,
 
   // top-up warm-up with the chains stopped
   uint32_t inject[AMB_WIDE_WORDS];
-  while (m->warm_done < m->warmup) {
+  int warm = m->load < m->patterns ? m->warmup : 0;
+  while (m->warm_done < warm) {
     if (!chan_available(m)) return AMB_ERR_STREAM;
     injection(m, chan_take(m), inject);
     amb_ring_step(m->prpg_w, m->poly, m->ring, inject);
@@ -1010,7 +1077,7 @@ int amb_model_next_tick(int handle, uint32_t *scan_in, uint32_t *shift_en,
       gate = 1;
       for (int i = 0; i < m->k_of[c]; i++) gate &= ctrl[(c + i) % m->chains];
     }
-    if (gate) m->si[c] = (uint8_t)ps_output(m, 2 * c);
+    if (gate) m->si[c] = (uint8_t)(m->topup ? topup_data(m, c) : ps_output(m, 2 * c));
   }
   m->force = 0;
 
@@ -1052,7 +1119,7 @@ int amb_model_next_tick(int handle, uint32_t *scan_in, uint32_t *shift_en,
   m->info[AMB_INFO_INTERVAL]     = observe ? (p - 1) / m->interval_length : -1;
   m->info[AMB_INFO_SEED]         = first ? m->seed_loaded : -1;
   m->info[AMB_INFO_HELD]         = held;
-  m->info[AMB_INFO_WARMUP]       = first ? m->warmup : 0;
+  m->info[AMB_INFO_WARMUP]       = first ? warm : 0;
   m->info[AMB_INFO_FIRST]        = first;
   m->info[AMB_INFO_LAST]         = last;
   if (info) memcpy(info, m->info, sizeof(m->info));
@@ -1207,14 +1274,14 @@ int amb_model_words_per_load(int handle) {
   int length   = (int)field(m->reg[R_LENGTH], 12, 0);
   int channels = (int)field(m->reg[R_TOPUP], 4, 0);
   if (channels < 1) return -1;
-  return (m->prpg_w + channels - 1) / channels + length;
+  return (m->topup_visible + channels - 1) / channels + length;
 }
 
 int amb_model_warmup(int handle) {
   model_t *m = get(handle);
   if (!m) return -1;
   int channels = (int)field(m->reg[R_TOPUP], 4, 0);
-  return channels < 1 ? -1 : (m->prpg_w + channels - 1) / channels;
+  return channels < 1 ? -1 : (m->topup_visible + channels - 1) / channels;
 }
 
 void amb_model_cube_clear(int handle) {
@@ -1319,7 +1386,7 @@ static int solver_add(solver_t *s) {
   return ((s->eq[s->rhs_bit / 64] >> (s->rhs_bit % 64)) & 1u) ? -1 : 0;
 }
 
-static void solver_advance(solver_t *s, const uint32_t *poly, int build_channels,
+static void solver_advance(solver_t *s, const uint32_t *poly, const int *inject_cell,
                            int word) {
   int       width    = s->width;
   uint64_t *feedback = s->cell[0];
@@ -1333,7 +1400,7 @@ static void solver_advance(solver_t *s, const uint32_t *poly, int build_channels
       for (int w = 0; w < s->row_words; w++) s->cell[i][w] ^= s->spare[w];
   for (int ch = 0; ch < s->channels; ch++) {
     int v = word * s->channels + ch;
-    s->cell[ch * width / build_channels][v / 64] ^= 1ull << (v % 64);
+    s->cell[inject_cell[ch]][v / 64] ^= 1ull << (v % 64);
   }
 }
 
@@ -1367,14 +1434,15 @@ int amb_model_cube_solve(int handle) {
   int length   = (int)field(m->reg[R_LENGTH], 12, 0);
   int channels = (int)field(m->reg[R_TOPUP], 4, 0);
   int width    = m->prpg_w;
-  if (channels < 1 || channels > m->channels || length < 1 || length > AMB_MAX_LEN) return -1;
+  int limit    = m->channels < m->prpg_w - 16 ? m->channels : m->prpg_w - 16;
+  if (channels < 1 || channels > limit || length < 1 || length > AMB_MAX_LEN) return -1;
   for (int i = 0; i < m->cube_count; i++)
     if (m->cube[i].tick >= length) return -1;
 
   uint32_t poly[AMB_WIDE_WORDS];
   for (int w = 0; w < AMB_WIDE_WORDS; w++) poly[w] = m->reg[R_POLY0 + w];
 
-  int      warmup = (width + channels - 1) / channels;
+  int      warmup = (m->topup_visible + channels - 1) / channels;
   solver_t s;
   if (solver_alloc(&s, width, channels, warmup + length, m->cube_count) != 0) return -1;
 
@@ -1388,16 +1456,23 @@ int amb_model_cube_solve(int handle) {
     // equations of this tick, on the ring before its advance
     while (tick >= 0 && next < m->cube_count && m->cube[next].tick == tick && result == 1) {
       const care_t *care = &m->cube[next++];
+      int outputs[3] = {2 * care->chain, 2 * care->chain + 1,
+                        2 * ((care->chain + 1) % m->chains) + 1};
+      int upper[2];
+      topup_cells(m, care->chain, &upper[0], &upper[1]);
       memset(s.eq, 0, s.row_bytes);
-      for (int i = 0; i < m->ps_taps; i++) {
-        const uint64_t *src = s.cell[m->taps[2 * care->chain][i]];
-        for (int w = 0; w < s.row_words; w++) s.eq[w] ^= src[w];
-      }
+      for (int o = 0; o < 3; o++)
+        for (int i = 0; i < m->ps_taps; i++) {
+          const uint64_t *src = s.cell[m->taps[outputs[o]][i]];
+          for (int w = 0; w < s.row_words; w++) s.eq[w] ^= src[w];
+        }
+      for (int o = 0; o < 2; o++)
+        for (int w = 0; w < s.row_words; w++) s.eq[w] ^= s.cell[upper[o]][w];
       if (care->value) s.eq[s.rhs_bit / 64] ^= 1ull << (s.rhs_bit % 64);
       if (solver_add(&s) < 0) result = 0;
     }
 
-    solver_advance(&s, poly, m->channels, word);
+    solver_advance(&s, poly, m->inject_cell, word);
   }
 
   if (result == 1 && solver_words(&s, m->cube_words) != 0) result = -1;

@@ -236,6 +236,12 @@ void amb_misr_step(int width, const uint32_t *poly, uint32_t *state,
 int  amb_ps_params(int prpg_w, int chains, int *taps, int *m, int *span,
                    int *sep);
 
+// Top-up taps of section 9.2: tap span M, upper cells U, visible span V and
+// upper stride S. Returns 0, or -1.
+int  amb_topup_params(int prpg_w, int chains, int *span, int *upper,
+                      int *visible, int *stride);
+// Ring cell injected by channel ch of a build, or -1 when ch cannot be active.
+int  amb_injector_cell(int prpg_w, int chains, int channels, int channel);
 // Taps of output j (ascending ring cells). Returns T, or -1.
 int  amb_ps_taps(int prpg_w, int chains, int output, int *cells);
 int  amb_ps_vector(int prpg_w, int chains, int output, uint32_t *vector);

@@ -845,7 +845,7 @@ static int load_cube(int h, int chains, int words, const int *ticks, const int *
       for (int c = 0; c < chains; c++) seen[info[AMB_INFO_TICK] * chains + c] = (uint8_t)bit(scan_in, c);
     if (info[AMB_INFO_OBSERVE]) amb_model_observe(h, out, NULL);
   }
-  int ok = amb_model_chan_consumed(h) == 2 * words;
+  int ok = amb_model_chan_consumed(h) == 2 * words - amb_model_warmup(h);
   for (int i = 0; i < count; i++) ok = ok && seen[ticks[i] * chains + cells[i]] == values[i];
   free(seen);
   return ok;
@@ -909,12 +909,13 @@ static void topup_matrix_check(void) {
     }
   }
 
-  int      agree = 0, encodable = 0, cubes = 200;
+  int      agree = 0, encodable = 0, cubes = 40;
   int     *rows  = malloc(sizeof(int) * (size_t)cells);
   uint8_t *aug   = malloc((size_t)cells * (size_t)(vars + 1));
   uint8_t *used  = malloc((size_t)cells);
   for (int n = 0; n < cubes; n++) {
-    int care = 40 + (n % 8) * 20;
+    // half the cubes below the rank, half near or above it
+    int care = (n % 2) ? 40 + (n % 8) * 20 : 500 + (n % 8) * 10;
     memset(used, 0, (size_t)cells);
     amb_model_cube_clear(h);
     for (int i = 0; i < care; i++) {
@@ -983,12 +984,11 @@ static void topup_matrix_check(void) {
 static void test_topup(void) {
   static const int cases[][5] = {
       // chains, PRPG_W, CHANNELS, active C, L
-      {32, 64, 8, 8, 64},
-      {256, 64, 8, 8, 128},
-      {16, 24, 4, 4, 32},
-      {64, 128, 16, 16, 48},
+      {256, 64, 8, 8, 16},    {256, 64, 8, 8, 128}, {1024, 24, 16, 8, 16},
+      {8, 24, 1, 1, 64},      {1024, 128, 16, 16, 32}, {8, 128, 4, 4, 32},
+      {256, 64, 16, 2, 32},   {32, 32, 16, 16, 32},
   };
-  for (int t = 0; t < 4; t++) {
+  for (int t = 0; t < (int)(sizeof(cases) / sizeof(cases[0])); t++) {
     int chains = cases[t][0], w = cases[t][1], channels = cases[t][2], active = cases[t][3];
     int length   = cases[t][4];
     int h        = topup_model(chains, w, channels, active, length);
@@ -1055,18 +1055,20 @@ static void test_topup(void) {
     if (info[AMB_INFO_OBSERVE]) amb_model_observe(hb, out, NULL);
     ticks++;
   }
-  check(same && ticks == 80 && status == AMB_END && amb_model_chan_consumed(hb) == words,
+  check(same && ticks == 80 && status == AMB_END &&
+            amb_model_chan_consumed(hb) == words - amb_model_warmup(hb),
         "top-up store stream equals the same words from the pins (%d ticks)", ticks);
 
   // running out of pin words stops the session with a stream error
+  int warm = amb_model_warmup(ha);
   amb_model_session_start(ha);
-  for (int i = 0; i < 5; i++) amb_model_chan_push(ha, 1);
+  for (int i = 0; i < warm / 2; i++) amb_model_chan_push(ha, 1);
   int stalled = amb_model_next_tick(ha, a_in, en, info) == AMB_ERR_STREAM;
-  for (int i = 0; i < 8; i++) amb_model_chan_push(ha, 1);
+  for (int i = warm / 2; i < warm; i++) amb_model_chan_push(ha, 1);
   stalled = stalled && amb_model_next_tick(ha, a_in, en, info) == AMB_ERR_STREAM;
   amb_model_chan_push(ha, 1);
   stalled = stalled && amb_model_next_tick(ha, a_in, en, info) == AMB_OK &&
-            amb_model_chan_consumed(ha) == 14;
+            amb_model_chan_consumed(ha) == warm + 1;
   check(stalled, "top-up waits for channel words in warm-up and in the load");
   amb_model_free(ha);
   amb_model_free(hb);
