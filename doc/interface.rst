@@ -579,8 +579,9 @@ cells, and its tap vectors are linearly independent (rank ``k + 1`` for every
 ``k`` up to 4). And because shapes are unique and all taps lie at or below
 cell ``M``, no output equals another output delayed by 1 to
 ``SEP = W - 1 - M`` ticks. The minimum channel separation is therefore at
-least ``SEP + 1`` with any polynomial. Values for the tested builds are
-listed below.
+least ``SEP + 1`` with any polynomial. The values for the tested builds
+are listed below, together with the separation measured with the default
+polynomial over delays of up to 4,096 ticks (``make ps-separation``).
 
 .. list-table::
    :header-rows: 1
@@ -590,35 +591,83 @@ listed below.
      - ``T``
      - ``M``
      - ``SEP``
+     - Measured
    * - 24
      - 8
      - 3
      - 14
      - 9
+     - > 4,096
+   * - 24
+     - 256
+     - 5
+     - 20
+     - 3
+     - 13
    * - 24
      - 1,024
      - 7
      - 21
      - 2
+     - 12
+   * - 32
+     - 40
+     - 3
+     - 21
+     - 10
+     - > 4,096
+   * - 40
+     - 24
+     - 3
+     - 18
+     - 21
+     - > 4,096
+   * - 64
+     - 8
+     - 3
+     - 14
+     - 49
+     - > 4,096
    * - 64
      - 256
      - 3
      - 40
      - 23
+     - > 4,096
+   * - 64
+     - 1,024
+     - 5
+     - 24
+     - 39
+     - > 4,096
    * - 128
      - 8
      - 3
      - 14
      - 113
+     - > 4,096
+   * - 128
+     - 64
+     - 3
+     - 24
+     - 103
+     - > 4,096
+   * - 128
+     - 256
+     - 3
+     - 40
+     - 87
+     - > 4,096
    * - 128
      - 1,024
      - 3
      - 72
      - 55
+     - > 4,096
 
-Note that ``SEP`` is smaller than ``MAX_LEN`` in every build, so two outputs
-may repeat each other at a delay within one load. The reference model
-measures the actual minimum separation with the default polynomial.
+``SEP`` is smaller than ``MAX_LEN`` in every build. With the default
+polynomial, however, outputs repeat each other within one load only in the
+24-bit builds with 256 and 1,024 chains, at delays of 13 and 12 ticks.
 
 6 Shaper
 ========

@@ -18,7 +18,7 @@ MODEL_DPI_O  := $(MODEL_BUILD)/amb_model_dpi.o
 MODEL_CXX    ?= g++
 SVDPI_DIR    := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 
-.PHONY: model-selftest galois
+.PHONY: model-selftest galois ps-separation
 
 # ----------------------------------------------------------------------------
 # Polynomial table
@@ -51,3 +51,25 @@ model-selftest: $(MODEL_TEST) $(MODEL_DPI_O)
 
 galois: $(MODEL_LIB)
 	python3 dv/scripts/check_galois.py --lib $(MODEL_LIB) --table rtl/amb_poly_table.svh
+
+# ----------------------------------------------------------------------------
+# Phase-shifter separation of the tested builds
+# ----------------------------------------------------------------------------
+
+# Every build of syn/builds.txt and of the testbench, one row per PRPG_W and
+# CHAINS, and the rows of the specification's table that no build uses. A
+# build that overrides neither has the defaults of amb_top.
+PS_WINDOW   := 4096
+PS_DEFAULTS := PRPG_W=64 CHAINS=256
+PS_EXTRA    := PRPG_W=128 CHAINS=8
+
+ps-separation: $(MODEL_TEST)
+	@builds=$$( { grep -v '^#' syn/builds.txt | cut -d' ' -f2- ; \
+	              sed -n 's/^TB_PARAMS_[a-z]* *:=//p' dv/tb/tb.mk ; \
+	              echo "$(PS_EXTRA)" ; } | \
+	            awk '{ line = "$(PS_DEFAULTS) " $$0; n = split(line, field, " "); \
+	                   for (i = 1; i <= n; i++) { split(field[i], kv, "="); value[kv[1]] = kv[2] } \
+	                   print value["PRPG_W"] ":" value["CHAINS"] }' | \
+	            sort -u -t: -k1,1n -k2,2n ); \
+	test -n "$$builds" || { echo "no builds found"; exit 1; }; \
+	$(MODEL_TEST) --separation $(PS_WINDOW) $$builds

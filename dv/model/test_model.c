@@ -1147,11 +1147,49 @@ static void test_config(void) {
 }
 
 // ----------------------------------------------------------------------------
+// Separation table
+// ----------------------------------------------------------------------------
+
+// One row per build given as PRPG_W:CHAINS, measured with the default
+// polynomial over delays up to `window` ticks.
+static int separation_table(int window, int count, char **builds) {
+  printf("%6s  %6s  %2s  %3s  %4s  %s\n", "PRPG_W", "CHAINS", "T", "M", "SEP", "measured");
+  for (int b = 0; b < count; b++) {
+    int      w = 0, chains = 0, t, span, bound, first = -1, second = -1;
+    uint32_t poly[AMB_WIDE_WORDS] = {0};
+    if (sscanf(builds[b], "%d:%d", &w, &chains) != 2 ||
+        amb_ps_params(w, chains, &t, NULL, &span, &bound) != 0 || amb_default_poly(w, poly) != 0) {
+      printf("ERROR no phase shifter for build %s\n", builds[b]);
+      return 1;
+    }
+    int sep = amb_ps_min_separation(w, chains, poly, window, &first, &second);
+    if (sep < 0) {
+      printf("ERROR separation search failed for build %s\n", builds[b]);
+      return 1;
+    }
+    if (sep == 0)
+      printf("%6d  %6d  %2d  %3d  %4d  none within %d\n", w, chains, t, span, bound, window);
+    else
+      printf("%6d  %6d  %2d  %3d  %4d  %d (outputs %d and %d)\n", w, chains, t, span, bound, sep,
+             first, second);
+  }
+  return 0;
+}
+
+// ----------------------------------------------------------------------------
 // Main
 // ----------------------------------------------------------------------------
 
-int main(void) {
+int main(int argc, char **argv) {
   setvbuf(stdout, NULL, _IOLBF, 0);
+  if (argc > 1 && strcmp(argv[1], "--separation") == 0) {
+    if (argc < 4) {
+      printf("ERROR usage: test_model --separation WINDOW PRPG_W:CHAINS ...\n");
+      return 1;
+    }
+    return separation_table(atoi(argv[2]), argc - 3, argv + 3);
+  }
+
   test_ring_step();
   test_ring_period();
   test_ps_params();

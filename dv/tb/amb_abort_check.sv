@@ -1,0 +1,204 @@
+// ============================================================================
+// amb_abort_check.sv : abort-to-idle latency at the ports of amb_top
+// ============================================================================
+
+// Port names follow amb_top so that a bind with .* connects them
+module amb_abort_check
+  import amb_tb_pkg::tb_error;
+#(
+    parameter int unsigned CHAINS = 256,
+    parameter int unsigned GROUPS = 8
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              psel_i,
+    input logic              penable_i,
+    input logic              pwrite_i,
+    input logic [      15:0] paddr_i,
+    input logic [      31:0] pwdata_i,
+    input logic              pready_o,
+    input logic              pslverr_o,
+    input logic              quiesce_ack_i,
+    input logic              test_mode_o,
+    input logic              tile_reset_req_o,
+    input logic              tile_reset_ack_i,
+    input logic              pwr_grant_i,
+    input logic [CHAINS-1:0] chain_shift_en_o,
+    input logic [GROUPS-1:0] capture_en_o,
+    input logic              sm_abort_i,
+    input logic              sm_busy_o
+);
+
+  localparam int unsigned BOUND = 64;
+  localparam int unsigned RESET_ACK_LIMIT = 16;
+  localparam logic [13:0] CTRL_WORD = 14'h004;
+  localparam int unsigned ABORT_BIT = 1;
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+
+  // An abort written through the TDR cannot be told from other TDR traffic
+  // without decoding the TAP shift, so only APB and sm_abort_i requests are
+  // measured here.
+
+  logic sm_abort_q;
+  logic apb_abort;
+  logic request;
+
+  assign apb_abort = psel_i && penable_i && pwrite_i && pready_o && !pslverr_o &&
+                     paddr_i[15:2] == CTRL_WORD && pwdata_i[ABORT_BIT];
+  assign request = apb_abort || (sm_abort_i && !sm_abort_q);
+
+  // ==========================================================================
+  // Pending abort
+  // ==========================================================================
+
+  logic        pending_q;
+  int unsigned age_q;
+  logic        test_mode_seen_q;
+  logic        reset_req_q;
+  logic        reset_ack_q;
+  logic        reset_req_seen_q;
+  int unsigned reset_req_age_q;
+  logic        reset_ack_seen_q;
+  int unsigned reset_ack_delay_q;
+
+  int unsigned latency;
+  logic        reset_ack_rise;
+  logic        reset_ack_in_time;
+  logic        reset_ack_late;
+  logic        finished;
+  logic        in_post_test;
+
+  assign latency = age_q + 1;
+  assign reset_ack_rise = tile_reset_ack_i && !reset_ack_q && reset_req_seen_q && !reset_ack_seen_q;
+
+  // The tile was quick enough, or was never asked to reset
+  assign reset_ack_in_time = !reset_req_seen_q ||
+                             (reset_ack_seen_q && reset_ack_delay_q <= RESET_ACK_LIMIT) ||
+                             (reset_ack_rise && latency - reset_req_age_q <= RESET_ACK_LIMIT);
+  assign reset_ack_late    = reset_req_seen_q && !reset_ack_seen_q && !reset_ack_rise &&
+                             latency - reset_req_age_q > RESET_ACK_LIMIT;
+  assign finished = pending_q && !sm_busy_o;
+
+  // Steps 6 and 7 ignore an abort, seen here as the tile reset requested or
+  // test mode already dropped in this session
+  assign in_post_test = tile_reset_req_o || (test_mode_seen_q && !test_mode_o);
+
+  // Counters, kept across rst_ni
+  int unsigned measured = 0;
+  int unsigned worst = 0;
+  int unsigned skipped_idle = 0;
+  int unsigned skipped_post_test = 0;
+  int unsigned skipped_acknowledge = 0;
+  int unsigned skipped_reset_ack = 0;
+  int unsigned skipped_rst = 0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if (pending_q) skipped_rst <= skipped_rst + 1;
+      sm_abort_q        <= 1'b0;
+      pending_q         <= 1'b0;
+      age_q             <= 0;
+      test_mode_seen_q  <= 1'b0;
+      reset_req_q       <= 1'b0;
+      reset_ack_q       <= 1'b0;
+      reset_req_seen_q  <= 1'b0;
+      reset_req_age_q   <= 0;
+      reset_ack_seen_q  <= 1'b0;
+      reset_ack_delay_q <= 0;
+    end else begin
+      sm_abort_q       <= sm_abort_i;
+      reset_req_q      <= tile_reset_req_o;
+      reset_ack_q      <= tile_reset_ack_i;
+      test_mode_seen_q <= sm_busy_o && (test_mode_seen_q || test_mode_o);
+
+      // Measure the pending abort
+      if (pending_q) begin
+        age_q <= latency;
+        if (tile_reset_req_o && !reset_req_q && !reset_req_seen_q) begin
+          reset_req_seen_q <= 1'b1;
+          reset_req_age_q  <= latency;
+        end
+        if (reset_ack_rise) begin
+          reset_ack_seen_q  <= 1'b1;
+          reset_ack_delay_q <= latency - reset_req_age_q;
+        end
+        if (finished) begin
+          pending_q <= 1'b0;
+          if (reset_ack_in_time) begin
+            measured <= measured + 1;
+            if (latency > worst) worst <= latency;
+          end else begin
+            skipped_reset_ack <= skipped_reset_ack + 1;
+          end
+        end
+      end
+
+      // Sort a new request; one made while an abort is pending adds nothing
+      if (request && (!pending_q || finished)) begin
+        if (!sm_busy_o) begin
+          skipped_idle <= skipped_idle + 1;
+        end else if (in_post_test) begin
+          skipped_post_test <= skipped_post_test + 1;
+        end else if (!(pwr_grant_i && quiesce_ack_i)) begin
+          skipped_acknowledge <= skipped_acknowledge + 1;
+        end else begin
+          pending_q        <= 1'b1;
+          age_q            <= 0;
+          reset_req_seen_q <= 1'b0;
+          reset_ack_seen_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rules
+  // ==========================================================================
+
+  property idle_within_bound;
+    @(posedge clk_i) disable iff (!rst_ni) finished && reset_ack_in_time |-> latency <= BOUND;
+  endproperty
+  assert_idle_within_bound :
+  assert property (idle_within_bound)
+  else tb_error($sformatf("abort reached idle after %0d cycles, bound %0d", latency, BOUND));
+
+  // Report once at the bound when the tile reset was acknowledged in time,
+  // without waiting for idle
+  property busy_past_bound;
+    @(posedge clk_i) disable iff (!rst_ni)
+      pending_q && sm_busy_o && reset_req_seen_q && reset_ack_in_time |-> latency != BOUND + 1;
+  endproperty
+  assert_busy_past_bound :
+  assert property (busy_past_bound)
+  else tb_error($sformatf("abort still busy after %0d cycles, bound %0d", latency, BOUND));
+
+  property enables_low_after_abort;
+    @(posedge clk_i) disable iff (!rst_ni)
+      pending_q && sm_busy_o && latency >= 2 |-> !(|capture_en_o) && !(|chain_shift_en_o);
+  endproperty
+  assert_enables_low_after_abort :
+  assert property (enables_low_after_abort)
+  else tb_error($sformatf("capture or shift enable high %0d cycles after an abort", latency));
+
+  // ==========================================================================
+  // Summary
+  // ==========================================================================
+
+  final begin
+    $display("INFO abort-latency worst %0d cycles over %0d aborts", worst, measured);
+    $write("INFO abort-latency skipped %0d while idle, ", skipped_idle);
+    $write("%0d in the post-test reset, ", skipped_post_test);
+    $write("%0d before the power and quiesce acknowledges, ", skipped_acknowledge);
+    $write("%0d with the reset acknowledge later than %0d cycles, ", skipped_reset_ack,
+           RESET_ACK_LIMIT);
+    $display("%0d cut by rst_ni", skipped_rst);
+    if (pending_q && latency > BOUND && !reset_ack_late) begin
+      $display("FAIL abort-latency: abort still pending after %0d cycles, bound %0d", latency,
+               BOUND);
+    end
+  end
+
+endmodule
