@@ -12,6 +12,7 @@ amb_mem_arb.sv
 amb_mem.sv
 amb_seq_loop.sv
 amb_seq.sv
+amb_decomp.sv
 amb_prpg.sv
 amb_shape.sv
 amb_hold.sv

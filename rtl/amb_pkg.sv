@@ -137,7 +137,8 @@ package amb_pkg;
     CHECK_GROUPS       = 5'd13,
     CHECK_POLY         = 5'd14,
     CHECK_CHANNELS     = 5'd15,
-    CHECK_STREAM       = 5'd16
+    CHECK_STREAM       = 5'd16,
+    CHECK_STREAM_DUMP  = 5'd17
   } check_e;
 
   typedef enum logic [4:0] {
@@ -589,9 +590,98 @@ package amb_pkg;
   // Top-up injection
   // ==========================================================================
 
-  function automatic int unsigned injector_cell(int unsigned width, int unsigned channels,
-                                                int unsigned channel);
-    return (channel * width) / channels;
+  localparam int unsigned WARM_W = 8;
+  localparam int unsigned SUBWORD_W = 7;
+
+  // Indexed by the whole TOPUP CHANNELS field, zero above MAX_CHANNELS
+  typedef logic [(1<<CHANNEL_W)-1:0][WARM_W-1:0] warmup_table_t;
+  typedef logic [(1<<CHANNEL_W)-1:0][SUBWORD_W-1:0] subword_table_t;
+
+  function automatic int unsigned greatest_common_divisor(int unsigned a, int unsigned b);
+    int unsigned rest;
+    while (b != 0) begin
+      rest = a % b;
+      a    = b;
+      b    = rest;
+    end
+    return a;
+  endfunction
+
+  // Channels that own an injector cell
+  function automatic int unsigned topup_channels(int unsigned width, int unsigned channels);
+    return (channels < width - 16) ? channels : width - 16;
+  endfunction
+
+  // Ring cells above the phase-shifter span that feed the top-up data bits
+  function automatic int unsigned topup_upper(int unsigned width, int unsigned chains);
+    int unsigned span = ps_span(width, chains);
+    int unsigned upper = width - 1 - span;
+    if (upper > chains) upper = chains;
+    if (upper > span + 1) upper = span + 1;
+    return upper;
+  endfunction
+
+  // Cells 0 to topup_span - 1 are seen by the scan inputs within one tick
+  function automatic int unsigned topup_span(int unsigned width, int unsigned chains);
+    return ps_span(width, chains) + 1 + topup_upper(width, chains);
+  endfunction
+
+  // Largest stride not above half the upper cells that is coprime to their count
+  function automatic int unsigned topup_stride(int unsigned width, int unsigned chains);
+    int unsigned upper = topup_upper(width, chains);
+    for (int unsigned stride = upper / 2; stride >= 2; stride--) begin
+      if (greatest_common_divisor(stride, upper) == 1) return stride;
+    end
+    return 1;
+  endfunction
+
+  // Bit-reversed channel index spread over the visible span, so every prefix
+  // of channels covers it. Channels without an injector return width.
+  function automatic int unsigned injector_cell(int unsigned width, int unsigned chains,
+                                                int unsigned channels, int unsigned channel);
+    int unsigned span = topup_span(width, chains);
+    int unsigned limit = topup_channels(width, channels);
+    int unsigned bits = 0;
+    int unsigned reversed = 0;
+    if (channel >= limit) return width;
+    while ((1 << bits) < limit) bits++;
+    for (int unsigned i = 0; i < bits; i++) begin
+      if (((channel >> i) & 1) != 0) reversed |= 1 << (bits - 1 - i);
+    end
+    return span - 1 - ((reversed * span) >> bits);
+  endfunction
+
+  // Top-up data bit of a chain: data, two control outputs and two upper cells
+  function automatic ring_vec_t topup_vector(int unsigned width, int unsigned chains,
+                                             int unsigned chain);
+    int unsigned base = ps_span(width, chains) + 1;
+    int unsigned upper = topup_upper(width, chains);
+    int unsigned stride = topup_stride(width, chains);
+    ring_vec_t   vector;
+    vector = ps_vector(width, chains, 2 * chain) ^
+             ps_vector(width, chains, 2 * chain + 1) ^
+             ps_vector(width, chains, 2 * ((chain + 1) % chains) + 1);
+    vector[base+chain%upper] ^= 1'b1;
+    vector[base+(chain+stride)%upper] ^= 1'b1;
+    return vector;
+  endfunction
+
+  // WARMUP = ceil(V/C) for every active channel count C
+  function automatic warmup_table_t warmup_table(int unsigned width, int unsigned chains);
+    warmup_table_t table_value = '0;
+    for (int unsigned c = 1; c <= MAX_CHANNELS; c++) begin
+      table_value[c] = WARM_W'(ceil_div(topup_span(width, chains), c));
+    end
+    return table_value;
+  endfunction
+
+  // Channel words per 64-bit store word, floor(64/C)
+  function automatic subword_table_t subword_table();
+    subword_table_t table_value = '0;
+    for (int unsigned c = 1; c <= MAX_CHANNELS; c++) begin
+      table_value[c] = SUBWORD_W'(STORE_DW / c);
+    end
+    return table_value;
   endfunction
 
 endpackage

@@ -20,7 +20,9 @@ module amb_prpg
   input  load_ctl_t                load_ctl_i,
   input  tick_t                    tick_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // channels at or above PRPG_W - 16 have no injector
   input  logic      [CHANNELS-1:0] inject_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output bank_req_t                seed_req_o,
   input  bank_rsp_t                seed_rsp_i,
   output logic                     ready_o,
@@ -34,8 +36,31 @@ module amb_prpg
   if (SEED_WORDS > BANKS) begin : g_bad_width
     $error("a seed must fit in one word per bank");
   end
-  if (CHANNELS > PRPG_W) begin : g_bad_channels
-    $error("every channel needs its own injector cell");
+
+  // ==========================================================================
+  // Top-up constants
+  // ==========================================================================
+
+  localparam int unsigned INJECTORS = topup_channels(PRPG_W, CHANNELS);
+  localparam int unsigned SPAN = ps_span(PRPG_W, CHAINS);
+  localparam int unsigned UPPER = topup_upper(PRPG_W, CHAINS);
+  localparam int unsigned STRIDE = topup_stride(PRPG_W, CHAINS);
+  localparam int unsigned VISIBLE = topup_span(PRPG_W, CHAINS);
+
+  if (UPPER < 1) begin : g_bad_upper
+    $error("no ring cell above the phase-shifter span");
+  end
+
+  for (genvar ch = 0; ch < INJECTORS; ch++) begin : g_injector_check
+    localparam int unsigned CELL = injector_cell(PRPG_W, CHAINS, CHANNELS, ch);
+    if (CELL >= VISIBLE) begin : g_outside
+      $error("injector cell outside the visible span");
+    end
+    for (genvar other = 0; other < ch; other++) begin : g_distinct
+      if (injector_cell(PRPG_W, CHAINS, CHANNELS, other) == CELL) begin : g_shared
+        $error("two channels share an injector cell");
+      end
+    end
   end
 
   // ==========================================================================
@@ -165,28 +190,28 @@ module amb_prpg
   // Ring
   // ==========================================================================
 
-  logic [  PRPG_W-1:0] poly;
-  logic [CHANNELS-1:0] channel_on;
-  logic [  PRPG_W-1:0] injection;
-  logic [  PRPG_W-1:0] ring_step;
-  logic [  PRPG_W-1:0] ring_d;
-  logic [  PRPG_W-1:0] ring_q;
-  logic                ring_clear;
-  logic                seed_load;
-  logic                ring_update;
+  logic [   PRPG_W-1:0] poly;
+  logic [INJECTORS-1:0] channel_on;
+  logic [   PRPG_W-1:0] injection;
+  logic [   PRPG_W-1:0] ring_step;
+  logic [   PRPG_W-1:0] ring_d;
+  logic [   PRPG_W-1:0] ring_q;
+  logic                 ring_clear;
+  logic                 seed_load;
+  logic                 ring_update;
 
   assign poly = cfg_i.poly[PRPG_W-1:0];
 
   always_comb begin
-    for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+    for (int unsigned ch = 0; ch < INJECTORS; ch++) begin
       channel_on[ch] = cfg_i.topup && (cfg_i.channels > CHANNEL_W'(ch));
     end
   end
 
   always_comb begin
     injection = '0;
-    for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
-      injection[injector_cell(PRPG_W, CHANNELS, ch)] = inject_i[ch] && channel_on[ch];
+    for (int unsigned ch = 0; ch < INJECTORS; ch++) begin
+      injection[injector_cell(PRPG_W, CHAINS, CHANNELS, ch)] = inject_i[ch] && channel_on[ch];
     end
   end
 
@@ -241,7 +266,19 @@ module amb_prpg
     end
   end
 
-  assign data_o = data_q;
+  // Top-up data bits are formed from the registered outputs and ring, which
+  // keeps the wide top-up XOR off the ring update path
+  logic [CHAINS-1:0] topup_extra;
+
+  for (genvar c = 0; c < CHAINS; c++) begin : g_topup
+    localparam int unsigned NEXT = (c + 1) % CHAINS;
+    localparam int unsigned FIRST_CELL = SPAN + 1 + c % UPPER;
+    localparam int unsigned SECOND_CELL = SPAN + 1 + (c + STRIDE) % UPPER;
+
+    assign topup_extra[c] = ctrl_q[c] ^ ctrl_q[NEXT] ^ ring_q[FIRST_CELL] ^ ring_q[SECOND_CELL];
+  end
+
+  assign data_o = data_q ^ (topup_extra & {CHAINS{cfg_i.topup}});
   assign ctrl_o = ctrl_q;
 
   // ==========================================================================

@@ -45,10 +45,13 @@ module amb_seq
     output tick_t       tick_o,
     output logic        abort_o,
     output logic        scan_on_o,
+    output logic        loop_run_o,
     output logic        occ_start_o,
     input  logic        occ_done_i,
     input  logic        prpg_ready_i,
     input  logic        xmask_ready_i,
+    input  logic        word_ready_i,
+    input  logic        sig_room_i,
     input  logic        misr_idle_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the interval number is for the status unit
     input  sig_report_t sig_report_i,
@@ -85,7 +88,7 @@ module amb_seq
   localparam int unsigned WD_PRE_W = $clog2(WATCHDOG_UNIT);
   localparam int unsigned WD_SEG_W = 8;
   localparam int unsigned WD_SEGS = WATCHDOG_W / WD_SEG_W;
-  localparam int unsigned CHECKS = 17;
+  localparam int unsigned CHECKS = 18;
   localparam int unsigned CHECK_STEP_W = 3;
   localparam int unsigned DETAIL_W = $bits(err_report_o.detail);
 
@@ -165,6 +168,8 @@ module amb_seq
   tick_t                       tick;
   logic                        issued;
   logic                        slot_end;
+  logic                        tick_held;
+  logic                        loop_run;
 
   // ==========================================================================
   // Handshake agents
@@ -267,6 +272,9 @@ module amb_seq
                                     (cfg_i.channels > CHANNEL_W'(CHAN_LIMIT)));
     check_fail_d[CHECK_STREAM] = cfg_i.topup && cfg_i.stream_from_store &&
                                  ((cfg_i.stream_words == '0) || (stream_end_q > STORE_END));
+    check_fail_d[CHECK_STREAM_DUMP] = cfg_i.topup && cfg_i.stream_from_store && cfg_i.dump_enable &&
+                                      (REGION_W'(cfg_i.stream_base) < dump_end_q) &&
+                                      (REGION_W'(cfg_i.dump_base) < stream_end_q);
   end
 
   // Lowest failing check wins
@@ -399,6 +407,10 @@ module amb_seq
   assign abort_out = abort_q || abort_start;
 
   assign load_number = load_ctl.pattern[DETAIL_W-1:0];
+
+  // Channel source enable
+  assign loop_run = state_q inside {SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD, SEQ_CAPTURE, SEQ_BOUNDARY,
+                                    SEQ_PAUSE};
 
   // Loop controls straight from state, an abort in the same cycle is masked
   // at the outputs and stops the loop one cycle later
@@ -751,7 +763,7 @@ module amb_seq
       start_accepted_q <= accept;
       refused_q        <= refuse;
       refused_sm_q     <= refuse && (cmd_i.start_source == SRC_SM);
-      stall_q          <= stall_d;
+      stall_q          <= stall_d || (tick_held && !abort_out);
       err_q            <= err_d;
       held_q           <= held_d;
       result_q         <= result_d;
@@ -777,6 +789,7 @@ module amb_seq
   // ==========================================================================
 
   amb_seq_loop #(
+      .CHAINS(CHAINS),
       .PRPG_W(PRPG_W)
   ) u_loop (
       .clk_i        (clk_i),
@@ -788,10 +801,13 @@ module amb_seq
       .stop_i       (abort_q),
       .prpg_ready_i (prpg_ready_i),
       .xmask_ready_i(xmask_ready_i),
+      .word_ready_i (word_ready_i),
+      .sig_room_i   (sig_room_i),
       .load_ctl_o   (load_ctl),
       .tick_o       (tick),
       .issued_o     (issued),
-      .slot_end_o   (slot_end)
+      .slot_end_o   (slot_end),
+      .held_o       (tick_held)
   );
 
   // ==========================================================================
@@ -817,6 +833,7 @@ module amb_seq
   assign shadow_load_o    = shadow_load_q;
   assign abort_o          = abort_out;
   assign scan_on_o        = scan_on_q;
+  assign loop_run_o       = loop_run;
   assign occ_start_o      = occ_start_q && !abort_out;
   assign start_accepted_o = start_accepted_q;
   assign start_source_o   = source_q;
@@ -882,6 +899,10 @@ module amb_seq
   `AMB_ASSERT(SeqErrorHeldNoOverflow, !(err_valid && refuse && held_q.valid))
   `AMB_ASSERT(SeqTickOnlyInLoad, tick_o.tick |-> (state_q == SEQ_LOAD))
   `AMB_ASSERT(SeqOccStartWithScanOn, occ_start_o |-> scan_on_o)
+  `AMB_ASSERT(SeqTickInLoopRun, tick_o.tick |-> loop_run_o)
+  `AMB_ASSERT(SeqStreamEmptyReserved,
+              !(err_report_o.valid && err_report_o.code == ERR_STREAM_EMPTY))
+  `AMB_ASSERT(SeqLoopRunIsolated, loop_run_o |-> isolate_o)
   `AMB_ASSERT_KNOWN(SeqStateKnown, state_q)
   `AMB_ASSERT_KNOWN(SeqPortsKnown, {pwr_req_o, quiesce_req_o, tile_reset_req_o, isolate_o,
                                     test_mode_o, abort_o, scan_on_o, occ_start_o})
@@ -894,5 +915,6 @@ module amb_seq
   `AMB_COVER(SeqHalted, state_q == SEQ_RESET_HALT)
   `AMB_COVER(SeqRefusalHeld, err_valid && refuse)
   `AMB_COVER(SeqLateLoad, state_q == SEQ_BOUNDARY)
+  `AMB_COVER(SeqTickHeld, tick_held && state_q == SEQ_LOAD)
 
 endmodule

@@ -5,6 +5,7 @@
 module amb_seq_loop
   import amb_pkg::*;
 #(
+    parameter int unsigned CHAINS = 256,
     parameter int unsigned PRPG_W = 64
 ) (
     input logic clk_i,
@@ -26,10 +27,15 @@ module amb_seq_loop
     input logic prpg_ready_i,
     input logic xmask_ready_i,
 
+    // Tick hold-back
+    input logic word_ready_i,
+    input logic sig_room_i,
+
     output load_ctl_t load_ctl_o,
     output tick_t     tick_o,
     output logic      issued_o,
-    output logic      slot_end_o
+    output logic      slot_end_o,
+    output logic      held_o
 );
 
   `include "amb_assert.svh"
@@ -38,24 +44,11 @@ module amb_seq_loop
   // Warm-up lengths
   // ==========================================================================
 
-  localparam int unsigned WARM_W = 8;
   localparam int unsigned PHASE_W = 3;
   localparam int unsigned ILEN_W = $bits(cfg_i.interval_length);
   localparam int unsigned PERIOD_W = $bits(cfg_i.reseed_period);
 
-  typedef logic [MAX_CHANNELS:0][WARM_W-1:0] warm_rom_t;
-
-  // ceil(PRPG_W / C) for every channel count C, so no divider is needed
-  function automatic warm_rom_t warm_rom(int unsigned width);
-    warm_rom_t rom;
-    rom[0] = '0;
-    for (int unsigned c = 1; c <= MAX_CHANNELS; c++) begin
-      rom[c] = WARM_W'(ceil_div(width, c));
-    end
-    return rom;
-  endfunction
-
-  localparam warm_rom_t WARMUP = warm_rom(PRPG_W);
+  localparam warmup_table_t WARMUP = warmup_table(PRPG_W, CHAINS);
 
   // ==========================================================================
   // Session constants
@@ -72,10 +65,12 @@ module amb_seq_loop
   logic [  WARM_W-1:0] warm_q;
   logic [ PHASE_W-1:0] phase_last_q;
   logic                split_on_q;
+  logic                topup_q;
+  logic                sig_unload_q;
   logic [  WARM_W-1:0] warm_cfg;
   logic [ PHASE_W-1:0] phase_cfg;
 
-  assign warm_cfg = (cfg_i.channels > CHANNEL_W'(MAX_CHANNELS)) ? '0 : WARMUP[cfg_i.channels];
+  assign warm_cfg = WARMUP[cfg_i.channels];
 
   always_comb begin
     unique case (cfg_i.divider)
@@ -99,6 +94,8 @@ module amb_seq_loop
       warm_q           <= '0;
       phase_last_q     <= '0;
       split_on_q       <= 1'b0;
+      topup_q          <= 1'b0;
+      sig_unload_q     <= 1'b0;
     end else if (begin_i) begin
       len_q            <= cfg_i.length;
       len_last_q       <= cfg_i.length - 1'b1;
@@ -111,6 +108,8 @@ module amb_seq_loop
       warm_q           <= cfg_i.topup ? warm_cfg : '0;
       phase_last_q     <= phase_cfg;
       split_on_q       <= (cfg_i.hold != '0) && !cfg_i.topup;
+      topup_q          <= cfg_i.topup;
+      sig_unload_q     <= cfg_i.sig_unload;
     end
   end
 
@@ -248,7 +247,9 @@ module amb_seq_loop
   // ==========================================================================
 
   // A load is WARMUP warm-up ticks (top-up, not on the final unload), then
-  // one pass of L ticks, or two for a split load, all d cycles apart.
+  // one pass of L ticks, or two for a split load, all d cycles apart. A due
+  // tick that is held back keeps phase_q at its last value, so it stays due
+  // and every later tick of the load moves with it.
   logic                active_q;
   logic                done_q;
   logic  [PHASE_W-1:0] phase_q;
@@ -261,7 +262,11 @@ module amb_seq_loop
   tick_t               tick_d;
 
   logic                step;
+  logic                due;
+  logic                word_ok;
+  logic                room_ok;
   logic                fire;
+  logic                held;
   logic  [ WARM_W-1:0] warm_init;
   logic                warm_now;
   logic                pass_end;
@@ -269,7 +274,11 @@ module amb_seq_loop
 
   assign warm_init = load_ctl_q.final_unload ? '0 : warm_q;
   assign step      = active_q && (phase_q == phase_last_q);
-  assign fire      = (run_i || step) && !stop_i;
+  assign due       = (run_i || step) && !stop_i;
+  assign word_ok   = !topup_q || word_ready_i;
+  assign room_ok   = !(sig_unload_q && last_now && load_ctl_q.interval_end) || sig_room_i;
+  assign fire      = due && word_ok && room_ok;
+  assign held      = due && !fire;
   assign slot_end  = done_q && (phase_q == phase_last_q);
   assign warm_now  = run_i ? (warm_init != '0) : (warm_left_q != '0);
   assign pass_end  = !run_i && !warm_now && (left_q == LEN_W'(1));
@@ -303,6 +312,8 @@ module amb_seq_loop
       tick_q <= tick_d;
       if (fire) begin
         phase_q <= '0;
+      end else if (held) begin
+        phase_q <= phase_last_q;
       end else if (active_q || done_q) begin
         phase_q <= phase_q + 1'b1;
       end
@@ -319,14 +330,17 @@ module amb_seq_loop
         done_q   <= 1'b0;
         inner_q  <= 1'b0;
         split_q  <= load_ctl_q.split;
-        if (warm_init != '0) begin
+        if (!fire) begin
+          warm_left_q <= warm_init;
+          left_q      <= len_q;
+        end else if (warm_init != '0) begin
           warm_left_q <= warm_init - 1'b1;
           left_q      <= len_q;
         end else begin
           warm_left_q <= '0;
           left_q      <= len_last_q;
         end
-      end else if (step) begin
+      end else if (step && fire) begin
         if (warm_left_q != '0) begin
           warm_left_q <= warm_left_q - 1'b1;
         end else if (!pass_end) begin
@@ -358,6 +372,7 @@ module amb_seq_loop
   assign tick_o     = tick_q;
   assign issued_o   = issued_q;
   assign slot_end_o = slot_end;
+  assign held_o     = held;
 
   // ==========================================================================
   // Assertions
@@ -370,11 +385,18 @@ module amb_seq_loop
   `AMB_ASSERT(LoopPosInRange, !zero_q |-> (pos_q <= ilen_last_q))
   `AMB_ASSERT(LoopNoLoadPastFinal, issue |-> (int_q <= intervals_q))
   `AMB_ASSERT(LoopStopQuiet, stop_i |=> !tick_q.tick)
+  `AMB_ASSERT(LoopHeldStaysDue, held |=> step)
+  `AMB_ASSERT(LoopTopupTickHasWord, fire && topup_q |-> word_ready_i)
+  `AMB_ASSERT(LoopSignatureTickHasRoom,
+              fire && sig_unload_q && last_now && load_ctl_q.interval_end |-> sig_room_i)
   `AMB_ASSERT_KNOWN(LoopTickKnown, tick_o)
   `AMB_ASSERT_KNOWN(LoopLoadCtlKnown, load_ctl_o)
 
   `AMB_COVER(LoopReseedOnIntervalLast, issue && fields.reseed && pos_wrap)
   `AMB_COVER(LoopSplitLoad, issue && fields.split)
   `AMB_COVER(LoopWarmup, tick_d.warmup)
+  `AMB_COVER(LoopHeldFirstTick, run_i && held)
+  `AMB_COVER(LoopHeldWarmup, held && warm_now)
+  `AMB_COVER(LoopHeldIntervalEnd, held && last_now && load_ctl_q.interval_end)
 
 endmodule

@@ -60,10 +60,8 @@ module amb_top
   output logic [CHAINS-1:0]     chain_shift_en_o,
   output logic [GROUPS-1:0]     capture_en_o,
 
-  // Tester channels, input side not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Tester channels
   input  logic [CHANNELS-1:0]   chan_in_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic                  chan_in_req_o,
   output logic [CHANNELS-1:0]   chan_out_o,
   output logic                  chan_out_valid_o,
@@ -144,10 +142,13 @@ module amb_top
   tick_t          tick;
   logic           abort;
   logic           scan_on;
+  logic           loop_run;
   logic           occ_start;
   logic           occ_done;
   logic           prpg_ready;
   logic           xmask_ready;
+  logic           word_ready;
+  logic           sig_room;
   logic           misr_idle;
 
   logic           pwr_grant_sync;
@@ -253,11 +254,6 @@ module amb_top
     .bus_rsp_i   (tdr_rsp)
   );
 
-  // The channel decompressor is not built yet
-  assign inject        = '0;
-  assign chan_in_req_o = 1'b0;
-  assign client_req[CLIENT_STREAM] = '0;
-
   // ==========================================================================
   // Sequencer
   // ==========================================================================
@@ -291,10 +287,13 @@ module amb_top
     .tick_o          (tick),
     .abort_o         (abort),
     .scan_on_o       (scan_on),
+    .loop_run_o      (loop_run),
     .occ_start_o     (occ_start),
     .occ_done_i      (occ_done),
     .prpg_ready_i    (prpg_ready),
     .xmask_ready_i   (xmask_ready),
+    .word_ready_i    (word_ready),
+    .sig_room_i      (sig_room),
     .misr_idle_i     (misr_idle),
     .sig_report_i    (sig_report),
     .start_accepted_o(start_accepted),
@@ -314,6 +313,25 @@ module amb_top
   // ==========================================================================
   // Stimulus path
   // ==========================================================================
+
+  amb_decomp #(
+    .CHAINS  (CHAINS),
+    .PRPG_W  (PRPG_W),
+    .CHANNELS(CHANNELS)
+  ) u_decomp (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg),
+    .tick_i       (tick),
+    .abort_i      (abort),
+    .run_i        (loop_run),
+    .chan_in_i    (chan_in_i),
+    .chan_in_req_o(chan_in_req_o),
+    .stream_req_o (client_req[CLIENT_STREAM]),
+    .stream_rsp_i (client_rsp[CLIENT_STREAM]),
+    .inject_o     (inject),
+    .word_ready_o (word_ready)
+  );
 
   amb_prpg #(
     .CHAINS  (CHAINS),
@@ -403,34 +421,31 @@ module amb_top
 
   amb_misr #(
     .MISR_W   (MISR_W),
-    .INTERVALS(INTERVALS)
+    .INTERVALS(INTERVALS),
+    .CHANNELS (CHANNELS)
   ) u_misr (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .cfg_i              (cfg),
     .load_ctl_i         (load_ctl),
+    .tick_i             (tick),
+    .abort_i            (abort),
     .comp_i             (comp),
     .comp_valid_i       (comp_valid),
     .comp_interval_end_i(comp_interval_end),
+    .chan_comp_i        (chan_comp),
+    .chan_comp_valid_i  (chan_comp_valid),
     .gold_req_o         (client_req[CLIENT_GOLD]),
     .gold_rsp_i         (client_rsp[CLIENT_GOLD]),
     .dump_req_o         (client_req[CLIENT_DUMP]),
     .dump_rsp_i         (client_rsp[CLIENT_DUMP]),
     .sig_report_o       (sig_report),
+    .sig_room_o         (sig_room),
+    .chan_out_o         (chan_out_o),
+    .chan_out_valid_o   (chan_out_valid_o),
+    .chan_sig_o         (chan_sig_o),
     .idle_o             (misr_idle)
   );
-
-  // Channel output waits for the top-up change
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chan_out_o       <= '0;
-      chan_out_valid_o <= 1'b0;
-    end else begin
-      chan_out_o       <= (cfg.topup && chan_comp_valid) ? chan_comp : '0;
-      chan_out_valid_o <= cfg.topup && chan_comp_valid;
-    end
-  end
-  assign chan_sig_o = 1'b0;
 
   // ==========================================================================
   // Store

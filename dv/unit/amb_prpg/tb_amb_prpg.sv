@@ -130,13 +130,20 @@ module tb_amb_prpg
   // Reference phase shifter (interface specification 5.2)
   // ==========================================================================
 
-  longint unsigned pascal     [0:MAX_PRPG_W] [0:MAX_T];
+  longint unsigned pascal      [0:MAX_PRPG_W] [0:MAX_T];
   int              tap_count;
   int              shape_span;
   int              top_span;
-  int              tap_cell   [     OUTPUTS] [  MAX_T];
-  int              top_cell   [     OUTPUTS];
-  int              chain_group[      CHAINS];
+  int              tap_cell    [     OUTPUTS] [  MAX_T];
+  int              top_cell    [     OUTPUTS];
+  int              chain_group [      CHAINS];
+
+  // Top-up constants (interface specification 9.2)
+  int              upper_cells;
+  int              visible;
+  int              stride;
+  int              injectors;
+  int              inject_cell [MAX_CHANNELS];
 
   function automatic longint unsigned choose(int n, int k);
     if (n < 0 || k < 0 || k > n) return 0;
@@ -301,6 +308,43 @@ module tb_amb_prpg
     if (top_span > PRPG_W - 1) fail("tap span exceeds the ring");
   endtask
 
+  function automatic int gcd(int a, int b);
+    while (b != 0) begin
+      int rest = a % b;
+      a = b;
+      b = rest;
+    end
+    return a;
+  endfunction
+
+  task automatic build_topup();
+    int bits;
+    int reversed;
+    upper_cells = PRPG_W - 1 - top_span;
+    if (upper_cells > CHAINS) upper_cells = CHAINS;
+    if (upper_cells > top_span + 1) upper_cells = top_span + 1;
+    visible = top_span + 1 + upper_cells;
+    stride  = 1;
+    for (int q = upper_cells / 2; q >= 2 && stride == 1; q--) begin
+      if (gcd(q, upper_cells) == 1) stride = q;
+    end
+    injectors = (CHANNELS < PRPG_W - 16) ? CHANNELS : PRPG_W - 16;
+    bits = 0;
+    while ((1 << bits) < injectors) bits++;
+    for (int ch = 0; ch < injectors; ch++) begin
+      reversed = 0;
+      for (int i = 0; i < bits; i++) if (((ch >> i) & 1) != 0) reversed |= 1 << (bits - 1 - i);
+      inject_cell[ch] = visible - 1 - (reversed * visible) / (1 << bits);
+      if (inject_cell[ch] < 0 || inject_cell[ch] >= visible) begin
+        fail($sformatf("channel %0d injects outside the visible span", ch));
+      end
+      for (int other = 0; other < ch; other++) begin
+        if (inject_cell[other] == inject_cell[ch]) fail($sformatf("channel %0d shares a cell", ch));
+      end
+    end
+    if (upper_cells < 1) fail("no upper cell for the top-up data");
+  endtask
+
   // ==========================================================================
   // Reference ring and shaper (interface specification 5.1 and 6)
   // ==========================================================================
@@ -328,11 +372,20 @@ module tb_amb_prpg
       next[i] = above ^ (cfg.poly[i] & ring[0]);
     end
     if (cfg.topup) begin
-      for (int ch = 0; ch < CHANNELS; ch++) begin
-        if (ch < int'(cfg.channels)) next[(ch*PRPG_W)/CHANNELS] ^= bits[ch];
+      for (int ch = 0; ch < injectors; ch++) begin
+        if (ch < int'(cfg.channels)) next[inject_cell[ch]] ^= bits[ch];
       end
     end
     return next;
+  endfunction
+
+  // Scan-in data bit of a chain, the top-up data bit in a top-up session
+  function automatic logic data_bit(int c);
+    logic extra;
+    if (!cfg.topup) return data_model[c];
+    extra = ctrl_model[c] ^ ctrl_model[(c+1)%CHAINS] ^ ring_model[top_span+1+c%upper_cells] ^
+            ring_model[top_span+1+(c+stride)%upper_cells];
+    return data_model[c] ^ extra;
   endfunction
 
   function automatic logic [MAX_PRPG_W-1:0] seed_value(int index);
@@ -405,6 +458,7 @@ module tb_amb_prpg
   int              cov_toggle;
   int              cov_zero_seed;
   int              cov_abort;
+  int              cov_topup_extra;
 
   function automatic bit reseed_of(int p);
     return p > 0 && p < loads && period != 0 && p % period == 0;
@@ -483,8 +537,10 @@ module tb_amb_prpg
   endtask
 
   task automatic check_outputs();
+    logic [CHAINS-1:0] data_expect;
     checks++;
-    if (ps_data !== data_model) fail("data_o differs from the reference phase shifter");
+    for (int c = 0; c < CHAINS; c++) data_expect[c] = data_bit(c);
+    if (ps_data !== data_expect) fail("data_o differs from the reference phase shifter");
     if (ps_ctrl !== ctrl_model) fail("ctrl_o differs from the reference phase shifter");
     if (scan_in !== si_model) fail("scan_in_o differs from the reference shaper");
   endtask
@@ -573,8 +629,9 @@ module tb_amb_prpg
       if (!tick.warmup) begin
         for (int c = 0; c < CHAINS; c++) begin
           if (gate_model(c)) begin
-            if (si_model[c] != data_model[c]) cov_toggle++;
-            si_model[c] = data_model[c];
+            if (si_model[c] != data_bit(c)) cov_toggle++;
+            if (cfg.topup && data_bit(c) != data_model[c]) cov_topup_extra++;
+            si_model[c] = data_bit(c);
           end
         end
         if (!cfg.topup && !cfg.plain) begin
@@ -655,7 +712,7 @@ module tb_amb_prpg
           end
         end else begin
           drive_load(load);
-          warm_left  = cfg.topup ? (PRPG_W + int'(cfg.channels) - 1) / int'(cfg.channels) : 0;
+          warm_left  = cfg.topup ? (visible + int'(cfg.channels) - 1) / int'(cfg.channels) : 0;
           ticks_left = length;
           tick_gap   = next_gap();
           state      = S_TICKS;
@@ -783,9 +840,10 @@ module tb_amb_prpg
 
     build_taps();
     check_windows();
+    build_topup();
     reset_model();
-    $display("%s: T=%0d M=%0d SEP=%0d, %0d groups", name, tap_count, top_span,
-             PRPG_W - 1 - top_span, GROUPS);
+    $display("%s: T=%0d M=%0d SEP=%0d, %0d groups, U=%0d V=%0d S=%0d", name, tap_count, top_span,
+             PRPG_W - 1 - top_span, GROUPS, upper_cells, visible, stride);
 
     wait (sessions_done >= SESSIONS);
     @(posedge clk);
@@ -801,7 +859,7 @@ module tb_amb_prpg
 
     if (cov_reseed == 0 || cov_topup_load == 0 || cov_warmup == 0 || cov_fetch_meets_fetch == 0 ||
         cov_reset_busy == 0 || cov_start_after_reset == 0 || cov_plain == 0 || cov_toggle == 0 ||
-        cov_abort == 0 || (SEED_WORDS > 1 && cov_split_grant == 0)) begin
+        cov_abort == 0 || cov_topup_extra == 0 || (SEED_WORDS > 1 && cov_split_grant == 0)) begin
       fail("a coverage goal of the run was missed");
     end
     for (int k = 0; k < 5; k++) if (cov_k[k] == 0) fail($sformatf("no tick with k = %0d", k));

@@ -88,10 +88,13 @@ module tb_amb_seq
   tick_t                        tick_o;
   logic                         abort_o;
   logic                         scan_on_o;
+  logic                         loop_run_o;
   logic                         occ_start_o;
   logic                         occ_done_i;
   logic                         prpg_ready_i;
   logic                         xmask_ready_i;
+  logic                         word_ready_i;
+  logic                         sig_room_i;
   logic                         misr_idle_i;
   sig_report_t                  sig_report_i;
   logic                         start_accepted_o;
@@ -136,10 +139,13 @@ module tb_amb_seq
       .tick_o          (tick_o),
       .abort_o         (abort_o),
       .scan_on_o       (scan_on_o),
+      .loop_run_o      (loop_run_o),
       .occ_start_o     (occ_start_o),
       .occ_done_i      (occ_done_i),
       .prpg_ready_i    (prpg_ready_i),
       .xmask_ready_i   (xmask_ready_i),
+      .word_ready_i    (word_ready_i),
+      .sig_room_i      (sig_room_i),
       .misr_idle_i     (misr_idle_i),
       .sig_report_i    (sig_report_i),
       .start_accepted_o(start_accepted_o),
@@ -240,7 +246,14 @@ module tb_amb_seq
     if (c.topup && c.stream_from_store &&
         (int'(c.stream_words) < 1 || int'(c.stream_base) + int'(c.stream_words) > STORE_WORDS))
       return 16;
+    if (c.topup && c.stream_from_store && c.dump_enable && stream_meets_dump(c)) return 17;
     return -1;
+  endfunction
+
+  function automatic bit stream_meets_dump(cfg_t c);
+    int dump_end = int'(c.dump_base) + int'(c.intervals) * MW;
+    int stream_end = int'(c.stream_base) + int'(c.stream_words);
+    return int'(c.stream_base) < dump_end && int'(c.dump_base) < stream_end;
   endfunction
 
   function automatic cfg_t rand_cfg(bit long_session);
@@ -284,6 +297,7 @@ module tb_amb_seq
     c.seed_count        = COUNT_W'(urange(1, imin(SEEDS, 5)));
     c.channels          = CHANNEL_W'(urange(1, CHAN_MAX));
     c.stream_from_store = chance(50);
+    c.sig_unload        = chance(50);
     c.stream_words      = STORE_AW'(urange(1, 16));
     c.stream_base       = STORE_AW'(urange(0, STORE_WORDS - 16));
     c.pwr_timeout       = chance(20) ? '0 : TIMEOUT_W'(urange(64, 256));
@@ -299,6 +313,12 @@ module tb_amb_seq
     c.poly              = '0;
     for (int i = 0; i < PRPG_W; i++) c.poly[i] = 1'($urandom);
     c.poly[PRPG_W-1] = 1'b1;
+
+    // Keep the stream region clear of the dump region
+    for (int tries = 0; tries < 20 && stream_meets_dump(c); tries++) begin
+      c.stream_base = STORE_AW'(urange(0, STORE_WORDS - int'(c.stream_words)));
+    end
+    if (stream_meets_dump(c)) c.dump_enable = 1'b0;
     return c;
   endfunction
 
@@ -343,7 +363,7 @@ module tb_amb_seq
         c.topup    = 1'b1;
         c.channels = chance(50) ? '0 : CHANNEL_W'(urange(CHAN_MAX + 1, 31));
       end
-      default: begin
+      16: begin
         c.topup             = 1'b1;
         c.stream_from_store = 1'b1;
         if (chance(50)) begin
@@ -352,6 +372,30 @@ module tb_amb_seq
           c.stream_words = STORE_AW'(urange(2, 16));
           c.stream_base  = past_end(int'(c.stream_words), 1);
         end
+      end
+      default: begin
+        // Stream region overlapping a dump region, both inside the store. A
+        // region already broken for check 9 or 16 is left as it is.
+        int dump_words = int'(c.intervals) * MW;
+        int words;
+        bit dump_bad = c.dump_enable && int'(c.dump_base) + dump_words > STORE_WORDS;
+        bit stream_bad = c.topup && c.stream_from_store &&
+                         (int'(c.stream_words) < 1 ||
+                          int'(c.stream_base) + int'(c.stream_words) > STORE_WORDS);
+        c.topup             = 1'b1;
+        c.stream_from_store = 1'b1;
+        c.dump_enable       = 1'b1;
+        if (dump_bad || stream_bad) return;
+        c.dump_base = STORE_AW'(urange(0, STORE_WORDS - dump_words));
+        words = urange(1, 16);
+        c.stream_words = STORE_AW'(words);
+        c.stream_base = STORE_AW'(urange(
+            imax(
+                0, int'(c.dump_base) - words + 1
+            ),
+            imin(
+                STORE_WORDS - words, int'(c.dump_base) + dump_words - 1)
+        ));
       end
     endcase
   endfunction
@@ -370,8 +414,32 @@ module tb_amb_seq
     return 1 << s_cfg.divider;
   endfunction
 
+  function automatic longint unsigned choose(int n, int k);
+    longint unsigned value = 1;
+    if (k < 0 || n < 0 || k > n) return 0;
+    for (int i = 1; i <= k; i++)
+    value = value * (longint'(n) - longint'(k) + longint'(i)) / longint'(i);
+    return value;
+  endfunction
+
+  // Visible span V of the top-up data (interface specification 5.2 and 9.2)
+  function automatic int visible_span();
+    int taps = 0;
+    int shape;
+    int span;
+    int upper;
+    for (int t = 3; t <= 7; t += 2) begin
+      if (taps == 0 && choose(PRPG_W - 8, t - 1) >= longint'(2 * CHAINS)) taps = t;
+    end
+    shape = taps - 1;
+    while (choose(shape, taps - 1) < longint'(2 * CHAINS)) shape++;
+    span  = shape + 7;
+    upper = imin(PRPG_W - 1 - span, imin(CHAINS, span + 1));
+    return span + 1 + upper;
+  endfunction
+
   function automatic int warmup_ticks();
-    return (PRPG_W + int'(s_cfg.channels) - 1) / int'(s_cfg.channels);
+    return (visible_span() + int'(s_cfg.channels) - 1) / int'(s_cfg.channels);
   endfunction
 
   function automatic int pulse_span();
@@ -472,6 +540,8 @@ module tb_amb_seq
   int       misr_fail_percent;
   int       withdraw_tick;
   int       withdraw_len;
+  int       ready_percent;
+  int       room_percent;
 
   // ==========================================================================
   // Session model
@@ -536,6 +606,11 @@ module tb_amb_seq
   int       lp_stalls_exp;
   int       lp_pause_exp;
   bit       lp_scan_on_seen;
+  int       lp_next_at;
+  int       lp_held;
+  int       lp_prev_held;
+  bit       ready_last;
+  bit       room_last;
 
   // Coverage of the checks that ran
   int       cov_kind           [ K_KINDS];
@@ -547,10 +622,13 @@ module tb_amb_seq
   int       cov_reseed_last;
   int       cov_pause;
   int       cov_stall;
+  int       cov_hold_word;
+  int       cov_hold_room;
+  int       cov_hold_first;
   int       cov_halt_variant   [       3];
   int       cov_timed_abort;
   int       cov_result         [       4];
-  int       cov_config         [      17];
+  int       cov_config         [      18];
   int       cov_hs_waited;
   int       cov_abort_drain;
   int       cov_collide;
@@ -571,6 +649,8 @@ module tb_amb_seq
     lp_tick_wait    = 1'b0;
     lp_tick_from    = NEVER;
     lp_tick_exp     = NEVER;
+    lp_next_at      = NEVER;
+    lp_held         = 0;
     lp_occ_exp      = NEVER;
     lp_scan_off_exp = NEVER;
     lp_pause_exp    = NEVER;
@@ -806,6 +886,7 @@ module tb_amb_seq
     automatic int overhead;
     automatic bit last;
     automatic bit iend;
+    automatic bit held;
     automatic abort_phase_e phase;
     automatic err_exp_t x;
     automatic report_t rep;
@@ -832,6 +913,10 @@ module tb_amb_seq
       occ_due = NEVER;
       prpg_ready_i  <= 1'b1;
       xmask_ready_i <= 1'b1;
+      word_ready_i  <= 1'b0;
+      sig_room_i    <= 1'b0;
+      ready_last  = 1'b0;
+      room_last   = 1'b0;
       prpg_until  = NEVER;
       xmask_until = NEVER;
       sig_report_i <= '0;
@@ -1101,6 +1186,18 @@ module tb_amb_seq
       end
       if (scan_on_o && prev_abort) fail("scan_on_o high after an abort");
 
+      // Channel source enable: from the isolation step to the end of the final unload
+      if (isolate_o && !prev_isolate && !loop_run_o) fail("loop_run_o low when isolate_o rose");
+      if (loop_run_o && !isolate_o) fail("loop_run_o high without isolate_o");
+      if (tick_o.tick && !loop_run_o) fail("tick with loop_run_o low");
+      if (loop_run_o && prev_abort) fail("loop_run_o high after an abort");
+      if (loop_run_o && lp_scan_off_exp != NEVER && cyc >= lp_scan_off_exp) begin
+        fail("loop_run_o high after the final unload");
+      end
+      if (!loop_run_o && isolate_o && !s_aborting && lp_scan_on_seen && !lp_final_done) begin
+        fail("loop_run_o low inside the pattern loop");
+      end
+
       // Capture start
       if (occ_start_o) begin
         if (cyc != lp_occ_exp) fail($sformatf("occ_start at %0d, expected %0d", cyc, lp_occ_exp));
@@ -1121,6 +1218,30 @@ module tb_amb_seq
       end
 
       d = div_cycles();
+
+      // A due tick whose word or signature room was missing in its fire
+      // cycle is held back by one cycle
+      held = 1'b0;
+      if (lp_tick_wait && lp_tick_exp == cyc && s_cfg.topup && !ready_last) begin
+        lp_tick_exp = cyc + 1;
+        held = 1'b1;
+        cov_hold_first++;
+      end
+      if (lp_load != NEVER && lp_next_at == cyc) begin
+        last = lp_idx == lp_n - 1;
+        iend = last && lp_load > 0 && (lp_load % int'(s_cfg.interval_length)) == 0;
+        if ((s_cfg.topup && !ready_last) || (s_cfg.sig_unload && iend && !room_last)) begin
+          if (s_cfg.topup && !ready_last) cov_hold_word++;
+          else cov_hold_room++;
+          lp_next_at = cyc + 1;
+          lp_held++;
+          lp_stalls_exp++;
+          held = 1'b1;
+        end
+      end
+      if (held && tick_o.tick) fail("tick issued while it was held back");
+      if (held && !stall_o) fail("held tick without stall_o");
+
       if (tick_o.tick) begin
         s_ticks++;
         if (lp_load == NEVER) begin
@@ -1137,8 +1258,9 @@ module tb_amb_seq
           stall     = cyc - lp_tick_from - 1;
           lp_stalls_exp += stall;
           if (stall > 0) cov_stall++;
+          lp_held = 0;
           if (lp_load > 0) begin
-            overhead = cyc - lp_prev_first - lp_prev_n * d - capture_cycles();
+            overhead = cyc - lp_prev_first - lp_prev_n * d - lp_prev_held - capture_cycles();
             if (overhead != 2 + stall) begin
               fail($sformatf("overhead %0d at load %0d with %0d stalls", overhead, lp_load, stall));
             end
@@ -1149,15 +1271,11 @@ module tb_amb_seq
           lp_tick_exp  = NEVER;
           if (lp_split) cov_split++;
           if (lp_warm > 0) cov_warm++;
-        end else if (cyc != lp_first + lp_idx * d) begin
+        end else if (cyc != lp_next_at) begin
           fail($sformatf(
-               "tick %0d of load %0d at %0d, expected %0d",
-               lp_idx,
-               lp_load,
-               cyc,
-               lp_first + lp_idx * d
-               ));
+               "tick %0d of load %0d at %0d, expected %0d", lp_idx, lp_load, cyc, lp_next_at));
         end
+        lp_next_at = cyc + d;
         if (lp_load != NEVER) begin
           last = lp_idx == lp_n - 1;
           iend = last && lp_load > 0 && (lp_load % int'(s_cfg.interval_length)) == 0;
@@ -1183,10 +1301,12 @@ module tb_amb_seq
             end
             lp_prev_first = lp_first;
             lp_prev_n     = lp_n;
+            lp_prev_held  = lp_held;
             lp_load       = NEVER;
+            lp_next_at    = NEVER;
           end
         end
-      end else if (lp_load != NEVER && cyc == lp_first + lp_idx * div_cycles()) begin
+      end else if (lp_load != NEVER && cyc == lp_next_at) begin
         fail($sformatf("tick %0d of load %0d missing", lp_idx, lp_load));
       end else if (lp_tick_exp == cyc) begin
         fail("first tick of a load missing");
@@ -1260,6 +1380,10 @@ module tb_amb_seq
       end
       prpg_ready_i  <= (prpg_until == NEVER) || (cyc + 1 > prpg_until);
       xmask_ready_i <= (xmask_until == NEVER) || (cyc + 1 > xmask_until);
+      ready_last = word_ready_i;
+      room_last  = sig_room_i;
+      word_ready_i <= chance(ready_percent);
+      sig_room_i   <= chance(room_percent);
 
       // --------------------------------------------------------------------
       // Handshake responders and synchronizer
@@ -1401,13 +1525,29 @@ module tb_amb_seq
     misr_fail_percent  = chance(30) ? urange(10, 50) : 0;
     withdraw_tick      = NEVER;
     withdraw_len       = NEVER;
+    case (urange(
+        0, 4
+    ))
+      0, 1:    ready_percent = 100;
+      2:       ready_percent = 90;
+      3:       ready_percent = 60;
+      default: ready_percent = 25;
+    endcase
+    case (urange(
+        0, 2
+    ))
+      0:       room_percent = 100;
+      1:       room_percent = 80;
+      default: room_percent = 30;
+    endcase
   endtask
 
   // Duration of a session without faults, for placing events
   function automatic int session_estimate(cfg_t c);
     int loads = int'(c.interval_length) * int'(c.intervals) + 1;
-    int per_load = int'(c.length) * 2 * (1 << c.divider) + 2 * 15 + 15 + 8 * 17 + 40 +
-                   (c.topup ? 128 * (1 << c.divider) : 0);
+    int slow = (ready_percent < 50) ? 5 : 2;
+    int per_load = int'(c.length) * slow * (1 << c.divider) + 2 * 15 + 15 + 8 * 17 + 40 +
+                   (c.topup ? 128 * slow * (1 << c.divider) : 0);
     return 100 + loads * per_load;
   endfunction
 
@@ -1448,10 +1588,10 @@ module tb_amb_seq
     case (kind)
       K_CONFIG: begin
         // One check in turn, sometimes with later ones broken too
-        int first = config_turn % 17;
+        int first = config_turn % 18;
         config_turn++;
         break_check(c, first);
-        repeat (urange(0, 2)) break_check(c, urange(first, 16));
+        repeat (urange(0, 2)) break_check(c, urange(first, 17));
         check = cfg_first_fail(c);
         if (check < 0) begin
           break_check(c, 12);
@@ -1604,6 +1744,7 @@ module tb_amb_seq
         if (!s_done) begin
           rst_ni = 1'b0;
           cycles(urange(1, 4));
+          check_reset_state();
           rst_ni = 1'b1;
           // Next session in the first cycle after reset
           run_after_reset();
@@ -1760,6 +1901,7 @@ module tb_amb_seq
 
     rst_ni = 1'b0;
     cycles(4);
+    check_reset_state();
     rst_ni = 1'b1;
     cycles(2);
 
@@ -1798,6 +1940,9 @@ module tb_amb_seq
       for (int v = 0; v < 3; v++) begin
         if (cov_halt_variant[v] == 0) fail($sformatf("no halted variant %0d", v));
       end
+      if (cov_hold_word == 0 || cov_hold_room == 0 || cov_hold_first == 0) begin
+        fail("no tick held for a word, for signature room or at the start of a load");
+      end
       if (cov_split == 0 || cov_warm == 0 || cov_pause == 0 || cov_stall == 0) begin
         fail("split, warm-up, pause or stall never exercised");
       end
@@ -1805,7 +1950,7 @@ module tb_amb_seq
       if (cov_hs_waited == 0) fail("no start that waited for a completing handshake");
       if (cov_abort_drain == 0) fail("no abort after the final unload");
       if (cov_collide == 0) fail("no refused start in the cycle of a session error");
-      for (int k = 0; k < 17; k++) begin
+      for (int k = 0; k < 18; k++) begin
         if (cov_config[k] == 0) fail($sformatf("configuration check %0d never reported", k));
       end
       if (cov_timed_abort == 0) fail("no abort timed to idle");
@@ -1817,6 +1962,15 @@ module tb_amb_seq
     if (refusals.size() != 0) fail("refused starts never logged");
     finish_test();
   end
+
+  // rst_ni clears every control state, also state that is reloaded before use
+  task automatic check_reset_state();
+    if (u_dut.state_q != SEQ_IDLE || u_dut.posted_q || u_dut.u_loop.active_q ||
+        u_dut.u_loop.done_q || u_dut.u_loop.left_q != '0 || u_dut.u_loop.warm_left_q != '0 ||
+        u_dut.u_loop.inner_q || u_dut.u_loop.pending_q || u_dut.u_loop.issued_q) begin
+      fail("control state not cleared by rst_ni");
+    end
+  endtask
 
   task automatic finish_test();
     $display("tb_amb_seq: %0d cycles, results pass %0d fail %0d incomplete %0d", cyc,
