@@ -1,5 +1,5 @@
 // ============================================================================
-// amb_misr.sv : MISR, interval signatures, golden compare and dump
+// amb_misr.sv : MISR, signatures, golden compare, dump and unload
 // ============================================================================
 
 `include "amb_assert.svh"
@@ -8,30 +8,39 @@ module amb_misr
   import amb_pkg::*;
 #(
     parameter int unsigned MISR_W    = 64,
-    parameter int unsigned INTERVALS = 64
+    parameter int unsigned INTERVALS = 64,
+    parameter int unsigned CHANNELS  = 8
 ) (
-    input  logic                     clk_i,
+    input  logic                       clk_i,
     // Reset also gates the assertions, which Verilator takes for a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                     rst_ni,
+    input  logic                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Shared structs, of which only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                     cfg_i,
-    input  load_ctl_t                load_ctl_i,
+    input  cfg_t                       cfg_i,
+    input  load_ctl_t                  load_ctl_i,
+    input  tick_t                      tick_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [MISR_W-1:0] comp_i,
-    input  logic                     comp_valid_i,
-    input  logic                     comp_interval_end_i,
-    output bank_req_t                gold_req_o,
-    input  bank_rsp_t                gold_rsp_i,
-    output bank_req_t                dump_req_o,
+    input  logic                       abort_i,
+    input  logic        [  MISR_W-1:0] comp_i,
+    input  logic                       comp_valid_i,
+    input  logic                       comp_interval_end_i,
+    input  logic        [CHANNELS-1:0] chan_comp_i,
+    input  logic                       chan_comp_valid_i,
+    output bank_req_t                  gold_req_o,
+    input  bank_rsp_t                  gold_rsp_i,
+    output bank_req_t                  dump_req_o,
     // A write port sees only its grants
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bank_rsp_t                dump_rsp_i,
+    input  bank_rsp_t                  dump_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output sig_report_t              sig_report_o,
-    output logic                     idle_o
+    output sig_report_t                sig_report_o,
+    output logic                       sig_room_o,
+    output logic        [CHANNELS-1:0] chan_out_o,
+    output logic                       chan_out_valid_o,
+    output logic                       chan_sig_o,
+    output logic                       idle_o
 );
 
   if (MISR_W < 16 || MISR_W > MAX_MISR_W) begin : g_bad_misr
@@ -39,6 +48,9 @@ module amb_misr
   end
   if (INTERVALS < 1 || INTERVALS > MAX_INTERVALS) begin : g_bad_intervals
     $error("INTERVALS out of range");
+  end
+  if (CHANNELS < 1 || CHANNELS > MAX_CHANNELS) begin : g_bad_channels
+    $error("CHANNELS out of range");
   end
   if (MEM_LATENCY < 2) begin : g_bad_latency
     $error("the tag pipeline needs a read latency of at least two cycles");
@@ -52,6 +64,11 @@ module amb_misr
   localparam int unsigned WORD_SHIFT = (SIG_WORDS > 1) ? 1 : 0;
   localparam int unsigned LAT = MEM_LATENCY;
   localparam int unsigned PAD_W = SIG_WORDS * STORE_DW;
+
+  localparam int unsigned UNLOAD_WORDS = ceil_div(MISR_W, CHANNELS);
+  localparam int unsigned UNLOAD_W = UNLOAD_WORDS * CHANNELS;
+  localparam int unsigned WORD_INDEX_W = (UNLOAD_WORDS > 1) ? $clog2(UNLOAD_WORDS) : 1;
+  localparam logic [WORD_INDEX_W-1:0] LAST_WORD = WORD_INDEX_W'(UNLOAD_WORDS - 1);
 
   localparam logic [MAX_PRPG_W-1:0] POLY_TABLE = default_poly(MISR_W);
   localparam logic [MISR_W-1:0] POLY = POLY_TABLE[MISR_W-1:0];
@@ -293,11 +310,148 @@ module amb_misr
   end
 
   // ==========================================================================
+  // Signature queue
+  // ==========================================================================
+
+  // After an abort nothing is queued or sent until the next session start,
+  // because signatures still in the observe pipeline are compared and dumped
+  // but must not reach the channels.
+  logic                                  stop_q;
+  logic                                  stopped;
+  logic                                  flush;
+  logic                                  counting;
+  logic                                  tick_end;
+  logic                                  take;
+
+  logic [             1:0]               entry_valid_q;
+  logic [             1:0]               entry_valid_d;
+  logic [             1:0][  MISR_W-1:0] entry_q;
+  logic                                  write_ptr_q;
+  logic                                  read_ptr_q;
+  logic [WORD_INDEX_W-1:0]               word_q;
+  logic [             1:0]               pending_q;
+  logic [             1:0]               pending_d;
+  logic [             2:0]               claimed;
+  logic                                  room_q;
+
+  logic                                  head_valid;
+  logic                                  last_word;
+  logic                                  slice_present;
+  logic                                  slice;
+  logic                                  send;
+  logic                                  free;
+  logic [UNLOAD_WORDS-1:0][CHANNELS-1:0] head;
+
+  assign stopped       = abort_i || stop_q;
+  assign flush         = abort_i || load_ctl_i.session_start;
+  assign counting      = cfg_i.sig_unload && !stopped && !load_ctl_i.session_start;
+  assign tick_end      = counting && tick_i.tick && tick_i.interval_end;
+  assign take          = counting && capture;
+
+  // Send
+  assign head_valid    = entry_valid_q[read_ptr_q];
+  assign last_word     = word_q == LAST_WORD;
+  assign slice_present = cfg_i.topup && chan_comp_valid_i;
+  assign slice         = slice_present && !stopped;
+  assign send          = head_valid && !slice_present && !stopped && !load_ctl_i.session_start;
+  assign free          = send && last_word;
+  assign head          = UNLOAD_W'(entry_q[read_ptr_q]);
+
+  // Entry and pending counts
+  always_comb begin
+    entry_valid_d = entry_valid_q;
+    pending_d     = pending_q;
+    if (free) entry_valid_d[read_ptr_q] = 1'b0;
+    if (take) entry_valid_d[write_ptr_q] = 1'b1;
+    if (tick_end && !take) pending_d = pending_q + 2'd1;
+    if (take && !tick_end) pending_d = pending_q - 2'd1;
+    if (flush) begin
+      entry_valid_d = '0;
+      pending_d     = '0;
+    end
+  end
+
+  assign claimed = 3'(entry_valid_d[0]) + 3'(entry_valid_d[1]) + 3'(pending_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q        <= 1'b0;
+      entry_valid_q <= '0;
+      pending_q     <= '0;
+      room_q        <= 1'b1;
+      write_ptr_q   <= 1'b0;
+      read_ptr_q    <= 1'b0;
+      word_q        <= '0;
+    end else begin
+      entry_valid_q <= entry_valid_d;
+      pending_q     <= pending_d;
+      room_q        <= claimed < 3'd2;
+
+      if (abort_i) begin
+        stop_q <= 1'b1;
+      end else if (load_ctl_i.session_start) begin
+        stop_q <= 1'b0;
+      end
+
+      if (flush) begin
+        write_ptr_q <= 1'b0;
+        read_ptr_q  <= 1'b0;
+        word_q      <= '0;
+      end else begin
+        if (take) write_ptr_q <= !write_ptr_q;
+        if (free) read_ptr_q <= !read_ptr_q;
+        if (send) word_q <= last_word ? '0 : word_q + WORD_INDEX_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+    end else if (take) begin
+      entry_q[write_ptr_q] <= misr_next;
+    end
+  end
+
+  assign sig_room_o = room_q;
+
+  // ==========================================================================
+  // Channel output
+  // ==========================================================================
+
+  logic [CHANNELS-1:0] chan_out_q;
+  logic                chan_out_valid_q;
+  logic                chan_sig_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_out_q       <= '0;
+      chan_out_valid_q <= 1'b0;
+      chan_sig_q       <= 1'b0;
+    end else begin
+      chan_out_valid_q <= slice || send;
+      chan_sig_q       <= send;
+      if (slice) begin
+        chan_out_q <= chan_comp_i;
+      end else if (send) begin
+        chan_out_q <= head[word_q];
+      end else begin
+        chan_out_q <= '0;
+      end
+    end
+  end
+
+  assign chan_out_o = chan_out_q;
+  assign chan_out_valid_o = chan_out_valid_q;
+  assign chan_sig_o = chan_sig_q;
+
+  // ==========================================================================
   // Idle
   // ==========================================================================
 
   // A golden that waits for its signature is not pending work
-  assign idle_o = !sig_valid_q && !want_q && !gold_busy && dump_pend_q == '0;
+  assign idle_o = !sig_valid_q && !want_q && !gold_busy && dump_pend_q == '0 &&
+                  entry_valid_q == '0 && pending_q == '0;
 
   // ==========================================================================
   // Assertions
@@ -329,10 +483,28 @@ module amb_misr
   `AMB_ASSERT_KNOWN(ReportValidKnown, sig_report_o.valid)
   `AMB_ASSERT_KNOWN(IdleKnown, idle_o)
 
+  // Signature queue and channel output
+  `AMB_ASSERT(QueueNotWrittenWhenFull, take |-> !entry_valid_q[write_ptr_q])
+  `AMB_ASSERT(IntervalEndHasRoom, tick_end |-> room_q)
+  `AMB_ASSERT(NoWordFromEmptyQueue, chan_sig_o |-> $past(head_valid))
+  `AMB_ASSERT(SliceAndWordApart, !(slice && send))
+  `AMB_ASSERT(RoomNeverNegative, take |-> pending_q != '0)
+  `AMB_ASSERT(RoomBounded, (3'(entry_valid_q[0]) + 3'(entry_valid_q[1]) + 3'(pending_q)) <= 3'd2)
+  `AMB_ASSERT(WordIndexInRange, 32'(word_q) < UNLOAD_WORDS)
+  `AMB_ASSERT(QueueEmptyWhenStopped, stop_q |-> (entry_valid_q == '0 && pending_q == '0))
+  `AMB_ASSERT(ChannelQuietWhenInvalid, !chan_out_valid_o |-> (chan_out_o == '0 && !chan_sig_o))
+  `AMB_ASSERT(ChannelQuietAfterAbort, $past(abort_i) |-> !chan_out_valid_o)
+  `AMB_ASSERT_KNOWN(RoomKnown, sig_room_o)
+  `AMB_ASSERT_KNOWN(ChanValidKnown, chan_out_valid_o)
+
   `AMB_COVER(GoldenBeforeSignature, capture && gold_ready)
   `AMB_COVER(GoldenAfterSignature, compare && !$past(gold_ready))
   `AMB_COVER(GoldenRequestWaited, want_q && !launch && !load_ctl_i.session_start)
   `AMB_COVER(DumpBackpressure, dump_pend_q != '0 && $past(dump_pend_q != '0))
   `AMB_COVER(Mismatch, sig_report_o.valid && sig_report_o.fail)
+  `AMB_COVER(QueueFull, entry_valid_q == 2'b11)
+  `AMB_COVER(RoomLowAtIntervalEnd, !room_q && cfg_i.sig_unload)
+  `AMB_COVER(WordWaitsForSlice, head_valid && slice)
+  `AMB_COVER(AbortWithQueue, abort_i && entry_valid_q != '0)
 
 endmodule

@@ -10,22 +10,25 @@ cd "$root" || exit 2
 
 command -v verilator >/dev/null || { echo "FAIL amb_misr (verilator not found)"; exit 1; }
 
-# MISR_W INTERVALS SEED
+# MISR_W INTERVALS CHANNELS SEED
 builds=(
-  "64 64 21"
-  "16 1 22"
-  "128 256 23"
-  "65 8 24"
-  "17 5 25"
+  "64 64 8 21"
+  "16 1 16 22"
+  "128 256 16 23"
+  "65 8 8 24"
+  "17 5 16 25"
+  "128 32 1 26"
+  "64 16 1 28"
+  "16 12 1 30"
 )
 
 run_one() {
-  local misr=$1 intervals=$2 seed=$3
-  local name="amb_misr_${misr}_${intervals}"
+  local misr=$1 intervals=$2 channels=$3 seed=$4
+  local name="amb_misr_${misr}_${intervals}_${channels}"
   local dir="$out/$name"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -j 4 -Irtl \
-      -GMISR_W="$misr" -GINTERVALS="$intervals" -GSEED="$seed" \
+  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -j 1 -Irtl \
+      -GMISR_W="$misr" -GINTERVALS="$intervals" -GCHANNELS="$channels" -GSEED="$seed" \
       --top-module tb_amb_misr -Mdir "$dir/obj" \
       rtl/amb_pkg.sv rtl/amb_misr.sv dv/unit/amb_misr/tb_amb_misr.sv >"$dir/build.log" 2>&1; then
     echo "FAIL $name (build, see $dir/build.log)"
@@ -38,7 +41,9 @@ run_one() {
   fi
 }
 
-results=$(for b in "${builds[@]}"; do run_one $b & done; wait)
+export -f run_one
+export out
+results=$(printf '%s\n' "${builds[@]}" | xargs -P "${TB_JOBS:-4}" -L 1 bash -c 'run_one "$@"' _)
 echo "$results" | sort
 if echo "$results" | grep -q "^FAIL"; then
   exit 1

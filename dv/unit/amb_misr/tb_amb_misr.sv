@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_amb_misr.sv : unit testbench of the MISR, compare and dump
+// tb_amb_misr.sv : unit testbench of the MISR, compare, dump and unload
 // ============================================================================
 
 module tb_amb_misr;
@@ -7,14 +7,17 @@ module tb_amb_misr;
 
   parameter int unsigned MISR_W = 64;
   parameter int unsigned INTERVALS = 64;
+  parameter int unsigned CHANNELS = 8;
   parameter int unsigned SEED = 1;
   parameter int unsigned SESSIONS = 30;
 
   localparam int unsigned SIG_WORDS = (MISR_W + 63) / 64;
   localparam int unsigned STORE_SIZE = 4096;
-  localparam int unsigned IDLE_LIMIT = 200;
+  localparam int unsigned IDLE_LIMIT = 400;
+  localparam int unsigned UNLOAD_WORDS = (MISR_W + CHANNELS - 1) / CHANNELS;
 
   typedef logic [MISR_W-1:0] sig_t;
+  typedef logic [CHANNELS-1:0] word_t;
 
   // ==========================================================================
   // DUT
@@ -24,32 +27,49 @@ module tb_amb_misr;
   logic        rst_n = 1'b0;
   cfg_t        cfg;
   load_ctl_t   load_ctl;
+  tick_t       tick;
+  logic        abort;
   sig_t        comp;
   logic        comp_valid;
   logic        comp_end;
+  word_t       chan_comp;
+  logic        chan_comp_valid;
   bank_req_t   gold_req;
   bank_rsp_t   gold_rsp;
   bank_req_t   dump_req;
   bank_rsp_t   dump_rsp;
   sig_report_t report;
+  logic        sig_room;
+  word_t       chan_out;
+  logic        chan_out_valid;
+  logic        chan_sig;
   logic        idle;
 
   amb_misr #(
       .MISR_W   (MISR_W),
-      .INTERVALS(INTERVALS)
+      .INTERVALS(INTERVALS),
+      .CHANNELS (CHANNELS)
   ) u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .cfg_i              (cfg),
       .load_ctl_i         (load_ctl),
+      .tick_i             (tick),
+      .abort_i            (abort),
       .comp_i             (comp),
       .comp_valid_i       (comp_valid),
       .comp_interval_end_i(comp_end),
+      .chan_comp_i        (chan_comp),
+      .chan_comp_valid_i  (chan_comp_valid),
       .gold_req_o         (gold_req),
       .gold_rsp_i         (gold_rsp),
       .dump_req_o         (dump_req),
       .dump_rsp_i         (dump_rsp),
       .sig_report_o       (report),
+      .sig_room_o         (sig_room),
+      .chan_out_o         (chan_out),
+      .chan_out_valid_o   (chan_out_valid),
+      .chan_sig_o         (chan_sig),
       .idle_o             (idle)
   );
 
@@ -199,41 +219,47 @@ module tb_amb_misr;
   end
 
   // ==========================================================================
-  // Session schedule
+  // Session plan
   // ==========================================================================
 
   typedef struct {
-    bit                 load_start;
+    int                 length;
     bit                 interval_end;
     logic [INDEX_W-1:0] interval;
-    int                 pattern;
-    int                 span;
-    bit                 slice;
-    sig_t               data;
-    bit                 last;
-  } event_t;
+    int                 lead;
+    int                 slack;
+    int                 first_slice;
+  } load_t;
 
-  event_t plan           [$];
-  sig_t   signature      [$];
-  bit     will_fail      [$];
-  int     plan_intervals;
+  typedef struct {
+    sig_t data;
+    bit   last;
+  } misr_slot_t;
 
-  task automatic add_event(int at, event_t e);
-    while (plan.size() <= at) plan.push_back('{default: 0});
-    if (e.load_start) begin
-      plan[at].load_start   = 1'b1;
-      plan[at].interval_end = e.interval_end;
-      plan[at].interval     = e.interval;
-      plan[at].pattern      = e.pattern;
-      plan[at].span         = e.span;
-    end
-    if (e.slice) begin
-      if (plan[at].slice) $fatal(1, "two slices planned in one cycle");
-      plan[at].slice = 1'b1;
-      plan[at].data  = e.data;
-      plan[at].last  = e.last;
-    end
-  endtask
+  typedef enum int {
+    CUT_NONE,
+    CUT_CYCLE,
+    CUT_AFTER_GOLD,
+    CUT_MID_UNLOAD,
+    CUT_ABORT
+  } cut_e;
+
+  typedef enum int {
+    SESSION_RANDOM,
+    SESSION_BURST_BIST,
+    SESSION_BURST_TOPUP
+  } session_e;
+
+  load_t loads          [$];
+  sig_t  slice_data     [$];
+  word_t chan_data      [$];
+  bit    slice_last     [$];
+  sig_t  signature      [$];
+  bit    will_fail      [$];
+  int    plan_intervals;
+  int    divider;
+  int    misr_latency;
+  int    chan_latency;
 
   function automatic sig_t random_sig();
     sig_t s;
@@ -241,54 +267,100 @@ module tb_amb_misr;
     return s;
   endfunction
 
-  // Loads 0 to P, ticks d cycles apart, slices a few cycles after each tick
-  task automatic plan_session(int intervals, int length_limit);
-    // Short intervals, fast ticks and no slack between loads are favoured,
-    // because they bring the next golden request before the last signature
-    int   interval_length = ($urandom_range(1) == 0) ? 1 : $urandom_range(2, 3);
+  function automatic word_t random_word();
+    word_t w;
+    for (int i = 0; i < CHANNELS; i++) w[i] = 1'($urandom_range(1));
+    return w;
+  endfunction
+
+  // Loads 0 to P, with the slices of loads 1 to P in tick order
+  task automatic plan_session(int intervals, int interval_length, int length_limit, bit tight);
     int   patterns = intervals * interval_length;
-    int   divider = ($urandom_range(2) == 0) ? 1 : 1 << $urandom_range(1, 3);
-    int   latency = $urandom_range(3, 4);
-    bit   tight = $urandom_range(3) != 0;
-    int   at = $urandom_range(1, 4);
     sig_t m = '0;
 
-    plan.delete();
+    loads.delete();
+    slice_data.delete();
+    chan_data.delete();
+    slice_last.delete();
     signature.delete();
     will_fail.delete();
     plan_intervals = intervals;
 
     for (int p = 0; p <= patterns; p++) begin
-      event_t e = '{default: 0};
-      int length = $urandom_range(16, length_limit);
-      int first;
-      bit end_of_interval = (p > 0) && (p % interval_length == 0 || p == patterns);
-      if (p == 0 || p == patterns) length = length * $urandom_range(1, 2);
-      e.load_start   = 1'b1;
-      e.interval_end = end_of_interval;
-      e.interval     = INDEX_W'((p > 0) ? (p - 1) / interval_length : 0);
-      e.pattern      = p;
-      first          = at + 1 + $urandom_range(0, 2);
-      e.span         = first + (length - 1) * divider + latency - at;
-      add_event(at, e);
-      for (int t = 0; t < length; t++) begin
-        if (p > 0) begin
-          event_t s = '{default: 0};
-          s.slice = 1'b1;
-          s.data  = random_sig();
-          s.last  = end_of_interval && t == length - 1;
-          add_event(first + t * divider + latency, s);
-          m = misr_step(m, s.data);
-          if (s.last) begin
-            signature.push_back(m);
-            m = '0;
-          end
+      load_t l;
+      l.length = $urandom_range(16, length_limit);
+      if (p == 0 || p == patterns) l.length = l.length * $urandom_range(1, 2);
+      l.interval_end = (p > 0) && (p % interval_length == 0 || p == patterns);
+      l.interval = INDEX_W'((p > 0) ? (p - 1) / interval_length : 0);
+      l.lead = $urandom_range(1, 3);
+      l.slack = tight ? 0 : $urandom_range(0, 10);
+      l.first_slice = slice_data.size();
+      loads.push_back(l);
+      if (p == 0) continue;
+
+      for (int t = 0; t < l.length; t++) begin
+        sig_t data = random_sig();
+        bit   last = l.interval_end && t == l.length - 1;
+        slice_data.push_back(data);
+        chan_data.push_back(random_word());
+        slice_last.push_back(last);
+        m = misr_step(m, data);
+        if (last) begin
+          signature.push_back(m);
+          m = '0;
         end
       end
-      at = first + (length - 1) * divider + divider + (tight ? 0 : $urandom_range(0, 10));
     end
     if (signature.size() != intervals) $fatal(1, "plan made %0d signatures", signature.size());
   endtask
+
+  // ==========================================================================
+  // Channel output model
+  // ==========================================================================
+
+  // Signatures taken for unload with the cycle of the take, the words of the
+  // head already sent, and interval-end ticks whose signature is not taken
+  sig_t   unload_sig        [$];
+  longint unload_taken      [$];
+  int     unload_word;
+  int     pending_ends;
+  bit     aborted;
+
+  // Inputs of the previous cycle that decide the output of this one
+  bit     last_slice;
+  word_t  last_chan;
+
+  int     words_checked;
+  int     slices_checked;
+  int     signatures_sent;
+  int     session_sent;
+  int     room_low_cycles;
+  int     queue_full_cycles;
+  int     holds;
+  int     aborts_with_queue;
+  int     unload_resets;
+
+  function automatic word_t sig_word(sig_t s, int j);
+    word_t w = '0;
+    for (int i = 0; i < CHANNELS; i++) begin
+      if (j * CHANNELS + i < MISR_W) w[i] = s[j*CHANNELS+i];
+    end
+    return w;
+  endfunction
+
+  function automatic void clear_unload();
+    unload_sig.delete();
+    unload_taken.delete();
+    unload_word  = 0;
+    pending_ends = 0;
+  endfunction
+
+  function automatic void clear_channel_model();
+    clear_unload();
+    aborted    = 0;
+    last_slice = 0;
+    last_chan  = '0;
+  endfunction
 
   // ==========================================================================
   // Checking
@@ -302,6 +374,91 @@ module tb_amb_misr;
   int resets;
   bit after_reset;
   int aborts;
+
+  task automatic check_channel();
+    bit counting;
+
+    // A slice leaves one cycle after it arrives, and every other cycle
+    // carries the next signature word once its signature is queued
+    if (last_slice) begin
+      if (!chan_out_valid || chan_sig || chan_out !== last_chan) begin
+        $error("cycle %0d: channel valid %0d sig %0d data %h, expected slice %h", cycle,
+               chan_out_valid, chan_sig, chan_out, last_chan);
+        errors++;
+      end
+      slices_checked++;
+    end else if (chan_out_valid) begin
+      if (!chan_sig) begin
+        $error("cycle %0d: channel slice %h with no slice due", cycle, chan_out);
+        errors++;
+      end else if (unload_sig.size() == 0 || unload_taken[0] > cycle - 2) begin
+        $error("cycle %0d: signature word %h with no signature queued", cycle, chan_out);
+        errors++;
+      end else begin
+        word_t want = sig_word(unload_sig[0], unload_word);
+        if (chan_out !== want) begin
+          $error("cycle %0d: signature word %0d is %h, expected %h", cycle, unload_word, chan_out,
+                 want);
+          errors++;
+        end
+        words_checked++;
+        unload_word++;
+        if (unload_word == UNLOAD_WORDS) begin
+          void'(unload_sig.pop_front());
+          void'(unload_taken.pop_front());
+          unload_word = 0;
+          signatures_sent++;
+          session_sent++;
+        end
+      end
+    end else begin
+      if (chan_out != '0 || chan_sig) begin
+        $error("cycle %0d: channel data %h sig %0d while valid is low", cycle, chan_out, chan_sig);
+        errors++;
+      end
+      if (unload_sig.size() != 0 && unload_taken[0] <= cycle - 2) begin
+        $error("cycle %0d: free channel cycle with signature word %0d waiting", cycle, unload_word);
+        errors++;
+      end
+    end
+
+    // Room counts queued signatures and interval ends still in the pipeline
+    if (sig_room !== ((unload_sig.size() + pending_ends) < 2)) begin
+      $error("cycle %0d: room %0d with %0d queued and %0d pending", cycle, sig_room,
+             unload_sig.size(), pending_ends);
+      errors++;
+    end
+    if (!sig_room) room_low_cycles++;
+    if (unload_sig.size() == 2) queue_full_cycles++;
+    if (idle && (unload_sig.size() != 0 || pending_ends != 0)) begin
+      $error("cycle %0d: idle with %0d signatures to send", cycle, unload_sig.size());
+      errors++;
+    end
+
+    // This cycle's inputs
+    if (abort) begin
+      if (unload_sig.size() != 0) aborts_with_queue++;
+      aborted = 1;
+      clear_unload();
+    end else if (load_ctl.session_start) begin
+      aborted = 0;
+      clear_unload();
+    end
+    counting = cfg.sig_unload && !aborted && !load_ctl.session_start;
+    if (counting && tick.tick && tick.interval_end) pending_ends++;
+    if (counting && comp_valid && comp_end) begin
+      if (pending_ends == 0 || captured >= signature.size()) begin
+        $error("cycle %0d: signature without an interval-end tick", cycle);
+        errors++;
+      end else begin
+        pending_ends--;
+        unload_sig.push_back(signature[captured]);
+        unload_taken.push_back(cycle);
+      end
+    end
+    last_slice = cfg.topup && chan_comp_valid && !aborted;
+    last_chan  = chan_comp;
+  endtask
 
   task automatic check_outputs();
     if (report.valid) begin
@@ -324,6 +481,8 @@ module tb_amb_misr;
       $error("cycle %0d: idle with work pending", cycle);
       errors++;
     end
+
+    check_channel();
   endtask
 
   task automatic step();
@@ -337,26 +496,199 @@ module tb_amb_misr;
     check_outputs();
   endtask
 
+  // Inputs of a cycle with no event; load fields stay until the next load
+  task automatic drive_quiet();
+    load_ctl.session_start = 1'b0;
+    load_ctl.load_start    = 1'b0;
+    tick                   = '0;
+    abort                  = 1'b0;
+    comp_valid             = 1'b0;
+    comp_end               = 1'b0;
+    comp                   = random_sig();
+    chan_comp_valid        = 1'b0;
+    chan_comp              = random_word();
+  endtask
+
+  task automatic note_capture();
+    if (cfg.dump_enable) begin
+      logic [SIG_WORDS*64-1:0] word = '0;
+      word[MISR_W-1:0] = signature[captured];
+      for (int w = 0; w < SIG_WORDS; w++) begin
+        dump_expect[int'(cfg.dump_base+captured*SIG_WORDS+w)].push_back(word[64*w+:64]);
+      end
+    end
+    if (u_dut.gold_have_q != '1) late_goldens++;
+    captured++;
+  endtask
+
+  // ==========================================================================
+  // Loads and ticks
+  // ==========================================================================
+
+  // Issues loads 0 to P as the sequencer does, holding back the last tick of
+  // an interval-ending load while the signature queue has no room. Returns
+  // 1 when the cut was reached.
+  task automatic run_loads(cut_e cut, int cut_at, int gold_cut_load, bit slow, output bit cut_hit);
+    misr_slot_t misr_line                      [int];
+    word_t      chan_line                      [int];
+    int         now = 0;
+    int         p = 0;
+    int         t = 0;
+    int         load_at = $urandom_range(1, 4);
+    int         tick_at = 0;
+    int         slice_index = 0;
+    bit         in_load = 0;
+    bit         stopping = 0;
+    int         abort_left = 0;
+
+    cut_hit = 0;
+    forever begin
+      step();
+      now++;
+      drive_quiet();
+
+      // Cut points
+      if (!stopping) begin
+        bit cut_now = 0;
+        case (cut)
+          CUT_CYCLE, CUT_AFTER_GOLD: cut_now = now == cut_at;
+          CUT_MID_UNLOAD:
+          cut_now = unload_sig.size() != 0 && (unload_word != 0 || UNLOAD_WORDS == 1);
+          CUT_ABORT: cut_now = now >= cut_at && unload_sig.size() != 0;
+          default: cut_now = 0;
+        endcase
+        if (cut_now) begin
+          cut_hit = 1;
+          if (cut != CUT_ABORT) begin
+            settle_and_check();
+            steal_percent = 70;
+            gold_blackout = 0;
+            return;
+          end
+          stopping   = 1;
+          abort_left = $urandom_range(1, 8);
+        end
+      end
+      if (abort_left > 0) begin
+        abort = 1'b1;
+        abort_left--;
+      end
+
+      // Load starts and ticks
+      if (!stopping && p < loads.size()) begin
+        load_t l = loads[p];
+        if (!in_load && now == load_at) begin
+          load_ctl.load_start   = 1'b1;
+          load_ctl.pattern      = PATTERN_W'(p);
+          load_ctl.interval_end = l.interval_end;
+          load_ctl.interval     = l.interval;
+          load_ctl.first_load   = p == 0;
+          // A congested store delays this golden to around its signature
+          if (l.interval_end && slow && gold_blackout == 0 && captured == reports_seen &&
+              !gold_req[0].valid && !gold_req[1].valid) begin
+            gold_blackout =
+                l.lead + (l.length - 1) * divider + misr_latency + $urandom_range(0, 8) - 4;
+          end
+          if (cut == CUT_AFTER_GOLD && p == gold_cut_load) cut_at = now + $urandom_range(1, 3);
+          in_load     = 1;
+          t           = 0;
+          tick_at     = now + l.lead;
+          slice_index = l.first_slice;
+        end else if (in_load && now >= tick_at) begin
+          bit end_tick = l.interval_end && t == l.length - 1;
+          if (end_tick && !sig_room) begin
+            holds++;
+          end else begin
+            tick.tick         = 1'b1;
+            tick.last         = t == l.length - 1;
+            tick.observe      = p > 0;
+            tick.interval_end = end_tick;
+            if (p > 0) begin
+              misr_line[now+misr_latency] = '{
+                  data: slice_data[slice_index],
+                  last: slice_last[slice_index]
+              };
+              chan_line[now+chan_latency] = chan_data[slice_index];
+              slice_index++;
+            end
+            t++;
+            tick_at = now + divider;
+            if (t == l.length) begin
+              in_load = 0;
+              load_at = now + divider + l.slack;
+              p++;
+            end
+          end
+        end
+      end
+
+      // Observe pipeline, which runs on after an abort
+      if (misr_line.exists(now)) begin
+        comp_valid = 1'b1;
+        comp       = misr_line[now].data;
+        comp_end   = misr_line[now].last;
+        misr_line.delete(now);
+      end
+      if (chan_line.exists(now)) begin
+        chan_comp_valid = 1'b1;
+        chan_comp       = chan_line[now];
+        chan_line.delete(now);
+      end
+
+      settle_and_check();
+      if (comp_valid && comp_end) note_capture();
+
+      // The last signature is sent here, so that a cut can still find it
+      if ((stopping || p == loads.size()) && misr_line.size() == 0 && chan_line.size() == 0 &&
+          abort_left == 0 && unload_sig.size() == 0) begin
+        return;
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Session
   // ==========================================================================
 
-  task automatic run_session(int cut);
+  task automatic run_session(session_e kind, cut_e cut, int cut_at, output bit cut_hit);
     int unsigned gold_base;
     int unsigned dump_base;
     int          intervals = $urandom_range(1, (INTERVALS < 12) ? INTERVALS : 12);
     bit          slow = $urandom_range(1) == 0;
+    bit          tight = $urandom_range(3) != 0;
+    // Short intervals, fast ticks and no slack between loads are favoured,
+    // because they bring the next golden request before the last signature
+    // and fill the signature queue
+    int          interval_length = ($urandom_range(1) == 0) ? 1 : $urandom_range(2, 3);
+    int          gold_cut_load;
 
     // Session start, checked against what the previous session left, and
-    // in the first cycle out of reset after a reset
+    // in the first cycle out of reset after a reset. Every other session
+    // after a reset has no start pulse, so that reset alone must leave the
+    // queue and its pointers cleared.
     if (!after_reset) step();
-    after_reset = 0;
+    drive_quiet();
     load_ctl = '0;
-    load_ctl.session_start = 1'b1;
+    load_ctl.session_start = !after_reset || $urandom_range(1) == 0;
     settle_and_check();
+    if (after_reset && (!idle || !sig_room)) begin
+      $error("cycle %0d: idle %0d room %0d in the first cycle after reset", cycle, idle, sig_room);
+      errors++;
+    end
+    after_reset = 0;
 
+    divider = ($urandom_range(2) == 0) ? 1 : 1 << $urandom_range(1, 3);
+    misr_latency = $urandom_range(3, 4);
+    chan_latency = misr_latency + $urandom_range(0, 1);
     if (INTERVALS > 100 && $urandom_range(3) == 0) intervals = INTERVALS;
-    plan_session(intervals, slow ? 40 : 20);
+    if (kind != SESSION_RANDOM) begin
+      intervals = (INTERVALS < 12) ? INTERVALS : 12;
+      interval_length = 1;
+      divider = 1;
+      tight = 1;
+      slow = 0;
+    end
+    plan_session(intervals, interval_length, slow ? 40 : 20, tight);
 
     // Disjoint golden and dump regions
     gold_base = $urandom_range(0, STORE_SIZE / 2 - intervals * SIG_WORDS);
@@ -388,73 +720,35 @@ module tb_amb_misr;
     cfg.gold_base = STORE_AW'(gold_base);
     cfg.dump_base = STORE_AW'(dump_base);
     cfg.dump_enable = 1'($urandom_range(1));
+    cfg.topup = 1'($urandom_range(1));
+    cfg.sig_unload = $urandom_range(3) != 0;
+    if (kind == SESSION_BURST_BIST) cfg.topup = 1'b0;
+    if (kind == SESSION_BURST_TOPUP) cfg.topup = 1'b1;
+    if (kind != SESSION_RANDOM || cut == CUT_MID_UNLOAD || cut == CUT_ABORT) cfg.sig_unload = 1'b1;
     gold_lo.push_back(gold_base);
     gold_hi.push_back(gold_base + intervals * SIG_WORDS);
     steal_percent = $urandom_range(0, 60);
     steal_limit   = 3;
     reports_seen  = 0;
     captured      = 0;
+    session_sent  = 0;
 
     // An early cut lands just after a golden request, so that the next start
     // finds the read still in flight
-    if (cut == -2) begin
-      int starts[$];
-      foreach (plan[i]) if (plan[i].load_start && plan[i].interval_end) starts.push_back(i);
-      cut = starts[$urandom_range(starts.size()-1)] + $urandom_range(1, 3);
-    end
+    gold_cut_load = interval_length * $urandom_range(1, intervals);
 
-    foreach (plan[i]) begin
-      event_t e = plan[i];
-      step();
-      load_ctl.session_start = 1'b0;
-      load_ctl.load_start    = 1'b0;
-      comp_valid             = 1'b0;
-      comp_end               = 1'b0;
-      comp                   = random_sig();
-      if (cut >= 0 && i >= cut) begin
-        settle_and_check();
-        steal_percent = 70;
-        gold_blackout = 0;
-        return;
-      end
-      if (e.load_start) begin
-        load_ctl.load_start   = 1'b1;
-        load_ctl.pattern      = PATTERN_W'(e.pattern);
-        load_ctl.interval_end = e.interval_end;
-        load_ctl.interval     = e.interval;
-        load_ctl.first_load   = e.pattern == 0;
-        // A congested store delays this golden to around its signature
-        if (e.interval_end && slow && gold_blackout == 0 && captured == reports_seen &&
-            !gold_req[0].valid && !gold_req[1].valid) begin
-          gold_blackout = e.span + $urandom_range(0, 8) - 4;
-        end
-      end
-      if (e.slice) begin
-        comp_valid = 1'b1;
-        comp       = e.data;
-        comp_end   = e.last;
-      end
-      settle_and_check();
-      if (e.slice && e.last) begin
-        if (cfg.dump_enable) begin
-          logic [SIG_WORDS*64-1:0] word = '0;
-          word[MISR_W-1:0] = signature[captured];
-          for (int w = 0; w < SIG_WORDS; w++) begin
-            dump_expect[int'(dump_base+captured*SIG_WORDS+w)].push_back(word[64*w+:64]);
-          end
-        end
-        if (u_dut.gold_have_q != '1) late_goldens++;
-        captured++;
-      end
-    end
+    run_loads(cut, cut_at, gold_cut_load, slow, cut_hit);
+    if (cut_hit) return;
 
     // Drain
     step();
-    load_ctl   = '0;
-    comp_valid = 1'b0;
-    comp_end   = 1'b0;
+    drive_quiet();
     settle_and_check();
-    for (int i = 0; i < IDLE_LIMIT && !(idle && reports_seen == captured); i++) begin
+    for (
+        int i = 0;
+        i < IDLE_LIMIT && !(idle && reports_seen == captured && unload_sig.size() == 0);
+        i++
+    ) begin
       step();
       settle_and_check();
     end
@@ -466,6 +760,11 @@ module tb_amb_misr;
       $error("cycle %0d: %0d dump words not written", cycle, dump_expect.size());
       errors++;
     end
+    if (session_sent != (cfg.sig_unload ? intervals : 0)) begin
+      $error("cycle %0d: %0d of %0d signatures sent", cycle, session_sent,
+             cfg.sig_unload ? intervals : 0);
+      errors++;
+    end
     sessions_done++;
   endtask
 
@@ -473,76 +772,120 @@ module tb_amb_misr;
   // Test
   // ==========================================================================
 
+  task automatic apply_reset();
+    @(negedge clk);
+    #2 rst_n = 1'b0;
+    #1;
+    if (chan_out_valid || chan_out != '0 || chan_sig) begin
+      $error("cycle %0d: channel output not cleared by reset", cycle);
+      errors++;
+    end
+    dump_expect.delete();
+    gold_lo.delete();
+    gold_hi.delete();
+    clear_channel_model();
+    step();
+    step();
+    #1 rst_n = 1'b1;
+    captured     = 0;
+    reports_seen = 0;
+    resets++;
+    after_reset = 1;
+  endtask
+
   initial begin
     void'($urandom(SEED));
     foreach (mem[i]) mem[i] = {$urandom(), $urandom()};
-    errors        = 0;
-    cycle         = 0;
-    cfg           = '0;
-    load_ctl      = '0;
-    comp          = '0;
-    comp_valid    = 1'b0;
-    comp_end      = 1'b0;
-    dump_gnt      = '0;
-    gold_gnt      = '0;
-    streak[0]     = 0;
-    streak[1]     = 0;
-    steal_percent = 0;
-    steal_limit   = 3;
-    gold_blackout = 0;
+    errors          = 0;
+    cycle           = 0;
+    cfg             = '0;
+    load_ctl        = '0;
+    tick            = '0;
+    abort           = 1'b0;
+    comp            = '0;
+    comp_valid      = 1'b0;
+    comp_end        = 1'b0;
+    chan_comp       = '0;
+    chan_comp_valid = 1'b0;
+    dump_gnt        = '0;
+    gold_gnt        = '0;
+    streak[0]       = 0;
+    streak[1]       = 0;
+    steal_percent   = 0;
+    steal_limit     = 3;
+    gold_blackout   = 0;
+    clear_channel_model();
 
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
     for (int s = 0; s < SESSIONS; s++) begin
       automatic int kind = $urandom_range(9);
-      if (kind < 2) begin
-        // Reset in mid-traffic
-        run_session($urandom_range(10, 300));
-        @(negedge clk);
-        #2 rst_n = 1'b0;
-        dump_expect.delete();
-        gold_lo.delete();
-        gold_hi.delete();
-        step();
-        step();
-        #1 rst_n = 1'b1;
-        captured     = 0;
-        reports_seen = 0;
-        resets++;
-        after_reset = 1;
+      automatic bit hit;
+      if (s < 2) begin
+        // Consecutive interval ends with one load each fill the queue
+        run_session(s == 0 ? SESSION_BURST_BIST : SESSION_BURST_TOPUP, CUT_NONE, 0, hit);
+      end else if (s == 2) begin
+        run_session(SESSION_RANDOM, CUT_ABORT, $urandom_range(10, 60), hit);
+        aborts++;
+      end else if (s == 3) begin
+        run_session(SESSION_RANDOM, CUT_MID_UNLOAD, 0, hit);
+        if (hit) unload_resets++;
+        apply_reset();
+      end else if (kind < 2) begin
+        // Reset in mid-traffic, often with a signature partly sent
+        automatic bit unload = $urandom_range(1) == 0;
+        run_session(SESSION_RANDOM, unload ? CUT_MID_UNLOAD : CUT_CYCLE, $urandom_range(10, 300),
+                    hit);
+        if (unload && hit) unload_resets++;
+        apply_reset();
       end else if (kind < 4) begin
-        // Abort: the next session starts with work possibly in flight
-        run_session(($urandom_range(1) == 0) ? -2 : $urandom_range(10, 300));
+        // Abort, or a cut that the next session start cleans up, with work
+        // possibly in flight
+        automatic int how = $urandom_range(2);
+        run_session(SESSION_RANDOM,
+                    (how == 0) ? CUT_AFTER_GOLD : (how == 1) ? CUT_ABORT : CUT_CYCLE,
+                    $urandom_range(10, 300), hit);
         for (int i = $urandom_range(0, 6); i > 0; i--) begin
           step();
+          drive_quiet();
           settle_and_check();
         end
         aborts++;
       end else begin
-        run_session(-1);
+        run_session(SESSION_RANDOM, CUT_NONE, 0, hit);
       end
     end
 
     $display("sessions %0d, aborts %0d, resets %0d, failures %0d, late goldens %0d", sessions_done,
              aborts, resets, failures_seen, late_goldens);
     $display("golden reads %0d, dump writes %0d", gold_reads, dump_writes);
+    $display(
+        "slices %0d, signature words %0d, signatures sent %0d, held ticks %0d, room low %0d, full %0d",
+        slices_checked, words_checked, signatures_sent, holds, room_low_cycles, queue_full_cycles);
+    $display("aborts with a queued signature %0d, resets in mid-unload %0d", aborts_with_queue,
+             unload_resets);
 
     if (sessions_done < 5 || failures_seen == 0 || dump_writes == 0 || gold_reads == 0) errors++;
     if (resets == 0 || aborts == 0 || late_goldens == 0) errors++;
+    if (slices_checked == 0 || words_checked == 0 || aborts_with_queue == 0 || unload_resets == 0) begin
+      errors++;
+    end
+    // The bursts must fill the queue wherever a signature has several words
+    if (INTERVALS > 1 && UNLOAD_WORDS >= 4 && (holds == 0 || queue_full_cycles == 0)) errors++;
 
     if (errors == 0) begin
-      $display("PASS amb_misr_%0d_%0d", MISR_W, INTERVALS);
+      $display("PASS amb_misr_%0d_%0d_%0d", MISR_W, INTERVALS, CHANNELS);
       $finish;
     end else begin
-      $display("FAIL amb_misr_%0d_%0d (%0d errors)", MISR_W, INTERVALS, errors);
+      $display("FAIL amb_misr_%0d_%0d_%0d (%0d errors)", MISR_W, INTERVALS, CHANNELS, errors);
       $fatal(1, "amb_misr unit test failed");
     end
   end
 
   initial begin
     #100ms;
-    $display("FAIL amb_misr_%0d_%0d (timeout)", MISR_W, INTERVALS);
+    $display("FAIL amb_misr_%0d_%0d_%0d (timeout)", MISR_W, INTERVALS, CHANNELS);
     $fatal(1, "amb_misr unit test timed out");
   end
 
