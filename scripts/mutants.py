@@ -26,7 +26,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 CONTROL = ["amb_seq", "amb_seq_loop", "amb_hs4", "amb_occ", "amb_hold", "amb_regs",
-           "amb_regfile", "amb_status", "amb_mem", "amb_mem_arb", "amb_mask_fetch"]
+           "amb_regfile", "amb_status", "amb_mem", "amb_mem_arb", "amb_mask_fetch",
+           "amb_decomp"]
 DATA = ["amb_prpg", "amb_shape", "amb_xmask", "amb_misr"]
 
 # Fixed operator list, tried in this order
@@ -68,6 +69,7 @@ TESTS = {
     "amb_shape": "bash dv/unit/amb_prpg/run.sh",
     "amb_xmask": "bash dv/unit/amb_xmask/run.sh",
     "amb_misr": "bash dv/unit/amb_misr/run.sh",
+    "amb_decomp": "bash dv/unit/amb_decomp/run.sh",
 }
 
 
