@@ -208,10 +208,18 @@ module amb_prpg
     end
   end
 
+  // One constant cell per channel, so elaboration evaluates the rule once each
+  logic [INJECTORS-1:0][PRPG_W-1:0] injection_term;
+
+  for (genvar ch = 0; ch < INJECTORS; ch++) begin : g_inject
+    localparam int unsigned CELL = injector_cell(PRPG_W, CHAINS, CHANNELS, ch);
+    assign injection_term[ch] = PRPG_W'(inject_i[ch] && channel_on[ch]) << CELL;
+  end
+
   always_comb begin
     injection = '0;
     for (int unsigned ch = 0; ch < INJECTORS; ch++) begin
-      injection[injector_cell(PRPG_W, CHAINS, CHANNELS, ch)] = inject_i[ch] && channel_on[ch];
+      injection = injection | injection_term[ch];
     end
   end
 

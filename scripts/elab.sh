@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# elab.sh : Yosys elaboration check of the default build
+# elab.sh : Yosys elaboration check of the default and largest builds
 # ============================================================================
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -14,17 +14,25 @@ macro=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/fakeram7_256x32.sv
 command -v yosys >/dev/null || { echo "FAIL elab: yosys not found"; exit 1; }
 
 # Latches, loops, undriven and multiply driven nets all fail the check
-if yosys -q -l "$out/elab.log" -p "
-    read_verilog -sv -lib $macro
-    read_slang -DSYNTHESIS -F rtl/amb.f --top amb_top
-    hierarchy -check -top amb_top
-    proc
-    flatten
-    opt_clean
-    check -assert
-    select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
-  " >/dev/null 2>&1; then
-  echo "PASS elab-default"
-else
-  echo "FAIL elab-default (see $out/elab.log)"
-fi
+for build in default large; do
+  row=$(awk -v name="$build" '$1 == name' syn/builds.txt)
+  if [ -z "$row" ]; then
+    echo "FAIL elab-$build (no row in syn/builds.txt)"
+    continue
+  fi
+  params=$(echo "$row" | awk '{ for (i = 2; i <= NF; i++) printf " -G %s", $i }')
+  if yosys -q -l "$out/elab-$build.log" -p "
+      read_verilog -sv -lib $macro
+      read_slang -DSYNTHESIS -F rtl/amb.f --top amb_top $params
+      hierarchy -check -top amb_top
+      proc
+      flatten
+      opt_clean
+      check -assert
+      select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+    " >/dev/null 2>&1; then
+    echo "PASS elab-$build"
+  else
+    echo "FAIL elab-$build (see $out/elab-$build.log)"
+  fi
+done
