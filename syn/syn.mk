@@ -1,19 +1,50 @@
 # ============================================================================
-# syn.mk : synthesis and layout targets (outside CI)
+# syn.mk : synthesis, timing and layout targets (outside CI)
 # ============================================================================
 
-FLOW_HOME ?= /opt/orfs/flow
-PNR_BUILD ?= default
-PNR_PARAMS ?=
-PNR_DIR   := $(BUILD_DIR)/pnr/$(PNR_BUILD)
-PNR_MAKE  := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-             AMB_ROOT=$(ROOT) WORK_HOME=$(PNR_DIR) NUM_CORES=$(shell nproc) \
-             VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
+FLOW_HOME  ?= /opt/orfs/flow
+PNR_BUILD  ?= default
+PNR_ROWS   := $(ROOT)/syn/builds.txt
+PNR_PARAMS ?= $(shell awk -v name=$(PNR_BUILD) '$$1 == name { $$1 = ""; print }' $(PNR_ROWS))
+PNR_DIR    := $(BUILD_DIR)/pnr/$(PNR_BUILD)
+PNR_REPORT := $(PNR_DIR)/reports/asap7/amb/base
 
-.PHONY: synth pnr
+# The flow reads VERILOG_TOP_PARAMS as a Tcl dict, so NAME=VALUE is split
+PNR_MAKE := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+            AMB_ROOT=$(ROOT) WORK_HOME=$(PNR_DIR) NUM_CORES=$(shell nproc) \
+            VERILOG_TOP_PARAMS="$(strip $(subst =, ,$(PNR_PARAMS)))"
 
-synth:
+.PHONY: pnr-build synth synth-timing pnr
+
+# ============================================================================
+# Build row check
+# ============================================================================
+
+pnr-build:
+	@awk -v name=$(PNR_BUILD) '$$1 == name { found = 1 } END { exit !found }' $(PNR_ROWS) || \
+	  { echo "PNR_BUILD $(PNR_BUILD) is not a row of syn/builds.txt"; exit 1; }
+	@echo "build $(PNR_BUILD): $(or $(strip $(PNR_PARAMS)),default parameters)"
+
+# ============================================================================
+# Flow steps
+# ============================================================================
+
+synth: pnr-build
 	$(PNR_MAKE) synth
 
-pnr:
+# Slow-corner timing of the synthesized netlist, which fails on a missing or
+# unparsed summary and on negative slack
+synth-timing: pnr-build
+	@test -f $(PNR_DIR)/results/asap7/amb/base/1_synth.odb || \
+	  { echo "no netlist in $(PNR_DIR), run make synth first"; exit 1; }
+	rm -f $(PNR_REPORT)/synth_timing.rpt $(PNR_REPORT)/synth_timing_units.txt
+	$(PNR_MAKE) run RUN_SCRIPT=$(ROOT)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_synth_timing
+	@cat $(PNR_REPORT)/synth_timing_units.txt
+	@awk '$$1 == "worst_slack" && $$2 ~ /^-?[0-9.]+$$/ { slack = $$2; found = 1 } \
+	      /^u_/ && NF == 7 { units++ } \
+	      END { if (!found || !units) { print "timing summary missing or unparsed"; exit 1 } \
+	            if (slack < 0) { print "negative setup slack"; exit 1 } }' \
+	  $(PNR_REPORT)/synth_timing_units.txt
+
+pnr: pnr-build
 	$(PNR_MAKE)
