@@ -52,7 +52,18 @@ poly-table:
 
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+-include dv/fault/fault.mk
+-include dv/fault/diag.mk
 -include syn/syn.mk
+
+# Coverage sample and diagnosis sample, run one after the other because they
+# share the fault flow's inputs
+.PHONY: fault-ci
+fault-ci:
+	@status=0; \
+	$(MAKE) --no-print-directory -s fault-coverage-ci || status=1; \
+	$(MAKE) --no-print-directory -s diag-ci || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -33,4 +33,5 @@ export out
   echo "model make -s model-selftest"
   echo "galois make -s galois"
   echo "top bash dv/scripts/run_tests.sh"
+  echo "fault make -s fault-ci"
 } | xargs -P "${SUITES:-4}" -L 1 bash -c 'run_suite "$@"' _ | bash scripts/known.sh

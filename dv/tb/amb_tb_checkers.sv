@@ -52,6 +52,8 @@ module amb_tb_checkers
   int             overhead[$];
   int unsigned    boundaries;
   int unsigned    windows_checked;
+  int unsigned    held_cycles;
+  int             start_gap;
 
   // ==========================================================================
   // Concurrent rules
@@ -213,6 +215,7 @@ module amb_tb_checkers
   } mon_state_e;
 
   mon_state_e  mon_state;
+  logic        scan_en_q_mon;
   longint      load_first_tick;
   longint      last_tick;
   longint      fall_cycle;
@@ -224,13 +227,39 @@ module amb_tb_checkers
   group_vec_t  window_seen[$];
   longint      rise_cycle;
 
+  int unsigned load_held;
+  longint      scan_en_rise;
+
   function automatic void start_session_monitor();
     overhead.delete();
     boundaries      = 0;
     windows_checked = 0;
+    held_cycles     = 0;
+    load_held       = 0;
+    start_gap       = -1;
+    scan_en_rise    = -1;
     mon_state       = MON_IDLE;
     load_index      = 0;
     foreach (unshifted_run[c]) unshifted_run[c] = 0;
+  endfunction
+
+  function automatic int unsigned ticks_of_load(int unsigned load);
+    if (cfg.split_loads() && (load == 0 || load == cfg.patterns())) return 2 * cfg.length;
+    return cfg.length;
+  endfunction
+
+  // A top-up tick waits for its channel word, and the last tick of a load
+  // that ends an interval waits for room in the signature queue.
+  function automatic bit hold_allowed(int unsigned load, int unsigned tick);
+    if (cfg.topup) return 1;
+    return cfg.sig_unload && load >= 1 && load % cfg.interval_length == 0 &&
+           tick == ticks_of_load(load) - 1;
+  endfunction
+
+  // Warm-up ticks run before every top-up load but the final unload
+  function automatic int unsigned warmup_cycles(int unsigned load);
+    if (!cfg.topup || load >= cfg.patterns()) return 0;
+    return cfg.warmup() * cfg.shift_period();
   endfunction
 
   function automatic void check_window();
@@ -277,19 +306,27 @@ module amb_tb_checkers
       tick = |chain_shift_en_i;
       case (mon_state)
         MON_IDLE: begin
+          if (scan_en_i && !scan_en_q_mon && scan_en_rise < 0) scan_en_rise = cycle_i;
           if (tick) begin
+            if (scan_en_rise >= 0) start_gap = int'(cycle_i - scan_en_rise) - int'(warmup_cycles(0));
             mon_state       = MON_LOAD;
             load_first_tick = cycle_i;
             last_tick       = cycle_i;
             load_ticks      = 1;
+            load_held       = 0;
             load_shifted    = chain_shift_en_i;
           end
         end
         MON_LOAD: begin
           if (tick) begin
-            if (cycle_i - last_tick != cfg.shift_period()) begin
-              tb_error($sformatf("ticks %0d cycles apart in load %0d, divider gives %0d",
-                                 cycle_i - last_tick, load_index, cfg.shift_period()));
+            longint gap;
+            gap = cycle_i - last_tick;
+            if (gap > cfg.shift_period() && hold_allowed(load_index, load_ticks)) begin
+              load_held   += int'(gap) - cfg.shift_period();
+              held_cycles += int'(gap) - cfg.shift_period();
+            end else if (gap != cfg.shift_period()) begin
+              tb_error($sformatf("ticks %0d cycles apart in load %0d before tick %0d, divider gives %0d",
+                                 gap, load_index, load_ticks, cfg.shift_period()));
             end
             last_tick = cycle_i;
             load_ticks++;
@@ -297,9 +334,9 @@ module amb_tb_checkers
           end
           if (!scan_en_i) begin
             load_split = cfg.split_loads() && load_ticks == 2 * cfg.length;
-            if (load_ticks != cfg.length && !load_split) begin
-              tb_error($sformatf("load %0d had %0d ticks, LENGTH is %0d", load_index, load_ticks,
-                                 cfg.length));
+            if (load_ticks != ticks_of_load(load_index)) begin
+              tb_error($sformatf("load %0d had %0d ticks, expected %0d", load_index, load_ticks,
+                                 ticks_of_load(load_index)));
             end
             if (cycle_i - last_tick != cfg.shift_period()) begin
               tb_error($sformatf("scan_en_o fell %0d cycles after the last tick of load %0d, expected %0d",
@@ -330,19 +367,22 @@ module amb_tb_checkers
           if (tick) begin
             int unsigned scan;
             scan = (load_split ? 2 : 1) * cfg.length * cfg.shift_period();
-            overhead.push_back(int'(cycle_i - load_first_tick) - int'(scan) - int'(cfg.window()));
+            overhead.push_back(int'(cycle_i - load_first_tick) - int'(scan) - int'(cfg.window()) -
+                               int'(load_held) - int'(warmup_cycles(load_index + 1)));
             boundaries++;
             load_index++;
             mon_state       = MON_LOAD;
             load_first_tick = cycle_i;
             last_tick       = cycle_i;
             load_ticks      = 1;
+            load_held       = 0;
             load_shifted    = chain_shift_en_i;
           end
         end
         default: mon_state = MON_IDLE;
       endcase
     end
+    scan_en_q_mon = rst_ni ? scan_en_i : 1'b0;
   end
 
   function automatic int max_overhead();
@@ -355,6 +395,18 @@ module amb_tb_checkers
     int value = 0;
     foreach (overhead[i]) if (overhead[i] > 2) value += overhead[i] - 2;
     return value;
+  endfunction
+
+  // Load 0 takes SETTLE plus the 2-cycle overhead after scan_en_o rises, like
+  // a later load, so any further cycle before its first tick was held back
+  function automatic int start_stalls();
+    int nominal = int'(cfg.settle) + 2;
+    if (start_gap < nominal) return 0;
+    return start_gap - nominal;
+  endfunction
+
+  function automatic int measured_stalls();
+    return int'(held_cycles) + extra_overhead() + start_stalls();
   endfunction
 
 endmodule

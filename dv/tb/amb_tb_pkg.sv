@@ -79,6 +79,39 @@ package amb_tb_pkg;
 
   localparam int unsigned CLOCK_PS = 3125;
 
+  // Active channels a top-up session may use
+  localparam int unsigned CHANNEL_LIMIT = CHANNELS < PRPG_W - 16 ? CHANNELS : PRPG_W - 16;
+
+  // Channel words the block may hold ahead of the ticks
+  localparam int unsigned CHAN_BUFFER = 8;
+
+  function automatic longint binomial(int unsigned n, int unsigned k);
+    longint value = 1;
+    if (k > n) return 0;
+    for (int unsigned i = 0; i < k; i++) value = value * (n - i) / (i + 1);
+    return value;
+  endfunction
+
+  // Visible span V of the top-up taps, from the phase-shifter tap span M
+  function automatic int unsigned topup_visible();
+    int unsigned taps;
+    int unsigned shape;
+    int unsigned span;
+    int unsigned upper;
+    for (taps = 3; taps < 7; taps += 2) begin
+      if (binomial(PRPG_W - 8, taps - 1) >= 2 * CHAINS) break;
+    end
+    shape = taps - 1;
+    while (binomial(shape, taps - 1) < 2 * CHAINS) shape++;
+    span  = shape + 7;
+    upper = PRPG_W - 1 - span;
+    if (CHAINS < upper) upper = CHAINS;
+    if (span + 1 < upper) upper = span + 1;
+    return span + 1 + upper;
+  endfunction
+
+  localparam int unsigned TOPUP_VISIBLE = topup_visible();
+
   typedef bit [CHAINS-1:0]   chain_vec_t;
   typedef bit [GROUPS-1:0]   group_vec_t;
   typedef bit [MISR_W-1:0]   sig_t;
@@ -161,6 +194,14 @@ package amb_tb_pkg;
   import "DPI-C" function int amb_dpi_words_per_load(input int h);
   import "DPI-C" function int amb_dpi_chan_push(input int h, input int unsigned word);
   import "DPI-C" function int amb_dpi_chan_consumed(input int h);
+  import "DPI-C" function int amb_dpi_warmup(input int h);
+  import "DPI-C" function int unsigned amb_dpi_sig_word(input int h, input int interval,
+                                                        input int index);
+  import "DPI-C" function void amb_dpi_cube_clear(input int h);
+  import "DPI-C" function int amb_dpi_cube_set(input int h, input int tick, input int chain,
+                                               input int value);
+  import "DPI-C" function int amb_dpi_cube_solve(input int h);
+  import "DPI-C" function int unsigned amb_dpi_cube_word(input int h, input int index);
 
   localparam int INFO_LOAD         = 0;
   localparam int INFO_PASS         = 1;
@@ -174,8 +215,9 @@ package amb_tb_pkg;
   localparam int INFO_FIRST        = 9;
   localparam int INFO_LAST         = 10;
 
-  localparam int MODEL_OK  = 1;
-  localparam int MODEL_END = 0;
+  localparam int MODEL_OK        = 1;
+  localparam int MODEL_END       = 0;
+  localparam int MODEL_NO_STREAM = -3;
 
   typedef struct {
     int         load;
@@ -289,6 +331,35 @@ package amb_tb_pkg;
 
     function int fail_interval();
       return amb_dpi_fail_interval(handle);
+    endfunction
+
+    function int warmup();
+      return amb_dpi_warmup(handle);
+    endfunction
+
+    function int chan_consumed();
+      return amb_dpi_chan_consumed(handle);
+    endfunction
+
+    function bit [CHANNELS-1:0] sig_word(int interval, int index);
+      return CHANNELS'(amb_dpi_sig_word(handle, interval, index));
+    endfunction
+
+    // Cube solver, on the registers the model holds
+    function void cube_clear();
+      amb_dpi_cube_clear(handle);
+    endfunction
+
+    function void cube_set(int tick, int chain, bit value);
+      void'(amb_dpi_cube_set(handle, tick, chain, int'(value)));
+    endfunction
+
+    function int cube_solve();
+      return amb_dpi_cube_solve(handle);
+    endfunction
+
+    function bit [CHANNELS-1:0] cube_word(int index);
+      return CHANNELS'(amb_dpi_cube_word(handle, index));
     endfunction
   endclass
 
@@ -519,6 +590,20 @@ package amb_tb_pkg;
       return !topup && hold > 0;
     endfunction
 
+    // Top-up words by the loads rule: WARMUP = ceil(V/C), none before the final unload
+    function int unsigned warmup();
+      if (!topup || channels == 0) return 0;
+      return (TOPUP_VISIBLE + channels - 1) / channels;
+    endfunction
+
+    function int unsigned topup_words();
+      return patterns() * (warmup() + length) + length;
+    endfunction
+
+    function int unsigned words_per_store_word();
+      return channels == 0 ? 0 : 64 / channels;
+    endfunction
+
     // ------------------------------------------------------------------------
     // Register images
     // ------------------------------------------------------------------------
@@ -655,6 +740,21 @@ package amb_tb_pkg;
         void'(pmask_pattern.pop_back());
         void'(pmask_value.pop_back());
       end
+
+      // Top-up sessions and signature unload
+      sig_unload = rng.chance(30);
+      if (rng.chance(30)) begin
+        topup             = 1;
+        channels          = rng.range(1, CHANNEL_LIMIT);
+        stream_from_store = rng.chance(40);
+        if (stream_from_store) begin
+          int unsigned needed = (topup_words() + words_per_store_word() - 1) / words_per_store_word();
+          stream_words = STORE_WORDS - stream_base;
+          if (needed < stream_words) stream_words = needed;
+          if (rng.chance(30)) stream_words = rng.range(1, stream_words);
+          if (stream_words == 0) stream_from_store = 0;
+        end
+      end
     endfunction
 
     function string describe();
@@ -668,6 +768,11 @@ package amb_tb_pkg;
                               settle, dead, gap, double_pulse, stagger, group_enable,
                               static_mask_enable, pattern_mask_enable, pmask_count)};
       text = {text, $sformatf(" dump=%0d sig_unload=%0d", dump_enable, sig_unload)};
+      if (topup) begin
+        text = {text, $sformatf(" topup C=%0d W=%0d %s", channels, warmup(),
+                                stream_from_store ? $sformatf("store %0d words", stream_words) :
+                                                    "pins")};
+      end
       return text;
     endfunction
   endclass

@@ -329,6 +329,38 @@ module amb_tb_top;
   chain_vec_t  stat_prev_in;
   int          stat_load;
 
+  // Care bits of encoded cubes, keyed by load and tick
+  typedef struct {
+    int unsigned chain;
+    bit          value;
+  } care_t;
+
+  care_t       cares[longint][$];
+  int unsigned care_checked;
+  int unsigned care_errors;
+  bit          trace_ticks;
+  chain_vec_t  tick_trace[$];
+
+  function automatic longint care_key(int load, int index);
+    return longint'(load) * 8192 + longint'(index);
+  endfunction
+
+  function automatic void check_cares(model_tick_t tick);
+    longint key = care_key(tick.load, tick.index);
+    if (!cares.exists(key)) return;
+    foreach (cares[key][i]) begin
+      care_t care = cares[key][i];
+      care_checked++;
+      if (scan_in[care.chain] != care.value) begin
+        care_errors++;
+        if (care_errors <= 5) begin
+          tb_error($sformatf("care bit of load %0d: chain %0d tick %0d expected %0b seen %0b (cycle %0d)",
+                             tick.load, care.chain, tick.index, care.value, scan_in[care.chain], cycle));
+        end
+      end
+    end
+  endfunction
+
   function automatic void scoreboard_start();
     sb_active     = 1;
     sb_ticks      = 0;
@@ -338,6 +370,10 @@ module amb_tb_top;
     sb_load       = -1;
     sb_index      = -1;
     sb_pass       = 0;
+    care_checked  = 0;
+    care_errors   = 0;
+    interval_end_cycle.delete();
+    tick_trace.delete();
     foreach (unobserved_run[c]) unobserved_run[c] = 0;
     stat_shift_cycles  = 0;
     stat_input_toggles = 0;
@@ -381,13 +417,21 @@ module amb_tb_top;
       int          status;
       status = run_model.next_tick(tick);
       if (status != MODEL_OK) begin
-        if (!sb_overrun) tb_error($sformatf("tick at cycle %0d after the model's last tick", cycle));
+        if (!sb_overrun && status == MODEL_NO_STREAM) begin
+          tb_error($sformatf("tick at cycle %0d: the model has used all %0d channel words", cycle,
+                             run_model.chan_consumed()));
+        end else if (!sb_overrun) begin
+          tb_error($sformatf("tick at cycle %0d after the model's last tick", cycle));
+        end
         sb_overrun = 1;
       end else begin
         sb_ticks++;
         sb_load  = tick.load;
         sb_index = tick.index;
         sb_pass  = tick.pass;
+        if (trace_ticks) tick_trace.push_back(scan_in);
+        if (tick.interval_end) interval_end_cycle[tick.interval] = cycle;
+        check_cares(tick);
         if (tick.shift_en != chain_shift_en || tick.scan_in != scan_in) begin
           sb_mismatches++;
           if (sb_mismatches <= 3) begin
@@ -460,35 +504,73 @@ module amb_tb_top;
   longint                chan_expect_cycle[$];
   bit [CHANNELS-1:0]     chan_expect_value[$];
   bit [CHANNELS-1:0]     chan_words[$];
-  longint                chan_due[$];
-  int unsigned           chan_word_index;
+  bit [CHANNELS-1:0]     preset_words[$];
   int unsigned           chan_errors;
   int unsigned           chan_slices;
 
-  // A request in cycle x is answered by the word driven in cycle x + 2
+  amb_tester tester (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .cycle_i         (cycle),
+    .chan_in_req_i   (chan_in_req),
+    .isolate_i       (isolate),
+    .chain_shift_en_i(chain_shift_en),
+    .chan_in_o       (chan_in)
+  );
+
+  // Signature words of SIG_UNLOAD and channel slices of BIST sessions
+  localparam int unsigned SIG_WORDS = (MISR_W + CHANNELS - 1) / CHANNELS;
+
+  bit [CHANNELS-1:0] sig_words_seen[$];
+  longint            sig_last_cycle;
+  longint            sig_stop = -1;
+  longint            chan_quiet_from = -1;
+  longint            test_mode_fall;
+  logic              test_mode_q;
+  longint            interval_end_cycle[int];
+  int unsigned       bist_chan_slices;
+  int unsigned       sig_errors;
+
+  function automatic void sig_error(string message);
+    if (sig_errors++ < 3) tb_error(message);
+  endfunction
+
   always @(negedge clk) begin
-    if (!rst_n) begin
-      chan_due.delete();
-    end else begin
-      if (chan_due.size() > 0 && chan_due[0] == cycle) begin
-        void'(chan_due.pop_front());
-        chan_in <= chan_word_index < chan_words.size() ? chan_words[chan_word_index] : '0;
-        chan_word_index++;
-      end else begin
-        chan_in <= CHANNELS'(rng.next());
-      end
-      if (chan_in_req) chan_due.push_back(cycle + 2);
+    if (rst_n && test_mode_q && !test_mode) test_mode_fall = cycle;
+    test_mode_q = rst_n ? test_mode : 1'b0;
+    if (rst_n && chan_quiet_from >= 0 && cycle >= chan_quiet_from && chan_out_valid) begin
+      tb_error($sformatf("chan_out_valid_o high in cycle %0d, abort requested in cycle %0d", cycle,
+                         chan_quiet_from - 2));
+      chan_quiet_from = -1;
     end
   end
 
-  // Signature words of SIG_UNLOAD and channel slices of BIST sessions
-  bit [CHANNELS-1:0] sig_words_seen[$];
-  int unsigned       bist_chan_slices;
-
+  // A signature leaves after its interval ends, in consecutive free cycles
   always @(negedge clk) begin
-    if (rst_n && sb_active && chan_out_valid) begin
-      if (chan_sig) sig_words_seen.push_back(chan_out);
-      else if (cfg != null && !cfg.topup) bist_chan_slices++;
+    if (rst_n && sb_active) begin
+      int unsigned count;
+      int          interval;
+      count    = sig_words_seen.size();
+      interval = count / SIG_WORDS;
+      if (chan_out_valid && chan_sig) begin
+        if (cfg != null && !cfg.sig_unload) begin
+          sig_error($sformatf("signature word in cycle %0d without SIG_UNLOAD", cycle));
+        end
+        if (!interval_end_cycle.exists(interval)) begin
+          sig_error($sformatf("word %0d of interval %0d in cycle %0d before the interval ended",
+                              count % SIG_WORDS, interval, cycle));
+        end else if (interval_end_cycle[interval] >= cycle) begin
+          sig_error($sformatf("word %0d of interval %0d in cycle %0d, its last tick is in cycle %0d",
+                              count % SIG_WORDS, interval, cycle, interval_end_cycle[interval]));
+        end
+        sig_words_seen.push_back(chan_out);
+        sig_last_cycle = cycle;
+      end else if (chan_out_valid) begin
+        if (cfg != null && !cfg.topup) bist_chan_slices++;
+      end else if (count % SIG_WORDS != 0 && (sig_stop < 0 || cycle < sig_stop)) begin
+        sig_error($sformatf("cycle %0d free inside signature %0d after %0d of its %0d words", cycle,
+                            count / SIG_WORDS, count % SIG_WORDS, SIG_WORDS));
+      end
     end
   end
 
@@ -510,8 +592,11 @@ module amb_tb_top;
           end
         end
       end
+      // Slices still in the pipeline at an abort may be cut
       if (chan_expect_cycle.size() > 0 && chan_expect_cycle[0] < cycle) begin
-        if (chan_errors++ < 3) tb_error($sformatf("no chan_out_o word in cycle %0d", chan_expect_cycle[0]));
+        if ((sig_stop < 0 || chan_expect_cycle[0] < sig_stop) && chan_errors++ < 3) begin
+          tb_error($sformatf("no chan_out_o word in cycle %0d", chan_expect_cycle[0]));
+        end
         void'(chan_expect_cycle.pop_front());
         void'(chan_expect_value.pop_front());
       end
@@ -657,10 +742,20 @@ module amb_tb_top;
       apb.idle();
     endtask
 
-    // Reset asserted at a random phase, released on a falling edge
+    // A random phase within one cycle that keeps 2 ps away from the clock edges,
+    // because a reset in the same time step as an edge races the assertions
+    function automatic int unsigned reset_phase();
+      int unsigned phase = rng.below(CLOCK_PS - 8) + 2;
+      if (phase >= CLOCK_PS / 2 - 1) phase += 4;
+      return phase;
+    endfunction
+
+    // Reset asserted at a random phase and released on a falling edge, with at
+    // least one rising edge inside (reset_short_pulse covers shorter pulses)
     task automatic apply_reset(int unsigned cycles);
-      #(rng.below(CLOCK_PS - 2) + 1);
+      #(reset_phase());
       rst_n = 1'b0;
+      @(posedge clk);
       repeat (cycles) @(negedge clk);
       rst_n <= 1'b1;
     endtask
@@ -790,11 +885,12 @@ module amb_tb_top;
           store_put(cfg.pmask_base + w);
         end
       end
+      if (cfg.topup) prepare_channel_words();
       program_registers(apb, cfg);
-      chan_words.delete();
-      if (cfg.topup && gold_model.words_per_load() > 0) begin
-        int unsigned count = (cfg.patterns() + 1) * gold_model.words_per_load();
-        for (int unsigned n = 0; n < count; n++) chan_words.push_back(CHANNELS'(rng.next()));
+      if (cfg.topup && cfg.channels >= 1 && cfg.channels <= CHANNEL_LIMIT &&
+          gold_model.warmup() != int'(cfg.warmup())) begin
+        tb_error($sformatf("WARMUP %0d in the model, %0d by the loads rule", gold_model.warmup(),
+                           cfg.warmup()));
       end
       if (!with_goldens) return;
       make_cut_known();
@@ -810,30 +906,74 @@ module amb_tb_top;
       end
     endtask
 
+    // Channel words of a top-up session, from preset_words when a test has set them
+    task automatic prepare_channel_words();
+      int unsigned total = cfg.topup_words();
+      int unsigned per_word = cfg.words_per_store_word();
+      int unsigned distinct;
+      chan_words.delete();
+      if (preset_words.size() > 0) begin
+        chan_words = preset_words;
+        preset_words.delete();
+      end
+      if (cfg.stream_from_store && cfg.stream_words > 0) begin
+        if (cfg.stream_base + cfg.stream_words > STORE_WORDS) begin
+          tb_error($sformatf("stream region of %0d words does not fit the store", cfg.stream_words));
+          cfg.stream_words = STORE_WORDS - cfg.stream_base;
+        end
+
+        // The region is read cyclically, so word n repeats word n mod (per_word * STREAM_WORDS)
+        distinct = per_word * cfg.stream_words;
+        while (chan_words.size() < distinct) chan_words.push_back(CHANNELS'(rng.next()));
+        for (int unsigned w = 0; w < cfg.stream_words; w++) begin
+          word_t word = rng.next();
+          for (int unsigned i = 0; i < per_word; i++) begin
+            for (int unsigned b = 0; b < cfg.channels; b++) begin
+              word[i*cfg.channels+b] = chan_words[w*per_word+i][b];
+            end
+          end
+          store.words[cfg.stream_base+w] = word;
+          store_put(cfg.stream_base + w);
+        end
+        for (int unsigned n = distinct; n < total; n++) chan_words.push_back(chan_words[n%distinct]);
+      end
+      while (chan_words.size() < total) chan_words.push_back(CHANNELS'(rng.next()));
+    endtask
+
     function automatic word_t dump_marker(int unsigned word);
       return 64'hDEAD_0000_0000_0000 | 64'(word);
     endfunction
 
     // Results posted before the current session started
     int unsigned session_rises;
+    int unsigned session_stalls;
 
     // Checkers, scoreboard and model ready for a session about to start
     function automatic void arm_session();
       checkers.cfg = cfg;
       checkers.start_session_monitor();
-      checkers.window_checks = !cfg.topup;
+      checkers.window_checks = 1;
       checkers.quiet_from = -1;
       scoreboard_start();
       chan_expect_cycle.delete();
       chan_expect_value.delete();
-      chan_word_index  = 0;
       chan_slices      = 0;
       chan_errors      = 0;
       bist_chan_slices = 0;
       sig_words_seen.delete();
+      sig_errors       = 0;
+      sig_stop         = -1;
+      chan_quiet_from  = -1;
+      sig_last_cycle   = -1;
+      test_mode_fall   = -1;
       run_started = run_model.start() == 0;
       if (!run_started) sb_active = 0;
-      if (cfg.topup) foreach (chan_words[n]) run_model.chan_push(32'(chan_words[n]));
+      if (cfg.topup && !cfg.stream_from_store) begin
+        foreach (chan_words[n]) run_model.chan_push(32'(chan_words[n]));
+        tester.arm(1, cfg.warmup(), cfg.length, cfg.patterns(), chan_words);
+      end else begin
+        tester.disarm();
+      end
       tile.clear_counts();
       session_rises = done_rises;
     endfunction
@@ -884,17 +1024,24 @@ module amb_tb_top;
             begin
               @(negedge clk);
               checkers.quiet_from = cycle + 2;
+              tester.quiet_from   = cycle + 2;
+              chan_quiet_from     = cycle + 2;
+              sig_stop            = cycle;
             end
           join
         end
         SRC_TDR: begin
           tdr_write(REG_CTRL, 32'h2, update_cycle);
           request_cycle = update_cycle;
+          sig_stop      = request_cycle;
         end
         default: begin
           apb.write_ok(REG_CTRL, 32'h2);
           request_cycle = apb.last_cycle;
           checkers.quiet_from = request_cycle + 2;
+          tester.quiet_from   = request_cycle + 2;
+          chan_quiet_from     = request_cycle + 2;
+          sig_stop            = request_cycle;
         end
       endcase
     endtask
@@ -976,25 +1123,24 @@ module amb_tb_top;
         end
       end
 
-      // Signature words on the channels
+      // Signature words on the channels, a prefix of them after an early end
       if (cfg.sig_unload) begin
         bit [CHANNELS-1:0] expected_words[$];
-        sig_t              signature;
+        int                differ;
         for (int k = 0; k < done; k++) begin
-          signature = run_model.signature(k);
-          for (int unsigned i = 0; i < (MISR_W + CHANNELS - 1) / CHANNELS; i++) begin
-            bit [CHANNELS-1:0] chunk = '0;
-            for (int unsigned b = 0; b < CHANNELS; b++) begin
-              if (i * CHANNELS + b < MISR_W) chunk[b] = signature[i*CHANNELS+b];
-            end
-            expected_words.push_back(chunk);
-          end
+          for (int i = 0; i < int'(SIG_WORDS); i++) expected_words.push_back(run_model.sig_word(k, i));
         end
-        if (sig_words_seen != expected_words) begin
-          tb_error($sformatf("%0d signature words on chan_out_o, expected %0d, first differs at %0d",
-                             sig_words_seen.size(), expected_words.size(),
-                             first_difference(sig_words_seen, expected_words)));
+        differ = first_difference(sig_words_seen, expected_words);
+        if (outcome.error ? differ < sig_words_seen.size() : sig_words_seen != expected_words) begin
+          tb_error($sformatf("%0d signature words on chan_out_o, expected %0d, first differs at word %0d",
+                             sig_words_seen.size(), expected_words.size(), differ));
         end
+        if (sig_words_seen.size() > 0 && test_mode_fall >= 0 && sig_last_cycle >= test_mode_fall) begin
+          tb_error($sformatf("test_mode_o fell in cycle %0d, the last signature word left in cycle %0d",
+                             test_mode_fall, sig_last_cycle));
+        end
+      end else if (sig_words_seen.size() > 0) begin
+        tb_error($sformatf("%0d signature words on chan_out_o without SIG_UNLOAD", sig_words_seen.size()));
       end
 
       // Dumped signatures against the model, the region untouched without DUMP_ENABLE
@@ -1034,17 +1180,21 @@ module amb_tb_top;
       end
       if (sb_mismatches > 0) tb_error($sformatf("%0d ticks differ from the model", sb_mismatches));
       apb.read_ok(REG_STALLS, stalls);
+      session_stalls = stalls[15:0];
       if (cfg.topup) begin
         if (chan_expect_cycle.size() > 0) tb_error("chan_out_o words missing at the end");
-      end else if (int'(stalls[15:0]) != checkers.extra_overhead()) begin
-        tb_error($sformatf("STALLS %0d, measured %0d cycles beyond the 2-cycle boundary overhead",
-                           stalls[15:0], checkers.extra_overhead()));
+        if (!cfg.stream_from_store) tester.check_complete();
       end
-      if (!cfg.topup && checkers.windows_checked != cfg.patterns()) begin
+      if (int'(stalls[15:0]) != checkers.measured_stalls()) begin
+        tb_error($sformatf("STALLS %0d, measured %0d (%0d held inside loads, %0d beyond the 2-cycle boundary overhead, %0d at the start)",
+                           stalls[15:0], checkers.measured_stalls(), checkers.held_cycles,
+                           checkers.extra_overhead(), checkers.start_stalls()));
+      end
+      if (checkers.windows_checked != cfg.patterns()) begin
         tb_error($sformatf("%0d capture windows checked, expected %0d", checkers.windows_checked,
                            cfg.patterns()));
       end
-      if (!cfg.topup && checkers.boundaries != cfg.patterns()) begin
+      if (checkers.boundaries != cfg.patterns()) begin
         tb_error($sformatf("%0d load boundaries seen, expected %0d", checkers.boundaries,
                            cfg.patterns()));
       end
@@ -1067,9 +1217,9 @@ module amb_tb_top;
       wait_result(session_limit(cfg), posted);
       if (!posted) return;
       outcome = expected_result(0);
-      tb_note($sformatf("[%s] %s after %0d ticks, %0d of %0d intervals, %0d BIST slices on chan_out_o",
+      tb_note($sformatf("[%s] %s after %0d ticks, %0d of %0d intervals, %0d BIST slices on chan_out_o, first tick %0d cycles after scan_en_o rose",
                         cfg.describe(), result_name(outcome.result), sb_ticks, outcome.intervals_done,
-                        cfg.intervals, bist_chan_slices));
+                        cfg.intervals, bist_chan_slices, checkers.start_gap));
       check_result(outcome, source);
       check_complete_session();
     endtask
@@ -1082,6 +1232,7 @@ module amb_tb_top;
 
 
     `include "amb_top_tests.sv"
+    `include "amb_diag_tests.sv"
   endclass
 
   amb_tb_runner runner;
@@ -1097,6 +1248,8 @@ module amb_tb_top;
     rng   = new(seed);
     apb_rng = new(seed ^ 64'h5a5a);
     apb   = new(apb_bus, apb_rng);
+    tester.rng = new(seed ^ 64'h3c3c);
+    tester.disarm();
     apb.idle_max = rng.below(3);
     store = new();
     run_model  = new();
@@ -1113,5 +1266,12 @@ module amb_tb_top;
     runner.run_test(name);
     finish_test();
   end
+
+
+  // Abort-to-idle bound of every test, from the ports
+  bind amb_top amb_abort_check #(
+      .CHAINS(CHAINS),
+      .GROUPS(GROUPS)
+  ) abort_check (.*);
 
 endmodule

@@ -17,6 +17,7 @@ TB_PARAMS_mixed   := CHAINS=40 MAX_LEN=128 PRPG_W=32 MISR_W=16 GROUPS=4 CHANNELS
 TB_PARAMS_wide    := CHAINS=64 MAX_LEN=64 PRPG_W=128 MISR_W=128 GROUPS=8 CHANNELS=16 SEEDS=16 INTERVALS=32
 TB_PARAMS_dense   := CHAINS=1024 MAX_LEN=64 PRPG_W=24 MISR_W=16 CHANNELS=16 STORE_WORDS=1024
 TB_PARAMS_big     := CHAINS=1024 MAX_LEN=16 PRPG_W=128 MISR_W=128 CHANNELS=16 STORE_WORDS=1024
+TB_PARAMS_sigq    := CHAINS=24 MAX_LEN=32 PRPG_W=40 MISR_W=127 GROUPS=2 CHANNELS=2 SEEDS=4 INTERVALS=16
 
 # ----------------------------------------------------------------------------
 # Sources
@@ -27,9 +28,11 @@ TB_CUT_SOURCES := $(TB_ROOT)/dv/tb/amb_cut_pkg.sv \
                   $(TB_ROOT)/dv/tb/amb_cut.sv
 
 TB_SOURCES := $(TB_ROOT)/dv/tb/amb_tb_pkg.sv \
+              $(TB_ROOT)/dv/tb/amb_abort_check.sv \
               $(TB_ROOT)/dv/tb/amb_tile_model.sv \
               $(TB_ROOT)/dv/tb/amb_pmu_model.sv \
               $(TB_ROOT)/dv/tb/amb_tb_checkers.sv \
+              $(TB_ROOT)/dv/tb/amb_tester.sv \
               $(TB_ROOT)/dv/tb/amb_tb_top.sv
 
 # The model fragment names the model's sources and its generated table

@@ -533,6 +533,14 @@ function automatic amb_session_cfg broken_cfg(int unsigned code);
       session.stream_from_store = 1;
       session.stream_words      = 0;
     end
+    17: begin
+      session.topup             = 1;
+      session.channels          = 1;
+      session.stream_from_store = 1;
+      session.dump_enable       = 1;
+      session.stream_base       = session.dump_base + session.intervals * MW - 1;
+      session.stream_words      = 2;
+    end
     default: ;
   endcase
   return session;
@@ -540,7 +548,7 @@ endfunction
 
 task automatic test_config_errors();
   max_cycles = 2_000_000;
-  for (int unsigned code = 0; code <= 16; code++) begin
+  for (int unsigned code = 0; code <= 17; code++) begin
     amb_session_cfg session = broken_cfg(code);
     longint         request_cycle;
     bit             posted;
@@ -625,6 +633,7 @@ task automatic block_reset(int unsigned cycles);
   sb_active = 0;
   checkers.window_checks = 0;
   checkers.quiet_from = -1;
+  tester.disarm();
 endtask
 
 // Registers at reset values and the store kept
@@ -1011,30 +1020,480 @@ endtask
 // Top-up
 // ============================================================================
 
-// Channel data from the pins, compactor output on chan_out_o
+// Stream region sized for the whole session, or shorter so that it wraps
+function automatic amb_session_cfg topup_cfg(int unsigned intervals, int unsigned interval_length,
+                                             int unsigned divider, int unsigned channels,
+                                             bit from_store, bit wrap = 0);
+  amb_session_cfg session = base_cfg(intervals, interval_length);
+  int unsigned    per_word;
+  int unsigned    needed;
+  int unsigned    room;
+  session.topup             = 1;
+  session.divider           = 2'(divider);
+  session.channels          = channels;
+  session.stream_from_store = from_store;
+  if (from_store) begin
+    per_word = session.words_per_store_word();
+    needed   = (session.topup_words() + per_word - 1) / per_word;
+    room     = STORE_WORDS - session.stream_base;
+    session.stream_words = needed < room ? needed : room;
+    if (wrap) session.stream_words = rng.range(1, session.stream_words);
+  end
+  return session;
+endfunction
+
+function automatic int unsigned random_channels();
+  case (rng.below(3))
+    0: return 1;
+    1: return CHANNEL_LIMIT;
+    default: return rng.range(1, CHANNEL_LIMIT);
+  endcase
+endfunction
+
+task automatic report_topup(string label);
+  int unsigned at_two = 0;
+  int          total = 0;
+  foreach (checkers.overhead[i]) begin
+    total += checkers.overhead[i];
+    if (checkers.overhead[i] == 2) at_two++;
+  end
+  tb_note($sformatf("%s: WARMUP*d %0d cycles, overhead beyond it max %0d mean %.2f (%0d of %0d boundaries at 2), held %0d, STALLS %0d, %0d slices on chan_out_o",
+                    label, cfg.warmup() * cfg.shift_period(), checkers.max_overhead(),
+                    checkers.overhead.size() ? real'(total) / checkers.overhead.size() : 0.0, at_two,
+                    checkers.overhead.size(), checkers.held_cycles, session_stalls, chan_slices));
+endtask
+
+// Dividers 1 to 8, channel counts up to the limit, pins and store
 task automatic test_topup();
-  max_cycles = 2_000_000;
-  for (int unsigned n = 0; n < 2; n++) begin
-    amb_session_cfg session = base_cfg(2, 3);
-    session.topup    = 1;
-    session.channels = rng.range(1, CHANNELS < PRPG_W - 16 ? CHANNELS : PRPG_W - 16);
-    session.divider  = 2'(n);
-    session.sig_unload = n;
-    run_session(session);
-    if (chan_slices == 0) tb_error("no chan_out_o word in a top-up session");
-    tb_note($sformatf("top-up with %0d channels: %0d slices on chan_out_o", session.channels, chan_slices));
+  int unsigned sessions = 8;
+  void'($value$plusargs("SESSIONS=%d", sessions));
+  max_cycles = 1_000_000 * sessions;
+  for (int unsigned n = 0; n < sessions; n++) begin
+    amb_session_cfg session = topup_cfg(2, 2, n % 4, n == 0 ? 1 : n == 1 ? CHANNEL_LIMIT :
+                                        random_channels(), n % 8 >= 4, rng.chance(30));
+    session.sig_unload  = rng.chance(50);
+    session.dump_enable = rng.chance(70);
+    run_session(session, pick_source());
+    if (chan_slices != session.patterns() * session.length) begin
+      tb_error($sformatf("%0d slices on chan_out_o, expected %0d", chan_slices,
+                         session.patterns() * session.length));
+    end
+    report_topup($sformatf("top-up d=%0d C=%0d %s", session.shift_period(), session.channels,
+                           session.stream_from_store ? "store" : "pins"));
   end
 endtask
 
-// Interval signatures unloaded on the channels in a BIST session
+// Solves one cube per load at 80% of the injected bits and returns its words
+task automatic solve_cubes(amb_session_cfg session, output int unsigned tried,
+                           output int unsigned encoded);
+  int unsigned warmup = session.warmup();
+  int unsigned fill = (8 * session.channels * (warmup + session.length)) / 10;
+  if (fill > CHAINS * session.length) fill = CHAINS * session.length;
+  tried   = 0;
+  encoded = 0;
+  cares.delete();
+  preset_words.delete();
+  program_registers(apb, session);
+  for (int unsigned load = 0; load < session.patterns(); load++) begin
+    bit solved = 0;
+    for (int unsigned attempt = 0; attempt < 20 && !solved; attempt++) begin
+      bit taken[longint];
+      gold_model.cube_clear();
+      while (taken.size() < fill) begin
+        int unsigned tick  = rng.below(session.length);
+        int unsigned chain = rng.below(CHAINS);
+        bit          value = rng.chance(50);
+        if (taken.exists(care_key(tick, chain))) continue;
+        taken[care_key(tick, chain)] = 1;
+        gold_model.cube_set(tick, chain, value);
+        cares[care_key(load, tick)].push_back('{chain: chain, value: value});
+      end
+      tried++;
+      case (gold_model.cube_solve())
+        1: begin
+          solved = 1;
+          encoded++;
+          for (int unsigned i = 0; i < warmup + session.length; i++) begin
+            bit [CHANNELS-1:0] noise = CHANNELS'(rng.next());
+            bit [CHANNELS-1:0] mask = CHANNELS'((1 << session.channels) - 1);
+            preset_words.push_back((gold_model.cube_word(i) & mask) | (noise & ~mask));
+          end
+        end
+        0: for (int unsigned t = 0; t < session.length; t++) cares.delete(care_key(load, t));
+        default: begin
+          tb_error("the model's cube solver reported an error");
+          return;
+        end
+      endcase
+    end
+    if (!solved) begin
+      tb_error($sformatf("no cube of %0d care bits encoded for load %0d in 20 tries", fill, load));
+      return;
+    end
+  end
+  for (int unsigned t = 0; t < session.length; t++) preset_words.push_back(CHANNELS'(rng.next()));
+endtask
+
+// Encoded cubes from the pins and from the store, every care bit checked at scan_in_o
+task automatic test_topup_cubes();
+  int unsigned tried;
+  int unsigned encoded;
+  int unsigned all_tried = 0;
+  int unsigned all_encoded = 0;
+  int unsigned all_cares = 0;
+  max_cycles = 4_000_000;
+  for (int unsigned n = 0; n < 4; n++) begin
+    amb_session_cfg session = topup_cfg(2, 2, rng.below(2), n < 2 ? CHANNEL_LIMIT : random_channels(),
+                                        n % 2);
+    solve_cubes(session, tried, encoded);
+    all_tried   += tried;
+    all_encoded += encoded;
+    if (encoded < session.patterns()) return;
+    run_session(session, pick_source());
+    all_cares += care_checked;
+    if (care_checked == 0) tb_error("no care bit was checked");
+    tb_note($sformatf("cubes C=%0d %s: %0d care bits checked, %0d wrong", session.channels,
+                      session.stream_from_store ? "store" : "pins", care_checked, care_errors));
+    cares.delete();
+  end
+  tb_note($sformatf("%0d of %0d cubes encoded at 80%% fill, %0d care bits checked", all_encoded,
+                    all_tried, all_cares));
+endtask
+
+// The same words from the pins and from the store give the same session
+task automatic test_topup_store_pins();
+  amb_session_cfg    pins_session;
+  amb_session_cfg    store_session;
+  bit [CHANNELS-1:0] words[$];
+  chain_vec_t        pins_trace[$];
+  sig_t              pins_signatures[$];
+  max_cycles = 4_000_000;
+  for (int unsigned n = 0; n < 2; n++) begin
+    pins_session  = topup_cfg(2, 2, n, n == 0 ? CHANNEL_LIMIT : random_channels(), 0);
+    store_session = topup_cfg(2, 2, n, pins_session.channels, 1);
+    store_session.sig_unload = 1;
+    pins_session.sig_unload  = 1;
+    words.delete();
+    for (int unsigned i = 0; i < pins_session.topup_words(); i++) words.push_back(CHANNELS'(rng.next()));
+    trace_ticks = 1;
+
+    preset_words = words;
+    run_session(pins_session);
+    pins_trace = tick_trace;
+    pins_signatures.delete();
+    for (int k = 0; k < run_model.intervals_done(); k++) pins_signatures.push_back(run_model.signature(k));
+
+    preset_words = words;
+    run_session(store_session);
+    trace_ticks = 0;
+    if (tick_trace.size() != pins_trace.size()) begin
+      tb_error($sformatf("%0d ticks from the store, %0d from the pins", tick_trace.size(),
+                         pins_trace.size()));
+    end
+    foreach (tick_trace[i]) begin
+      if (i < pins_trace.size() && tick_trace[i] != pins_trace[i]) begin
+        tb_error($sformatf("scan_in_o of tick %0d differs between store and pins, %s", i,
+                           chain_diff(pins_trace[i], tick_trace[i])));
+        break;
+      end
+    end
+    for (int k = 0; k < run_model.intervals_done(); k++) begin
+      if (k >= pins_signatures.size() || run_model.signature(k) != pins_signatures[k]) begin
+        tb_error($sformatf("signature of interval %0d differs between store and pins", k));
+      end
+    end
+    tb_note($sformatf("C=%0d d=%0d: %0d ticks and %0d signatures equal from pins and store",
+                      pins_session.channels, pins_session.shift_period(), tick_trace.size(),
+                      pins_signatures.size()));
+  end
+endtask
+
+// Store stream at d = 1 with the widest word while APB reads the store
+task automatic test_topup_starve();
+  longint request_cycle;
+  word_t  word;
+  max_cycles = 4_000_000;
+  apb.idle_max = 0;
+  for (int unsigned n = 0; n < 2; n++) begin
+    amb_session_cfg session = topup_cfg(INTERVALS < 4 ? INTERVALS : 4, 1, 0, CHANNEL_LIMIT, 1, n == 1);
+    session.sig_unload = n == 1;
+    prepare_session(session);
+    start_session(SRC_APB, request_cycle);
+    while (sm_busy) apb.store_read(rng.below(STORE_WORDS), word);
+    finish_session(SRC_APB);
+    check_complete_session();
+    report_topup($sformatf("starve C=%0d stream of %0d words", session.channels, session.stream_words));
+  end
+endtask
+
+// One word per tick at every divider: no tick held, 2 cycles beyond the warm-up
+task automatic test_topup_throughput();
+  longint request_cycle;
+  word_t  word;
+  max_cycles = 6_000_000;
+  for (int unsigned divider = 0; divider < 4; divider++) begin
+    for (int unsigned from_store = 0; from_store < 2; from_store++) begin
+      amb_session_cfg session = topup_cfg(2, 2, divider, CHANNEL_LIMIT, from_store);
+      prepare_session(session);
+      start_session(SRC_APB, request_cycle);
+      if (from_store) while (sm_busy) apb.store_read(rng.below(STORE_WORDS), word);
+      finish_session(SRC_APB);
+      check_complete_session();
+      report_topup($sformatf("throughput d=%0d %s", session.shift_period(),
+                             from_store ? "store under APB reads" : "pins"));
+      if (checkers.measured_stalls() != 0 || session_stalls != 0) begin
+        tb_error($sformatf("%0d held cycles measured, STALLS %0d, at d=%0d from the %s", checkers.measured_stalls(),
+                           session_stalls, session.shift_period(), from_store ? "store" : "pins"));
+      end
+      foreach (checkers.overhead[i]) begin
+        if (checkers.overhead[i] != 2) begin
+          tb_error($sformatf("boundary %0d: %0d cycles beyond WARMUP*d, expected 2", i,
+                             checkers.overhead[i]));
+          break;
+        end
+      end
+    end
+  end
+endtask
+
+// Abort at random cycles, warm-up included
+task automatic test_topup_abort();
+  int unsigned sessions = 9;
+  void'($value$plusargs("SESSIONS=%d", sessions));
+  max_cycles = 400_000 * (sessions + 2);
+  tile.reset_latency_min = 1;
+  tile.reset_latency_max = 12;
+  for (int unsigned n = 0; n < sessions; n++) begin
+    amb_session_cfg session = topup_cfg(2, 2, rng.below(3), random_channels(), rng.chance(40));
+    session.sig_unload = rng.chance(50);
+    topup_abort_once(session, n % 3);
+  end
+
+  // Words requested or buffered before the aborts are gone
+  clear_results();
+  run_session(topup_cfg(2, 2, 0, CHANNEL_LIMIT, 0));
+  run_session(base_cfg(1, 2));
+endtask
+
+// Phase 0 aborts in shift, 1 in the warm-up of a later load, 2 in the warm-up of load 0
+task automatic topup_abort_once(amb_session_cfg session, int unsigned phase);
+  longint      request_cycle;
+  longint      abort_cycle;
+  longint      idle_cycle;
+  source_e     abort_source = pick_source();
+  source_e     start_source = pick_source();
+  int unsigned warm = session.warmup() * session.shift_period();
+  int          target_load;
+  bit          posted;
+  string       where;
+  prepare_session(session);
+  start_session(start_source, request_cycle);
+  case (phase)
+    0: begin
+      target_load = rng.range(0, session.patterns());
+      wait_load(target_load, rng.below(session.length));
+      wait_cycles(rng.below(session.window() + 4));
+      where = $sformatf("load %0d tick %0d", sb_load, sb_index);
+    end
+    1: begin
+      target_load = rng.range(0, session.patterns() - 2);
+      wait_load(target_load, session.length - 1);
+      wait_cycles(session.shift_period() + session.window() + 2 + rng.below(warm));
+      where = $sformatf("warm-up of load %0d", target_load + 1);
+      if (sb_load != target_load) where = $sformatf("load %0d (warm-up missed)", sb_load);
+    end
+    default: begin
+      while (!scan_en && sm_busy) @(negedge clk);
+      wait_cycles(session.settle + 2 + rng.below(warm));
+      where = sb_ticks == 0 ? "warm-up of load 0" : "load 0 (warm-up missed)";
+    end
+  endcase
+  if (!sm_busy || !isolate) begin
+    tb_note("session already past the loop, abort skipped");
+    wait_result(session_limit(session), posted);
+    return;
+  end
+  abort_session(abort_source, abort_cycle);
+  wait_idle(200, idle_cycle);
+  if (idle_cycle - abort_cycle > 64) begin
+    tb_error($sformatf("idle %0d cycles after the abort request in the %s, limit 64",
+                       idle_cycle - abort_cycle, where));
+  end
+  if (|capture_en) tb_error("capture enable left asserted after the abort");
+  wait_result(100, posted);
+  tb_note($sformatf("[%s] abort from source %0d in the %s, idle after %0d cycles, %0d words requested",
+                    session.describe(), abort_source, where, idle_cycle - abort_cycle, tester.requested));
+  check_early_result(start_source);
+  expect_logged(ERR_ABORT, abort_source);
+  if (tile.reset_requests != 1) tb_error("the abort after isolation did not reset the tile");
+  wait_cycles(8);
+  if (chan_out_valid || chan_in_req) tb_error("channel outputs active after the aborted session");
+endtask
+
+// rst_ni alone in the warm-up or the shift of a top-up session
+task automatic test_topup_reset();
+  max_cycles = 4_000_000;
+  for (int unsigned n = 0; n < 4; n++) begin
+    amb_session_cfg session = topup_cfg(2, 2, rng.below(2), random_channels(), n >= 2);
+    int unsigned    warm = session.warmup() * session.shift_period();
+    longint         request_cycle;
+    prepare_session(session);
+    start_session(pick_source(), request_cycle);
+    if (n % 2 == 0) begin
+      wait_load(rng.range(0, session.patterns() - 2), session.length - 1);
+      wait_cycles(session.shift_period() + session.window() + 2 + rng.below(warm));
+    end else begin
+      wait_load(rng.range(0, session.patterns()), rng.below(session.length));
+    end
+    tb_note($sformatf("rst_ni in the %s after load %0d tick %0d", n % 2 == 0 ? "warm-up" : "shift",
+                      sb_load, sb_index));
+    reset_then_access(rng.range(1, 5), n % 2);
+    check_after_reset(session);
+    wait_cycles(20);
+    if (chan_in_req || chan_out_valid) tb_error("channel outputs active after rst_ni");
+  end
+  run_session(topup_cfg(2, 2, 0, CHANNEL_LIMIT, 0));
+  run_session(topup_cfg(2, 2, 1, CHANNEL_LIMIT, 1));
+endtask
+
+// rst_ni pulses shorter than a cycle that span no rising edge, in top-up and BIST sessions
+task automatic test_reset_short_pulse();
+  max_cycles = 2_000_000;
+  for (int unsigned n = 0; n < 4; n++) begin
+    amb_session_cfg session = n % 2 ? keyon_cfg(2, 3, 0) : topup_cfg(2, 2, 0, random_channels(), 0);
+    longint         request_cycle;
+    prepare_session(session);
+    start_session(pick_source(), request_cycle);
+    wait_load(rng.range(0, session.patterns()), rng.below(session.length));
+    @(posedge clk);
+    #(rng.range(2, CLOCK_PS / 2 - 4));
+    rst_n = 1'b0;
+    run_model.reset();
+    gold_model.reset();
+    sb_active = 0;
+    checkers.window_checks = 0;
+    checkers.quiet_from = -1;
+    tester.disarm();
+    @(negedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    tb_note($sformatf("rst_ni pulse inside cycle %0d, after load %0d tick %0d", cycle - 1, sb_load,
+                      sb_index));
+    check_after_reset(session);
+  end
+  run_session(topup_cfg(2, 2, 0, CHANNEL_LIMIT, 0));
+endtask
+
+// Reset released together with the setup phase of an APB access
+task automatic reset_then_access(int unsigned cycles, bit write);
+  int unsigned waits = 0;
+  bit [31:0]   value;
+  #(reset_phase());
+  rst_n = 1'b0;
+  run_model.reset();
+  gold_model.reset();
+  sb_active = 0;
+  checkers.window_checks = 0;
+  checkers.quiet_from = -1;
+  tester.disarm();
+  apb.idle();
+  @(posedge clk);
+  repeat (cycles) @(negedge clk);
+  rst_n           <= 1'b1;
+  apb_bus.psel    <= 1'b1;
+  apb_bus.penable <= 1'b0;
+  apb_bus.pwrite  <= write;
+  apb_bus.paddr   <= write ? REG_LENGTH : REG_ID;
+  apb_bus.pwdata  <= 32'd37;
+  apb_bus.pstrb   <= write ? 4'b1111 : 4'b0000;
+  @(negedge clk);
+  apb_bus.penable <= 1'b1;
+  forever begin
+    #1;
+    if (apb_bus.pready || waits > 20) break;
+    waits++;
+    @(negedge clk);
+  end
+  value = apb_bus.prdata;
+  if (!apb_bus.pready || apb_bus.pslverr || waits != 1) begin
+    tb_error($sformatf("first access after rst_ni: ready %0b error %0b after %0d wait states",
+                       apb_bus.pready, apb_bus.pslverr, waits));
+  end
+  @(negedge clk);
+  apb.idle();
+  if (write) begin
+    run_model.reg_write(REG_LENGTH, 32'd37);
+    gold_model.reg_write(REG_LENGTH, 32'd37);
+    apb.read_ok(REG_LENGTH, value);
+    if (value != 37) tb_error($sformatf("LENGTH %0d after a write in the first cycle after rst_ni", value));
+    apb.write_ok(REG_LENGTH, 32'd16);
+  end else if (value != ID_VALUE) begin
+    tb_error($sformatf("ID %08h read in the first cycle after rst_ni", value));
+  end
+endtask
+
+// A BIST session right after a top-up session matches from its first bit
+task automatic test_bist_after_topup();
+  max_cycles = 4_000_000;
+  for (int unsigned n = 0; n < 2; n++) begin
+    run_session(topup_cfg(2, 2, n, random_channels(), n));
+    run_session(keyon_cfg(2, 2, n));
+  end
+endtask
+
+// Interval signatures on the channels in BIST and top-up sessions
 task automatic test_sig_unload();
-  max_cycles = 1_000_000;
+  max_cycles = 2_000_000;
   for (int unsigned n = 0; n < 2; n++) begin
     amb_session_cfg session = keyon_cfg(INTERVALS < 3 ? INTERVALS : 3, 2, n);
     session.sig_unload  = 1;
     session.dump_enable = n;
     run_session(session);
-    tb_note($sformatf("%0d signature words on chan_out_o", sig_words_seen.size()));
+    tb_note($sformatf("BIST: %0d signature words on chan_out_o, held %0d", sig_words_seen.size(),
+                      checkers.held_cycles));
+  end
+  for (int unsigned n = 0; n < 2; n++) begin
+    amb_session_cfg session = topup_cfg(INTERVALS < 3 ? INTERVALS : 3, 2, n, random_channels(), n);
+    session.sig_unload = 1;
+    run_session(session);
+    tb_note($sformatf("top-up: %0d signature words on chan_out_o, held %0d", sig_words_seen.size(),
+                      checkers.held_cycles));
+  end
+endtask
+
+// Cycles of one pattern in which chan_out_o carries no slice
+function automatic int unsigned free_cycles(amb_session_cfg session);
+  int unsigned cycles = (session.warmup() + session.length) * session.shift_period() +
+                        session.window() + 2;
+  return session.topup ? cycles - session.length : cycles;
+endfunction
+
+// Intervals of one pattern with long signatures: the queue fills and holds ticks
+task automatic test_sig_unload_full();
+  int unsigned sessions = 4;
+  void'($value$plusargs("SESSIONS=%d", sessions));
+  max_cycles = 1_000_000 * sessions;
+  for (int unsigned n = 0; n < sessions; n++) begin
+    amb_session_cfg session;
+    int unsigned    intervals = INTERVALS < 8 ? INTERVALS : 8;
+    if (n % 4 < 2) begin
+      session = base_cfg(intervals, 1);
+      session.divider = 2'(n % 4);
+    end else begin
+      session = topup_cfg(intervals, 1, 0, random_channels(), n % 4 == 3);
+    end
+    session.sig_unload  = 1;
+    session.dump_enable = n % 2;
+    run_session(session);
+    tb_note($sformatf("%s d=%0d: %0d signature words of %0d each, %0d cycles free of slices per pattern, %0d held cycles, STALLS %0d",
+                      session.topup ? "top-up" : "BIST", session.shift_period(),
+                      sig_words_seen.size(), SIG_WORDS, free_cycles(session), checkers.held_cycles,
+                      session_stalls));
+
+    // With fewer free cycles per interval than words the queue must fill
+    if (SIG_WORDS > free_cycles(session) && checkers.held_cycles == 0) begin
+      tb_error("the signature queue never held a tick back");
+    end
   end
 endtask
 
@@ -1363,7 +1822,16 @@ task automatic run_test(string name);
     "toggle_hold":        test_toggle_hold();
     "tdr":                test_tdr();
     "topup":              test_topup();
+    "topup_cubes":        test_topup_cubes();
+    "topup_store_pins":   test_topup_store_pins();
+    "topup_starve":       test_topup_starve();
+    "topup_throughput":   test_topup_throughput();
+    "topup_abort":        test_topup_abort();
+    "topup_reset":        test_topup_reset();
+    "reset_short_pulse":  test_reset_short_pulse();
+    "bist_after_topup":   test_bist_after_topup();
     "sig_unload":         test_sig_unload();
+    "sig_unload_full":    test_sig_unload_full();
     "register_readback":  test_register_readback();
     "idle_commands":      test_idle_commands();
     "start_same_cycle":   test_start_same_cycle();
@@ -1371,6 +1839,7 @@ task automatic run_test(string name);
     "ctrl_multi":         test_ctrl_multi();
     "abort_at_post":      test_abort_at_post();
     "overhead_worst":     test_overhead_worst();
+    "diag", "diag_good", "diag_stream": run_diag_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,256 @@
+# ============================================================================
+# session.py : BIST session stimuli from the reference model
+# ============================================================================
+
+import ctypes
+
+import numpy as np
+
+# Default build besides the CUT dimensions
+PRPG_W = 64
+MISR_W = 64
+CHANNELS = 8
+SEEDS = 64
+INTERVALS = 64
+STORE_WORDS = 512
+
+# ============================================================================
+# Registers and model interface
+# ============================================================================
+
+MODE = 0x080
+LENGTH = 0x084
+CAPTURE = 0x088
+SHAPE = 0x08C
+HOLD = 0x090
+PATTERNS = 0x094
+RESEED = 0x098
+SEED_BASE = 0x0B0
+GOLD_BASE = 0x0B4
+DUMP_BASE = 0x0B8
+SMASK_BASE = 0x0BC
+PMASK_BASE = 0x0C0
+STREAM_BASE = 0x0C8
+PROGRAMMING = list(range(0x080, 0x0AC, 4)) + list(range(0x0B0, 0x0D0, 4)) + \
+    list(range(0x100, 0x110, 4))
+
+MODE_PLAIN = 1 << 1
+MODE_STATIC_MASK = 1 << 8
+MODE_DUMP = 1 << 10
+
+# Settle 2, dead 1, gap 1
+CAPTURE_WORD = 0x112
+
+INFO_LOAD = 0
+INFO_OBSERVE = 3
+INFO_FIELDS = 11
+
+OK = 1
+END = 0
+
+CHAIN_WORDS = 32
+WIDE_WORDS = 4
+
+
+class Model:
+    """ctypes binding of libamb_model.so for one build."""
+
+    def __init__(self, path, stitching):
+        self.lib = ctypes.CDLL(path)
+        self.chains = stitching.chains
+        self.handle = self.lib.amb_model_new(
+            stitching.chains, stitching.max_len, PRPG_W, MISR_W, stitching.groups, CHANNELS,
+            SEEDS, INTERVALS, STORE_WORDS)
+        if self.handle < 0:
+            raise RuntimeError('reference model refused the default build')
+        for group, first in enumerate(stitching.group_first()):
+            if self.lib.amb_model_set_group_first(self.handle, group, first) != 0:
+                raise RuntimeError(f'reference model refused group {group}')
+        self.lib.amb_model_reg_read.restype = ctypes.c_uint32
+        self.scan_in = (ctypes.c_uint32 * CHAIN_WORDS)()
+        self.shift_en = (ctypes.c_uint32 * CHAIN_WORDS)()
+        self.slice = (ctypes.c_uint32 * CHAIN_WORDS)()
+        self.info = (ctypes.c_int * INFO_FIELDS)()
+        self.wide = (ctypes.c_uint32 * WIDE_WORDS)()
+
+    def start(self, session, goldens=()):
+        self.lib.amb_model_reset(self.handle)
+        for address, value in session.registers():
+            if self.lib.amb_model_reg_write(self.handle, address, ctypes.c_uint32(value)) != 0:
+                raise RuntimeError(f'register {address:#x} refused')
+        for word, value in session.store(goldens):
+            self.lib.amb_model_store_write(self.handle, word, ctypes.c_uint32(value & 0xFFFFFFFF),
+                                           ctypes.c_uint32(value >> 32))
+        if self.lib.amb_model_session_start(self.handle) != 0:
+            check = self.lib.amb_model_config_check(self.handle)
+            raise RuntimeError(f'session {session.name} fails configuration check {check}')
+
+    def registers(self):
+        return [(address, self.lib.amb_model_reg_read(self.handle, address))
+                for address in PROGRAMMING]
+
+    def next_tick(self):
+        """(load, observe, scan_in, shift_en) of the next tick, or None at the end."""
+        status = self.lib.amb_model_next_tick(self.handle, self.scan_in, self.shift_en, self.info)
+        if status == END:
+            return None
+        if status != OK:
+            raise RuntimeError(f'next_tick returned {status}')
+        return (self.info[INFO_LOAD], bool(self.info[INFO_OBSERVE]),
+                self.chain_bits(self.scan_in), self.chain_bits(self.shift_en))
+
+    def observe(self, scan_out):
+        packed = np.packbits(scan_out, bitorder='little')
+        words = np.zeros(4 * CHAIN_WORDS, dtype=np.uint8)
+        words[:len(packed)] = packed
+        pointer = words.ctypes.data_as(ctypes.POINTER(ctypes.c_uint32))
+        if self.lib.amb_model_observe(self.handle, pointer, None) != OK:
+            raise RuntimeError('observe refused')
+        self.lib.amb_model_last_slice(self.handle, self.slice)
+        return self.chain_bits(self.slice)
+
+    def chain_bits(self, words):
+        raw = np.frombuffer(words, dtype=np.uint32).view(np.uint8)
+        return np.unpackbits(raw, bitorder='little', count=self.chains).astype(bool)
+
+    def signature(self, interval):
+        if self.lib.amb_model_signature(self.handle, interval, self.wide) != 0:
+            raise RuntimeError(f'no signature for interval {interval}')
+        return sum(int(self.wide[w]) << (32 * w) for w in range(MISR_W // 32))
+
+    def golden_match(self, interval):
+        return self.lib.amb_model_golden_match(self.handle, interval)
+
+    def fail_interval(self):
+        return self.lib.amb_model_fail_interval(self.handle)
+
+
+# ============================================================================
+# Session programming
+# ============================================================================
+
+
+class Session:
+    """Register and store image of one BIST session, laid out as the top-level
+    testbench lays out its regions. Capture is one simultaneous pulse."""
+
+    def __init__(self, name, stitching, patterns, interval_length, plain=False, k=1, hold=0,
+                 stride=1, seed_count=16, reseed_period=256, seed=1):
+        self.name = name
+        self.stitching = stitching
+        self.patterns = patterns
+        self.interval_length = interval_length
+        self.intervals = patterns // interval_length
+        self.length = max(16, stitching.longest)
+        self.mode = MODE_STATIC_MASK | MODE_DUMP | ((1 << stitching.groups) - 1) << 16
+        if plain:
+            self.mode |= MODE_PLAIN
+        self.shape = sum(k << (3 * g) for g in range(stitching.groups))
+        self.hold = stride << 16 | hold
+        self.reseed = seed_count << 16 | reseed_period
+        rng = np.random.default_rng(seed)
+        self.seeds = [int.from_bytes(rng.bytes(PRPG_W // 8), 'little') or 1
+                      for _ in range(seed_count)]
+
+        mask_words = (stitching.chains + 63) // 64
+        self.seed_base = 0
+        self.gold_base = self.seed_base + seed_count * (PRPG_W // 64)
+        self.dump_base = self.gold_base + self.intervals * (MISR_W // 64)
+        self.smask_base = self.dump_base + self.intervals * (MISR_W // 64)
+        self.pmask_base = self.smask_base + mask_words
+        self.static_mask = [0] * mask_words
+        for chain in np.flatnonzero(stitching.x_chain):
+            self.static_mask[chain // 64] |= 1 << (chain % 64)
+
+    def registers(self):
+        return [(MODE, self.mode), (LENGTH, self.length), (CAPTURE, CAPTURE_WORD),
+                (SHAPE, self.shape), (HOLD, self.hold),
+                (PATTERNS, self.intervals << 16 | self.interval_length), (RESEED, self.reseed),
+                (SEED_BASE, self.seed_base), (GOLD_BASE, self.gold_base),
+                (DUMP_BASE, self.dump_base), (SMASK_BASE, self.smask_base),
+                (PMASK_BASE, self.pmask_base), (STREAM_BASE, self.pmask_base)]
+
+    def store(self, goldens=()):
+        words = [(self.seed_base + j, seed) for j, seed in enumerate(self.seeds)]
+        words += [(self.gold_base + k, golden) for k, golden in enumerate(goldens)]
+        words += [(self.smask_base + w, mask) for w, mask in enumerate(self.static_mask)]
+        return words
+
+
+# ============================================================================
+# Stimuli and unloads
+# ============================================================================
+
+
+class Stimuli:
+    """Ticks of one session, split by load, with the model's drop vector."""
+
+    def __init__(self, model, session):
+        model.start(session)
+        ones = np.ones(model.chains, dtype=bool)
+        loads, scan_in, shift_en, observed = [], [], [], []
+        while (tick := model.next_tick()) is not None:
+            load, observe, tick_in, tick_shift = tick
+            loads.append(load)
+            scan_in.append(tick_in)
+            shift_en.append(tick_shift)
+            observed.append(model.observe(ones) if observe else np.zeros(model.chains, bool))
+        loads = np.array(loads)
+        if loads[-1] != session.patterns:
+            raise RuntimeError(f'session {session.name} ended at load {loads[-1]}')
+        starts = np.searchsorted(loads, np.arange(session.patterns + 2))
+        self.ticks = [slice(starts[p], starts[p + 1]) for p in range(session.patterns + 1)]
+        self.scan_in = np.array(scan_in)
+        self.shift_en = np.array(shift_en)
+        self.observed = np.array(observed)
+        self.session = session
+        self.stitching = session.stitching
+        self.per_flop()
+
+    def shift_order(self, load):
+        """Tick of every chain's m-th shift in row m, and shift counts."""
+        shift = self.shift_en[self.ticks[load]]
+        order = np.argsort(~shift, axis=0, kind='stable')
+        return order, shift.sum(axis=0)
+
+    def per_flop(self):
+        """Stimulus, reload and observation of every flop by load: value[p, f]
+        and loaded[p, f] give the load's scan-in value, seen[p, f] marks the
+        flop's previous content as observed during load p."""
+        st = self.stitching
+        loads = len(self.ticks)
+        self.value = np.zeros((loads, st.flops), dtype=bool)
+        self.loaded = np.zeros((loads, st.flops), dtype=bool)
+        self.seen = np.zeros((loads, st.flops), dtype=bool)
+        cells = st.cell_flop >= 0
+        chain_index = np.nonzero(cells)[0]
+        cell_index = np.nonzero(cells)[1]
+        flop = st.cell_flop[cells]
+        for p in range(loads):
+            order, count = self.shift_order(p)
+            if np.any((count > 0) & (count < st.length)):
+                raise RuntimeError(f'load {p} shifts a chain by less than its length')
+            shifting = count[chain_index] > 0
+            rank = np.maximum(count[chain_index] - 1 - cell_index, 0)
+            in_ticks = order[rank, chain_index] + self.ticks[p].start
+            out_ticks = order[st.length[chain_index] - 1 - cell_index, chain_index] + \
+                self.ticks[p].start
+            self.loaded[p, flop] = shifting
+            self.value[p, flop] = shifting & self.scan_in[in_ticks, chain_index]
+            self.seen[p, flop] = shifting & self.observed[out_ticks, chain_index]
+
+    def unload(self, load, content, unknown):
+        """scan_out and X flags of every tick of a load, from the flop
+        contents before it."""
+        st = self.stitching
+        order, _ = self.shift_order(load)
+        shift = self.shift_en[self.ticks[load]]
+        scan_in = self.scan_in[self.ticks[load]]
+        done = np.cumsum(shift, axis=0) - shift
+        cell = st.length[None, :] - 1 - done
+        chains = np.arange(st.chains)[None, :].repeat(len(shift), axis=0)
+        flop = st.cell_flop[chains, np.maximum(cell, 0)]
+        through = scan_in[order[np.maximum(-1 - cell, 0), chains], chains]
+        value = np.where(cell >= 0, content[flop], through)
+        x = np.where(cell >= 0, unknown[flop], False)
+        return value, x

@@ -8,9 +8,9 @@ start of the simulation. Every case is reproduced with
 
 | Test | Build | Seed | Cycle | Expected | Seen |
 |------|-------|------|-------|----------|------|
-| topup | small | 25 | 239 | `scan_in_o` of load 0 tick 0 from the decompressor (model bits, first difference at chain 0) | all zero |
-| topup | default | 26 | 262 | as above | all zero |
-| sig_unload | default | 34 | 669 | with MODE.SIG_UNLOAD, 8 words per interval with `chan_sig_o` high (24 for 3 intervals) | none |
+| reset_short_pulse | default | 55 | 390 | an `rst_ni` pulse inside one cycle that spans no rising edge resets the block like any other, because `rst_ni` is asynchronous, and no assertion fires | the register file's assertion `locked_program_stable` fails at the first rising edge after the pulse and stops the simulation, comparing the reset programming registers with their values from before the pulse (seeds 56 and 57 fail the same way) |
+
+Other tests hold `rst_ni` low across at least one rising edge.
 
 The testbench drives the TAP at TCK = `clk_i`/10. The state inputs change
 one clock after a TCK rising edge, so Capture-DR always spans a falling edge
