@@ -32,7 +32,7 @@ in the design and the test or run that covers it.
      - The drop vector is applied as ``scan_out_i`` is sampled, the
        compactors and the MISR advance on a valid tag, an interval-end tag
        marks the snapshot, and the pipeline drains after the final unload.
-     - top-level tests ``mask_every_pattern`` (masks on every pattern, stride 1, every scan-in bit and signature checked) and ``fault_last_slice``; top-up ``chan_out_o`` not yet covered
+     - top-level tests ``mask_every_pattern`` (masks on every pattern, stride 1, every scan-in bit and signature checked) and ``fault_last_slice``; top-up ``chan_out_o`` checked for every slice and signature word in ``topup``, ``topup_cubes`` and ``sig_unload_full``
    * - R2
      - ``scan_in_o`` kept the previous session's value where the shaper gate
        was 0 on the first ticks, so periodic sessions failed their goldens.
@@ -63,14 +63,14 @@ in the design and the test or run that covers it.
      - high
      - Two store banks read together, the stream ranked above seed and mask
        reads, and ticks withheld while the stream buffer is empty.
-     - top-level test ``overhead_worst`` at 1,024 chains, 128-bit ring and MISR, ``L = 16``, masks and reseeds on every pattern with APB reading the store; top-up stream not yet covered
+     - top-level test ``overhead_worst`` at 1,024 chains, 128-bit ring and MISR, ``L = 16``, masks and reseeds on every pattern with APB reading the store; top-up from the store under APB traffic in ``topup_starve`` and ``topup_throughput`` (every care bit checked in ``topup_cubes``)
    * - R6
      - At ``PRPG_W = 24`` with 16 channels, dense cubes exceed the ring's
        rank and a third of them fail to encode.
      - high
      - The active channel count is programmable and limited to
        ``PRPG_W - 16`` by the configuration check.
-     - model self-test encoding run, failing (known issue); the decompressor is not built
+     - model self-test encoding runs at the channel limit of each build (PRPG_W 24 and 128, CHANNELS 1 and 16), and the configuration check in ``config_errors``
    * - R7
      - Distinct or disjoint taps do not make the ``k`` control outputs
        independent, so the gate probability at ``k = 4`` could be 1/8.
@@ -136,7 +136,7 @@ the plan as written, and the design was changed where it held.
      - medium
      - ``chan_in_req_o`` leads every sampled word, warm-up included, by two
        cycles, and ``chan_out_valid_o`` marks output words.
-     - not yet covered (top-up not built)
+     - top-level tests ``topup`` and ``topup_abort`` (tester model driven only from ``chan_in_req_o``, warm-up words included) and ``sig_unload``
    * - C4
      - The tap search had no separation rule, so two chains could carry the
        same data one tick apart.
@@ -158,3 +158,108 @@ the plan as written, and the design was changed where it held.
      - A refused start pulses ``sm_refused_o`` and is logged, the running
        session's result is untouched, and the result carries its source.
      - top-level test ``start_busy``
+
+3 Top-up review
+===============
+
+The top-up decompressor, its injectors and the signature unload changed
+the architecture after the first landing, so their design was reviewed
+again before their RTL, by a reviewer who had no part in it and was given
+the requirements, the specification and the design note. The first row
+comes from the reference model's encoding runs, the others from the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R11
+     - With channel ``ch`` injecting at cell ``floor(ch*PRPG_W/CHANNELS)``,
+       the channels above the phase shifter's tap span merged into one bit
+       per tick, and no cube at 80% fill encoded. Moving every injector
+       inside the span was not enough either, because the data outputs
+       read only cells 0 to ``m`` and their three-cell equations are too
+       sparse (at most 6 of 100 cubes).
+     - high
+     - In a top-up session the scan-in bit is the top-up data bit of
+       section 9.2 (data, two control outputs and two upper cells), the
+       injectors are spread over the visible span by bit reversal, and
+       ``WARMUP = ceil(V/C)``. The BIST taps are unchanged.
+     - model self-test encoding runs (section 9.8 builds), top-level test ``topup_cubes``
+   * - T1
+     - A top-up session with ``HOLD > 0`` was a split load at load 0 and
+       the final unload, so it consumed ``L`` more words than the pins
+       were asked for and hung.
+     - high
+     - Split loads exist in BIST sessions only. HOLD is checked but not
+       used in a top-up session.
+     - top-level test ``rand_cfg`` (random top-up sessions keep a random ``HOLD``, mostly above zero)
+   * - T2
+     - With 16 channels and 8 chains the tap span holds 15 cells, so 16
+       distinct injectors cannot fit.
+     - medium
+     - The injectors lie in the visible span ``V``, which holds at least
+       23 cells in every build, and an elaboration check in ``amb_prpg``
+       rejects repeated cells.
+     - ``make lint`` builds ``chains_min`` and ``channels_max``, model self-test
+   * - T3
+     - Two store-word entries left no margin at ``C = 16`` and ``d = 1``,
+       so a registered arbiter or a lost slot stalled every load.
+     - medium
+     - Three store words are read ahead of the channel buffer.
+     - top-level tests ``topup_throughput`` and ``topup_starve`` (store stream at ``d = 1`` with APB reading the store)
+   * - T4
+     - Signature words could still be leaving when the tile reset started,
+       and a tile-reset timeout posted a result with words queued.
+     - medium
+     - The last word leaves before ``test_mode_o`` falls.
+     - top-level tests ``sig_unload`` and ``sig_unload_full``
+   * - T5
+     - In a BIST session the words waited for cycles without a slice
+       valid that BIST sessions never put out, and slices could leak to
+       ``chan_out_o``.
+     - medium
+     - Slices are forwarded in top-up sessions only, and BIST words leave
+       in consecutive cycles.
+     - top-level test ``sig_unload`` at ``d = 1``, ``amb_misr`` unit test
+   * - T6
+     - An abort just after an interval-end tick left the signature queue's
+       pending count at one, which throttled or hung the next session.
+     - medium
+     - Abort, session start and ``rst_ni`` clear the queue and the count,
+       and an assertion checks the count is zero when idle.
+     - ``amb_misr`` unit test, top-level test ``topup_abort``
+   * - T7
+     - A stream region overlapping the dump region made the channel words
+       depend on prefetch timing.
+     - medium
+     - Configuration check 17 refuses the overlap.
+     - top-level test ``config_errors``
+   * - T8
+     - ``chan_in_req_o`` leaves a flop, so it could not fall in the cycle
+       after an abort request.
+     - low
+     - It is low from the second cycle after the request, as the scan
+       enables are.
+     - top-level test ``topup_abort``
+   * - T9
+     - A stream read waiting for its grant at an abort could neither be
+       withdrawn nor used.
+     - low
+     - The read completes and its data is dropped. No new read is
+       requested.
+     - ``amb_decomp`` unit test, top-level test ``topup_abort``
+
+The review also listed readings of the specification that two engineers
+could implement differently. Each was settled in the specification: the
+first tick of a top-up load is its first warm-up tick (section 9.1), every
+late cycle counts once in STALLS (section 9.4), signature words use all
+``CHANNELS`` bits (section 9.6), a fully dropped slice is still a slice
+(section 9.5), requests never run more than 8 words ahead of consumption
+(section 9.3), the configuration checks apply in both kinds of session
+(section 9.1), and signatures in the pipeline at an abort are compared and
+dumped but not sent (section 9.7).

@@ -1271,7 +1271,8 @@ set, registered.
 14 Reset
 ========
 
-``rst_ni`` returns every output to zero (``test_mode_o``, ``isolate_o``,
+``rst_ni`` must stay low across at least one rising edge of ``clk_i``, which
+a reset synchronizer guarantees. It returns every output to zero (``test_mode_o``, ``isolate_o``,
 ``scan_en_o``, every enable, every request) and clears every control state,
 the registers and the error log. The store keeps its contents. While
 ``rst_ni`` is low ``pready_o`` is low, so no APB transfer completes, and the
