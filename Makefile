@@ -7,7 +7,7 @@ BUILD_DIR ?= $(ROOT)/build
 PYTHON    ?= python3
 export BUILD_DIR
 
-PIP_PACKAGES := galois==0.4.12 kyupy==0.0.5
+PIP_PACKAGES := galois==0.4.12 kyupy==0.0.5 numba==0.68.1
 
 .PHONY: all setup lint elab test mutants ci synth pnr clean
 

@@ -814,8 +814,8 @@ responses enter the MISR as in a BIST session and also leave on
 9.2 Injectors and top-up data
 -----------------------------
 
-In a top-up session every cell that feeds a scan input is visible to the
-solver within one tick of its injection. The data outputs of section 5.2
+A top-up session needs every injected bit to reach the scan inputs soon
+after its injection, in equations dense enough to solve. The data outputs of section 5.2
 read only cells 0 to ``M``, and above ``M`` the ring is a delay line, so a
 top-up session takes its scan-in data from a wider set of taps. With
 

@@ -66,7 +66,7 @@ run and reported as `KNOWN` without failing the run.
 | `make mutants` | the one-line RTL mutants of `dv/mutants/mutants.tsv`, each against its unit test |
 
 `make setup` installs the Python packages that the checks import (galois
-0.4.12 and kyupy 0.0.5, pinned). Outside CI, `make tb-long` runs the long
+0.4.12, kyupy 0.0.5 and numba 0.68.1, pinned). Outside CI, `make tb-long` runs the long
 top-level tests, `make fault-coverage` the whole stuck-at fault list at
 4,096 patterns and `make diag` every fault of the diagnosis table.
 `make synth`, `make synth-timing` and `make pnr` run the OpenROAD flow on
@@ -87,16 +87,23 @@ that measured it.
 | Per-pattern overhead, top-up | WARMUP x d plus the BIST figure | WARMUP x d + 2 cycles at every boundary, d = 1, 2, 4, 8, from the pins and from the store with APB reading it, no tick held back | `make test`, test `topup_throughput` (default and wide builds) |
 | Scan-input toggle probability, k = 1 to 4 | within 5% of 0.5 x 2^-k | 0.24988, 0.12494, 0.06249, 0.03117 | `make test`, test `toggle_k` |
 | Scan-cell toggles, k = 1, 20% non-shift, 1,024 patterns | at most 60% of plain | 53.8% (held fraction 0.195, response toggle rate 0.480) | `make test`, test `toggle_hold` |
-| Stuck-at coverage, k = 1 with 20% non-shift against plain, 4,096 patterns | within 1.0 point | whole list of 188,142 faults: 98.88% against 98.79% (+0.09 points), about 40 minutes on one core | `make fault-coverage` |
+| Stuck-at coverage, k = 1 with 20% non-shift against plain, 4,096 patterns | within 1.0 point | whole list of 188,142 faults (stuck-at 0 and 1 on every stem and fanout branch): 98.88% against 98.79% (+0.09 points) | `make fault-coverage` |
+| Stuck-at coverage at k = 2, 3 and 4, 20% non-shift, 4,096 patterns | reported | 98.83%, 98.73% and 98.81% over the whole list; the five modes take about 100 minutes on one core | `make fault-coverage` |
 | Same, sampled in CI | within 1.0 point | 10,000 faults drawn on seed 1: 98.73% against 98.65% (+0.08 points) | `make test` (`make fault-coverage-ci`) |
 | kyupy and SystemVerilog CUT models agree | equal responses over 64 patterns | 264,556 and 261,276 known scan-out bits agree (k = 1 and plain), X flags equal | `make test` (`make fault-coverage-ci`) |
 | Diagnosis: dumped signatures against the C model | at least 98% of detected faults | 200 of 200 detected faults match (100%), failing interval and fail map as predicted, 8 of 8 undetected faults pass | `make diag` (gate-level CUT with the faulty net forced) |
 | Same, sampled in CI | at least 98% | every tenth fault of the table and every undetected fault | `make test` (`make diag-ci`) |
 | Top-up encoding, 80% care-bit fill | at least 95% of cubes | 97 to 100 of 100 cubes at each of 8 builds, among them the default build, PRPG_W 24 and 128, CHANNELS 1 and 16 at their channel limits, and CHAINS 8 and 1,024 | `make model-selftest` |
 | Encoded cubes loaded through the RTL | every care bit correct | every solved cube loaded from the pins and from the store with all care bits correct at `scan_in_o` | `make test`, test `topup_cubes` (small, default and wide builds) |
-| Abort to idle | at most 64 cycles | checked by a top-level assertion in every test; worst ABORT_WORST | `make test`, checker `amb_abort_check` |
+| Abort to idle | at most 64 cycles | checked by a top-level assertion in every test; worst 23 cycles over the 26 aborts of the fast suite that meet the bound's preconditions (TDR aborts are not seen at the ports) | `make test`, checker `amb_abort_check` |
 | 320 MHz on ASAP7, full-size build, before placement | no negative slack | worst setup slack +1,791 ps at the slow corner, every unit above +1,790 ps; 88,109 cells and 32 macros, 24,093 um2 | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
 | 320 MHz on ASAP7, default build | no negative slack at the slow and fast corners | after global route: worst setup slack +1,280 ps at the slow corner, hold met at both corners; 28,173 cells and four macros after synthesis | `make pnr` (detailed routing not completed, see known issues) |
+
+The coverage and diagnosis sessions use L = 16, a single simultaneous
+capture pulse, the X chains statically masked and, for k > 0, HOLD = 51
+with stride 7. The coverage sessions run 64 intervals of 64 patterns with
+16 seeds, and the diagnosis session 256 patterns in 8 intervals with the
+dump enabled.
 
 The full-size build has more than 40,000 cells, so its layout runs at
 reduced sizes (the default build) or unit by unit. A hierarchical synthesis
