@@ -300,12 +300,41 @@ task automatic test_abort_double_pulse();
   end
 endtask
 
+// Abort after isolation, with the checks every such abort must meet. No
+// abort is made when the session has already left the loop.
+task automatic abort_checked(amb_session_cfg session, source_e start_source,
+                             source_e abort_source, string where, output longint latency,
+                             output bit aborted);
+  longint abort_cycle;
+  longint idle_cycle;
+  bit     posted;
+  aborted = 0;
+  latency = 0;
+  if (!sm_busy || !isolate) begin
+    tb_note("session already past the loop, abort skipped");
+    wait_result(session_limit(session), posted);
+    return;
+  end
+  abort_session(abort_source, abort_cycle);
+  wait_idle(200, idle_cycle);
+  latency = idle_cycle - abort_cycle;
+  if (latency > 64) begin
+    tb_error($sformatf("idle %0d cycles after the abort request in the %s, limit 64", latency,
+                       where));
+  end
+  if (|capture_en) tb_error("capture enable left asserted after the abort");
+  wait_result(100, posted);
+  check_early_result(start_source);
+  expect_logged(ERR_ABORT, abort_source);
+  if (tile.reset_requests != 1) tb_error("the abort after isolation did not reset the tile");
+  aborted = 1;
+endtask
+
 task automatic abort_in_loop(amb_session_cfg session, source_e abort_source, bit at_pulse);
   longint      request_cycle;
-  longint      abort_cycle;
-  longint      idle_cycle;
+  longint      latency;
   source_e     start_source = pick_source();
-  bit          posted;
+  bit          aborted;
   int          target_load;
 
   tile.reset_latency_min = 1;
@@ -319,23 +348,12 @@ task automatic abort_in_loop(amb_session_cfg session, source_e abort_source, bit
   end else begin
     wait_cycles(rng.below(session.window() + 4));
   end
-  if (!sm_busy || !isolate) begin
-    tb_note("session already past the loop, abort skipped");
-    wait_result(session_limit(session), posted);
-    return;
+  abort_checked(session, start_source, abort_source, $sformatf("load %0d", sb_load), latency,
+                aborted);
+  if (aborted) begin
+    tb_note($sformatf("abort from source %0d at load %0d, idle after %0d cycles", abort_source,
+                      sb_load, latency));
   end
-  abort_session(abort_source, abort_cycle);
-  wait_idle(200, idle_cycle);
-  if (idle_cycle - abort_cycle > 64) begin
-    tb_error($sformatf("idle %0d cycles after the abort request, limit 64", idle_cycle - abort_cycle));
-  end
-  if (|capture_en) tb_error("capture enable left asserted after the abort");
-  wait_result(100, posted);
-  tb_note($sformatf("abort from source %0d at load %0d, idle after %0d cycles", abort_source,
-                    sb_load, idle_cycle - abort_cycle));
-  check_early_result(start_source);
-  expect_logged(ERR_ABORT, abort_source);
-  if (tile.reset_requests != 1) tb_error("the abort after isolation did not reset the tile");
 endtask
 
 // Abort in the final unload: incomplete, never pass
@@ -1278,13 +1296,12 @@ endtask
 // Phase 0 aborts in shift, 1 in the warm-up of a later load, 2 in the warm-up of load 0
 task automatic topup_abort_once(amb_session_cfg session, int unsigned phase);
   longint      request_cycle;
-  longint      abort_cycle;
-  longint      idle_cycle;
+  longint      latency;
   source_e     abort_source = pick_source();
   source_e     start_source = pick_source();
   int unsigned warm = session.warmup() * session.shift_period();
   int          target_load;
-  bit          posted;
+  bit          aborted;
   string       where;
   prepare_session(session);
   start_session(start_source, request_cycle);
@@ -1308,24 +1325,10 @@ task automatic topup_abort_once(amb_session_cfg session, int unsigned phase);
       where = sb_ticks == 0 ? "warm-up of load 0" : "load 0 (warm-up missed)";
     end
   endcase
-  if (!sm_busy || !isolate) begin
-    tb_note("session already past the loop, abort skipped");
-    wait_result(session_limit(session), posted);
-    return;
-  end
-  abort_session(abort_source, abort_cycle);
-  wait_idle(200, idle_cycle);
-  if (idle_cycle - abort_cycle > 64) begin
-    tb_error($sformatf("idle %0d cycles after the abort request in the %s, limit 64",
-                       idle_cycle - abort_cycle, where));
-  end
-  if (|capture_en) tb_error("capture enable left asserted after the abort");
-  wait_result(100, posted);
+  abort_checked(session, start_source, abort_source, where, latency, aborted);
+  if (!aborted) return;
   tb_note($sformatf("[%s] abort from source %0d in the %s, idle after %0d cycles, %0d words requested",
-                    session.describe(), abort_source, where, idle_cycle - abort_cycle, tester.requested));
-  check_early_result(start_source);
-  expect_logged(ERR_ABORT, abort_source);
-  if (tile.reset_requests != 1) tb_error("the abort after isolation did not reset the tile");
+                    session.describe(), abort_source, where, latency, tester.requested));
   wait_cycles(8);
   if (chan_out_valid || chan_in_req) tb_error("channel outputs active after the aborted session");
 endtask
