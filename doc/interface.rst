@@ -981,6 +981,9 @@ start until the sequencer is idle again. A write while locked ends with
 PSLVERR and leaves the register unchanged. CTRL, IRQ_STATUS and IRQ_ENABLE
 stay writable.
 
+ID holds the device code ``0x414D42`` and the release as a major and a
+minor revision. This release is 1.0.
+
 11.1 Map
 --------
 
@@ -997,8 +1000,8 @@ The register map is listed below.
    * - 0x000
      - ID
      - RO
-     - 31:0 identifier
-     - 0x414D4201
+     - 3:0 minor revision, 7:4 major revision, 31:8 device
+     - 0x414D4210
    * - 0x004
      - BUILD0
      - RO

@@ -67,7 +67,7 @@
  * Reset values
  * ============================================================================ */
 
-#define AMB_ID_VALUE               0x414D4201u
+#define AMB_ID_VALUE               0x414D4210u
 #define AMB_LENGTH_RESET           0x00000010u
 #define AMB_CAPTURE_RESET          0x00000112u
 #define AMB_SHAPE_RESET            0x00249249u
@@ -84,6 +84,13 @@
 /* ============================================================================
  * Build registers
  * ============================================================================ */
+
+#define AMB_ID_MINOR_SHIFT             0u
+#define AMB_ID_MINOR_MASK              0x0000000Fu
+#define AMB_ID_MAJOR_SHIFT             4u
+#define AMB_ID_MAJOR_MASK              0x000000F0u
+#define AMB_ID_DEVICE_SHIFT            8u
+#define AMB_ID_DEVICE_MASK             0xFFFFFF00u
 
 #define AMB_BUILD0_CHAINS_SHIFT        0u
 #define AMB_BUILD0_CHAINS_MASK         0x0000FFFFu

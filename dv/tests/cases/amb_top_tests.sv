@@ -734,7 +734,7 @@ task automatic test_reset_mid_apb();
     // First access right after the release
     wait (rst_n);
     apb.read_ok(REG_ID, value);
-    if (value != ID_VALUE) tb_error($sformatf("ID %08h in the first access after reset", value));
+    if (value != SPEC_ID) tb_error($sformatf("ID %08h in the first access after reset", value));
     apb.read_ok(REG_LENGTH, value);
     if (value != 16) tb_error($sformatf("LENGTH %0d, the write in reset took effect", value));
     apb.write_ok(REG_LENGTH, 32'd33);
@@ -994,7 +994,7 @@ task automatic test_tdr();
   longint    update_cycle;
   max_cycles = 1_000_000;
   tdr_read(REG_ID, value, error);
-  if (value != ID_VALUE || error) tb_error($sformatf("TDR read of ID gave %08h error %0b", value, error));
+  if (value != SPEC_ID || error) tb_error($sformatf("TDR read of ID gave %08h error %0b", value, error));
   tdr_write(REG_LENGTH, 32'd48, update_cycle);
   apb.read_ok(REG_LENGTH, value);
   if (value != 48) tb_error($sformatf("LENGTH %0d after a TDR write", value));
@@ -1430,7 +1430,7 @@ task automatic reset_then_access(int unsigned cycles, bit write);
     apb.read_ok(REG_LENGTH, value);
     if (value != 37) tb_error($sformatf("LENGTH %0d after a write in the first cycle after rst_ni", value));
     apb.write_ok(REG_LENGTH, 32'd16);
-  end else if (value != ID_VALUE) begin
+  end else if (value != SPEC_ID) begin
     tb_error($sformatf("ID %08h read in the first cycle after rst_ni", value));
   end
 endtask
@@ -1587,7 +1587,7 @@ task automatic test_register_readback();
     tb_error($sformatf("BUILD2 %08h", value));
   end
   apb.read_ok(REG_ID, value);
-  if (value != ID_VALUE) tb_error($sformatf("ID %08h", value));
+  if (value != SPEC_ID) tb_error($sformatf("ID %08h", value));
   for (int unsigned round = 0; round < 4; round++) begin
     foreach (registers[i]) begin
       written = round == 0 ? 32'hFFFF_FFFF : round == 1 ? 32'h0 : 32'(rng.next());
