@@ -9,7 +9,7 @@ export BUILD_DIR
 
 PIP_PACKAGES := galois==0.4.12 kyupy==0.0.5 numba==0.68.1
 
-.PHONY: all setup lint elab test mutants ci synth pnr clean
+.PHONY: all setup lint elab test mutants ci synth pnr clean format
 
 all: ci
 
@@ -38,6 +38,23 @@ mutants:
 
 ci:
 	bash scripts/ci.sh
+
+# ============================================================================
+# Formatting
+# ============================================================================
+
+# The package is left out because Verible does not align its localparams
+FORMAT_FLAGS := --indentation_spaces=2 \
+                --port_declarations_indentation=indent --formal_parameters_indentation=indent \
+                --named_parameter_indentation=indent --named_port_indentation=indent \
+                --port_declarations_alignment=align --module_net_variable_alignment=align \
+                --assignment_statement_alignment=align --formal_parameters_alignment=align \
+                --named_parameter_alignment=align --named_port_alignment=align \
+                --struct_union_members_alignment=align --case_items_alignment=align \
+                --enum_assignment_statement_alignment=align
+
+format:
+	verible-verilog-format $(FORMAT_FLAGS) --inplace $(filter-out rtl/amb_pkg.sv,$(wildcard rtl/*.sv))
 
 # ============================================================================
 # Tables

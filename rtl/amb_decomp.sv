@@ -66,8 +66,8 @@ module amb_decomp
   logic [ STORE_AW-1:0] last_addr_q;
 
   // Everything is held empty outside the pattern loop and after an abort
-  assign flush = !run_i || abort_i;
-  assign pins_on = cfg_i.topup && !cfg_i.stream_from_store;
+  assign flush    = !run_i || abort_i;
+  assign pins_on  = cfg_i.topup && !cfg_i.stream_from_store;
   assign store_on = cfg_i.topup && cfg_i.stream_from_store;
 
   always_comb begin
@@ -152,7 +152,7 @@ module amb_decomp
   logic                                pop;
   logic                                landing;
 
-  assign pop = tick_i.tick && cfg_i.topup;
+  assign pop         = tick_i.tick && cfg_i.topup;
   assign write_index = INDEX_BITS'(pop ? count_q - 1'b1 : count_q);
 
   always_comb begin

@@ -7,22 +7,22 @@
 module amb_hold
   import amb_pkg::*;
 #(
-    parameter int unsigned CHAINS = 256
+  parameter int unsigned CHAINS = 256
 ) (
-    input  logic                   clk_i,
-    // Reset also gates the assertions, which Verilator takes for a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
-    input  logic                   rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
-    // Shared structs, of which only some fields are read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                   cfg_i,
-    input  load_ctl_t              load_ctl_i,
-    input  tick_t                  tick_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   abort_i,
-    input  logic      [CHAINS-1:0] unload_mask_i,
-    output logic      [CHAINS-1:0] chain_shift_en_o
+  input  logic                   clk_i,
+  // Reset also gates the assertions, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                   rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // Shared structs, of which only some fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  cfg_t                   cfg_i,
+  input  load_ctl_t              load_ctl_i,
+  input  tick_t                  tick_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                   abort_i,
+  input  logic      [CHAINS-1:0] unload_mask_i,
+  output logic      [CHAINS-1:0] chain_shift_en_o
 );
 
   if (CHAINS < 8 || CHAINS > MAX_CHAINS) begin : g_bad_chains
@@ -103,7 +103,7 @@ module amb_hold
     logic [HIGHS_ALL-1:0] high_above;
     logic [HIGHS_ALL-1:0] high_from;
     logic [HIGHS_ALL-1:0] low_from;
-    logic [CHAINS-1:0]    above;
+    logic [   CHAINS-1:0] above;
 
     high_above = thermometer(position[POS_W-1:LOW_W], HIGH_W, 1'b1);
     high_from  = thermometer(position[POS_W-1:LOW_W], HIGH_W, 1'b0);
@@ -291,28 +291,28 @@ module amb_hold
     end
   end
 
-  `AMB_ASSERT(EveryChainShiftedWithinChainsLoads,
+  `AMB_ASSERT(every_chain_shifted_within_chains_loads,
               (session_q && (cfg_i.topup || hold_valid)) |-> !starved)
   `AMB_ASSERT(
-      MaskedChainNeverHeld,
+      masked_chain_never_held,
       (port_tick_q && load_sel_q != SHIFT_OUTER) |-> ((unload_mask_i & ~chain_shift_en_o) == '0))
   `AMB_ASSERT(
-      SplitPassWithinBudget,
+      split_pass_within_budget,
       (port_tick_q && load_sel_q == SHIFT_OUTER && hold_valid) |-> (shift_count <= shift_budget))
-  `AMB_ASSERT(NoEnableOutsideTick, !port_tick_q |-> (chain_shift_en_o == '0))
-  `AMB_ASSERT(NoEnableAfterAbort, $past(abort_i) |-> (chain_shift_en_o == '0))
-  `AMB_ASSERT(NextBlockSettledAtSwap, swap |-> (since_move_q >= 2'd2))
-  `AMB_ASSERT(SwapRotatesByStride,
+  `AMB_ASSERT(no_enable_outside_tick, !port_tick_q |-> (chain_shift_en_o == '0))
+  `AMB_ASSERT(no_enable_after_abort, $past(abort_i) |-> (chain_shift_en_o == '0))
+  `AMB_ASSERT(next_block_settled_at_swap, swap |-> (since_move_q >= 2'd2))
+  `AMB_ASSERT(swap_rotates_by_stride,
               (session_q && hold_valid && !cfg_i.topup && swap) |-> (csr_d == rotated_check))
-  `AMB_ASSERT(RotationKeepsHoldCount,
+  `AMB_ASSERT(rotation_keeps_hold_count,
               (session_q && hold_valid && !cfg_i.topup && load_ctl_i.load_start) |-> ($countones
               (csr_q) == 32'(cfg_i.hold)))
-  `AMB_ASSERT_KNOWN(ShiftEnKnown, chain_shift_en_o)
+  `AMB_ASSERT_KNOWN(shift_en_known, chain_shift_en_o)
 
-  `AMB_COVER(InnerPassTick, port_tick_q && load_sel_q == SHIFT_OUTER && $past(tick_i.inner_pass))
-  `AMB_COVER(MaskedChainInsideCsr,
+  `AMB_COVER(inner_pass_tick, port_tick_q && load_sel_q == SHIFT_OUTER && $past(tick_i.inner_pass))
+  `AMB_COVER(masked_chain_inside_csr,
              port_tick_q && load_sel_q == SHIFT_HOLD && (unload_mask_i & csr_q) != '0)
-  `AMB_COVER(RotationSwap, swap && cfg_i.hold != '0)
+  `AMB_COVER(rotation_swap, swap && cfg_i.hold != '0)
 `endif
 
 endmodule

@@ -3,15 +3,15 @@
 // ============================================================================
 
 module amb_hs4 (
-    input  logic clk_i,
-    /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
-    input  logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
-    input  logic need_i,
-    input  logic ack_i,
-    output logic req_o,
-    output logic acked_o,
-    output logic idle_o
+  input  logic clk_i,
+  /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
+  input  logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic need_i,
+  input  logic ack_i,
+  output logic req_o,
+  output logic acked_o,
+  output logic idle_o
 );
 
   `include "amb_assert.svh"
@@ -90,15 +90,15 @@ module amb_hs4 (
   // Assertions
   // ==========================================================================
 
-  `AMB_ASSERT(Hs4ReqMatchesState, req_q == ((state_q == HS_REQ) || (state_q == HS_HELD)))
-  `AMB_ASSERT(Hs4ReqHeldUntilAck, (state_q == HS_REQ && !ack_i) |=> req_q)
-  `AMB_ASSERT(Hs4ReqFallsAfterAck, (req_q && !req_d) |-> (state_q == HS_HELD || ack_i))
-  `AMB_ASSERT(Hs4ReqRisesAfterAckLow, (!req_q && req_d) |-> (state_q == HS_IDLE && !ack_i))
-  `AMB_ASSERT_KNOWN(Hs4ReqKnown, req_o)
-  `AMB_ASSERT_KNOWN(Hs4IdleKnown, idle_o)
+  `AMB_ASSERT(hs4_req_matches_state, req_q == ((state_q == HS_REQ) || (state_q == HS_HELD)))
+  `AMB_ASSERT(hs4_req_held_until_ack, (state_q == HS_REQ && !ack_i) |=> req_q)
+  `AMB_ASSERT(hs4_req_falls_after_ack, (req_q && !req_d) |-> (state_q == HS_HELD || ack_i))
+  `AMB_ASSERT(hs4_req_rises_after_ack_low, (!req_q && req_d) |-> (state_q == HS_IDLE && !ack_i))
+  `AMB_ASSERT_KNOWN(hs4_req_known, req_o)
+  `AMB_ASSERT_KNOWN(hs4_idle_known, idle_o)
 
-  `AMB_COVER(Hs4Withdrawn, state_q == HS_REQ && !need_i && ack_i)
-  `AMB_COVER(Hs4AckDroppedWhileHeld, state_q == HS_HELD && !ack_i)
-  `AMB_COVER(Hs4StaleAck, state_q == HS_IDLE && ack_i)
+  `AMB_COVER(hs4_withdrawn, state_q == HS_REQ && !need_i && ack_i)
+  `AMB_COVER(hs4_ack_dropped_while_held, state_q == HS_HELD && !ack_i)
+  `AMB_COVER(hs4_stale_ack, state_q == HS_IDLE && ack_i)
 
 endmodule

@@ -7,30 +7,30 @@
 module amb_mask_fetch
   import amb_pkg::*;
 #(
-    parameter int unsigned MAX_WORDS = 17,
-    parameter int unsigned OFFSET_W  = $clog2(MAX_WORDS + 1)
+  parameter int unsigned MAX_WORDS = 17,
+  parameter int unsigned OFFSET_W  = $clog2(MAX_WORDS + 1)
 ) (
-    input logic clk_i,
-    // Reset also gates the assertions, which Verilator takes for a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  // Reset also gates the assertions, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    // Range request
-    input  logic                start_i,
-    input  logic [STORE_AW-1:0] base_i,
-    input  logic [OFFSET_W-1:0] count_i,
-    input  logic                flush_i,
-    output logic                busy_o,
+  // Range request
+  input  logic                start_i,
+  input  logic [STORE_AW-1:0] base_i,
+  input  logic [OFFSET_W-1:0] count_i,
+  input  logic                flush_i,
+  output logic                busy_o,
 
-    // Store port
-    output bank_req_t mem_req_o,
-    input  bank_rsp_t mem_rsp_i,
+  // Store port
+  output bank_req_t mem_req_o,
+  input  bank_rsp_t mem_rsp_i,
 
-    // Returned words, one per bank and cycle
-    output logic [BANKS-1:0]               word_valid_o,
-    output logic [BANKS-1:0][OFFSET_W-1:0] word_offset_o,
-    output logic [BANKS-1:0][STORE_DW-1:0] word_data_o
+  // Returned words, one per bank and cycle
+  output logic [BANKS-1:0]               word_valid_o,
+  output logic [BANKS-1:0][OFFSET_W-1:0] word_offset_o,
+  output logic [BANKS-1:0][STORE_DW-1:0] word_data_o
 );
 
   if (MAX_WORDS < 1 || MAX_WORDS >= (1 << OFFSET_W)) begin : g_bad_words
@@ -70,12 +70,12 @@ module amb_mask_fetch
   logic                                         launch;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign pending[b] = left_q[b] != '0;
-    assign granted[b] = pending[b] && mem_rsp_i[b].gnt;
+    assign pending[b]         = left_q[b] != '0;
+    assign granted[b]         = pending[b] && mem_rsp_i[b].gnt;
 
     assign mem_req_o[b].valid = pending[b];
     assign mem_req_o[b].write = 1'b0;
-    assign mem_req_o[b].addr = addr_q[b];
+    assign mem_req_o[b].addr  = addr_q[b];
     assign mem_req_o[b].wdata = '0;
   end
 
@@ -172,21 +172,21 @@ module amb_mask_fetch
   // ==========================================================================
 
   for (genvar b = 0; b < BANKS; b++) begin : g_check
-    `AMB_ASSERT(RequestHeldUntilGrant,
+    `AMB_ASSERT(request_held_until_grant,
                 (mem_req_o[b].valid && !mem_rsp_i[b].gnt) |=> (mem_req_o[b].valid && $stable(
                     mem_req_o[b].addr
                 )))
-    `AMB_ASSERT(ReadDataWhenExpected, mem_rsp_i[b].rvalid == inflight_q[b][LAT-1])
-    `AMB_ASSERT(GrantOnlyWhenRequested, mem_rsp_i[b].gnt |-> mem_req_o[b].valid)
-    `AMB_ASSERT(DiscardOnlyLastWord, discard_q[b] |-> (left_q[b] <= OFFSET_W'(1)))
-    `AMB_ASSERT_KNOWN(RequestKnown, mem_req_o[b].valid)
+    `AMB_ASSERT(read_data_when_expected, mem_rsp_i[b].rvalid == inflight_q[b][LAT-1])
+    `AMB_ASSERT(grant_only_when_requested, mem_rsp_i[b].gnt |-> mem_req_o[b].valid)
+    `AMB_ASSERT(discard_only_last_word, discard_q[b] |-> (left_q[b] <= OFFSET_W'(1)))
+    `AMB_ASSERT_KNOWN(request_known, mem_req_o[b].valid)
   end
 
-  `AMB_ASSERT(StartOnlyWhenIdle, start_i |-> (!busy_o && !flush_i))
-  `AMB_ASSERT(CountNonZero, start_i |-> (count_i != '0))
+  `AMB_ASSERT(start_only_when_idle, start_i |-> (!busy_o && !flush_i))
+  `AMB_ASSERT(count_non_zero, start_i |-> (count_i != '0))
 
-  `AMB_COVER(BothBanksGranted, granted == '1)
-  `AMB_COVER(FlushWithHeldRequest, flush_i && pending != '0 && granted != pending)
-  `AMB_COVER(FlushWithReadInFlight, flush_i && (inflight_q & keep_q) != '0)
+  `AMB_COVER(both_banks_granted, granted == '1)
+  `AMB_COVER(flush_with_held_request, flush_i && pending != '0 && granted != pending)
+  `AMB_COVER(flush_with_read_in_flight, flush_i && (inflight_q & keep_q) != '0)
 
 endmodule

@@ -162,7 +162,7 @@ module amb_mem
       `AMB_ASSERT(client_request_held,
                   client_req_i[c][b].valid && !client_gnt[c]
                   |=> client_req_i[c][b].valid && $stable(
-                    client_req_i[c][b]
+                      client_req_i[c][b]
                   ))
       `AMB_ASSERT(client_address_in_range,
                   client_req_i[c][b].valid |-> 32'(client_req_i[c][b].addr) < BANK_DEPTH)

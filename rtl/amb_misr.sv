@@ -7,40 +7,40 @@
 module amb_misr
   import amb_pkg::*;
 #(
-    parameter int unsigned MISR_W    = 64,
-    parameter int unsigned INTERVALS = 64,
-    parameter int unsigned CHANNELS  = 8
+  parameter int unsigned MISR_W    = 64,
+  parameter int unsigned INTERVALS = 64,
+  parameter int unsigned CHANNELS  = 8
 ) (
-    input  logic                       clk_i,
-    // Reset also gates the assertions, which Verilator takes for a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
-    input  logic                       rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
-    // Shared structs, of which only some fields are read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                       cfg_i,
-    input  load_ctl_t                  load_ctl_i,
-    input  tick_t                      tick_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       abort_i,
-    input  logic        [  MISR_W-1:0] comp_i,
-    input  logic                       comp_valid_i,
-    input  logic                       comp_interval_end_i,
-    input  logic        [CHANNELS-1:0] chan_comp_i,
-    input  logic                       chan_comp_valid_i,
-    output bank_req_t                  gold_req_o,
-    input  bank_rsp_t                  gold_rsp_i,
-    output bank_req_t                  dump_req_o,
-    // A write port sees only its grants
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  bank_rsp_t                  dump_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output sig_report_t                sig_report_o,
-    output logic                       sig_room_o,
-    output logic        [CHANNELS-1:0] chan_out_o,
-    output logic                       chan_out_valid_o,
-    output logic                       chan_sig_o,
-    output logic                       idle_o
+  input  logic                       clk_i,
+  // Reset also gates the assertions, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                       rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // Shared structs, of which only some fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  cfg_t                       cfg_i,
+  input  load_ctl_t                  load_ctl_i,
+  input  tick_t                      tick_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                       abort_i,
+  input  logic        [  MISR_W-1:0] comp_i,
+  input  logic                       comp_valid_i,
+  input  logic                       comp_interval_end_i,
+  input  logic        [CHANNELS-1:0] chan_comp_i,
+  input  logic                       chan_comp_valid_i,
+  output bank_req_t                  gold_req_o,
+  input  bank_rsp_t                  gold_rsp_i,
+  output bank_req_t                  dump_req_o,
+  // A write port sees only its grants
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  bank_rsp_t                  dump_rsp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output sig_report_t                sig_report_o,
+  output logic                       sig_room_o,
+  output logic        [CHANNELS-1:0] chan_out_o,
+  output logic                       chan_out_valid_o,
+  output logic                       chan_sig_o,
+  output logic                       idle_o
 );
 
   if (MISR_W < 16 || MISR_W > MAX_MISR_W) begin : g_bad_misr
@@ -458,53 +458,53 @@ module amb_misr
   // ==========================================================================
 
   for (genvar b = 0; b < BANKS; b++) begin : g_check
-    `AMB_ASSERT(GoldHeldUntilGrant,
+    `AMB_ASSERT(gold_held_until_grant,
                 (gold_req_o[b].valid && !gold_rsp_i[b].gnt) |=> (gold_req_o[b].valid && $stable(
                     gold_req_o[b].addr
                 )))
-    `AMB_ASSERT(DumpHeldUntilGrant,
+    `AMB_ASSERT(dump_held_until_grant,
                 (dump_req_o[b].valid && !dump_rsp_i[b].gnt) |=> (dump_req_o[b].valid && $stable(
                     dump_req_o[b].addr
                 ) && $stable(
                     dump_req_o[b].wdata
                 )))
-    `AMB_ASSERT(GoldDataWhenExpected, gold_rsp_i[b].rvalid == inflight_q[b][LAT-1])
-    `AMB_ASSERT(DumpNeverReturnsData, !dump_rsp_i[b].rvalid)
-    `AMB_ASSERT(GoldGrantOnlyWhenRequested, gold_rsp_i[b].gnt |-> gold_req_o[b].valid)
-    `AMB_ASSERT(DumpGrantOnlyWhenRequested, dump_rsp_i[b].gnt |-> dump_req_o[b].valid)
+    `AMB_ASSERT(gold_data_when_expected, gold_rsp_i[b].rvalid == inflight_q[b][LAT-1])
+    `AMB_ASSERT(dump_never_returns_data, !dump_rsp_i[b].rvalid)
+    `AMB_ASSERT(gold_grant_only_when_requested, gold_rsp_i[b].gnt |-> gold_req_o[b].valid)
+    `AMB_ASSERT(dump_grant_only_when_requested, dump_rsp_i[b].gnt |-> dump_req_o[b].valid)
   end
 
-  `AMB_ASSERT(SignatureNotOverwritten, capture |-> (!sig_valid_q && dump_pend_q == '0))
+  `AMB_ASSERT(signature_not_overwritten, capture |-> (!sig_valid_q && dump_pend_q == '0))
   `AMB_ASSERT(
-      GoldenRequestNotOverwritten,
+      golden_request_not_overwritten,
       (load_ctl_i.load_start && load_ctl_i.interval_end && !load_ctl_i.session_start) |-> !want_q)
-  `AMB_ASSERT(GoldenMatchesSignature, compare |-> (gold_interval_q == sig_interval_q))
-  `AMB_ASSERT(IntervalInRange, capture |-> (32'(sig_count_q) < INTERVALS))
-  `AMB_ASSERT_KNOWN(ReportValidKnown, sig_report_o.valid)
-  `AMB_ASSERT_KNOWN(IdleKnown, idle_o)
+  `AMB_ASSERT(golden_matches_signature, compare |-> (gold_interval_q == sig_interval_q))
+  `AMB_ASSERT(interval_in_range, capture |-> (32'(sig_count_q) < INTERVALS))
+  `AMB_ASSERT_KNOWN(report_valid_known, sig_report_o.valid)
+  `AMB_ASSERT_KNOWN(idle_known, idle_o)
 
   // Signature queue and channel output
-  `AMB_ASSERT(QueueNotWrittenWhenFull, take |-> !entry_valid_q[write_ptr_q])
-  `AMB_ASSERT(IntervalEndHasRoom, tick_end |-> room_q)
-  `AMB_ASSERT(NoWordFromEmptyQueue, chan_sig_o |-> $past(head_valid))
-  `AMB_ASSERT(SliceAndWordApart, !(slice && send))
-  `AMB_ASSERT(RoomNeverNegative, take |-> pending_q != '0)
-  `AMB_ASSERT(RoomBounded, (3'(entry_valid_q[0]) + 3'(entry_valid_q[1]) + 3'(pending_q)) <= 3'd2)
-  `AMB_ASSERT(WordIndexInRange, 32'(word_q) < UNLOAD_WORDS)
-  `AMB_ASSERT(QueueEmptyWhenStopped, stop_q |-> (entry_valid_q == '0 && pending_q == '0))
-  `AMB_ASSERT(ChannelQuietWhenInvalid, !chan_out_valid_o |-> (chan_out_o == '0 && !chan_sig_o))
-  `AMB_ASSERT(ChannelQuietAfterAbort, $past(abort_i) |-> !chan_out_valid_o)
-  `AMB_ASSERT_KNOWN(RoomKnown, sig_room_o)
-  `AMB_ASSERT_KNOWN(ChanValidKnown, chan_out_valid_o)
+  `AMB_ASSERT(queue_not_written_when_full, take |-> !entry_valid_q[write_ptr_q])
+  `AMB_ASSERT(interval_end_has_room, tick_end |-> room_q)
+  `AMB_ASSERT(no_word_from_empty_queue, chan_sig_o |-> $past(head_valid))
+  `AMB_ASSERT(slice_and_word_apart, !(slice && send))
+  `AMB_ASSERT(room_never_negative, take |-> pending_q != '0)
+  `AMB_ASSERT(room_bounded, (3'(entry_valid_q[0]) + 3'(entry_valid_q[1]) + 3'(pending_q)) <= 3'd2)
+  `AMB_ASSERT(word_index_in_range, 32'(word_q) < UNLOAD_WORDS)
+  `AMB_ASSERT(queue_empty_when_stopped, stop_q |-> (entry_valid_q == '0 && pending_q == '0))
+  `AMB_ASSERT(channel_quiet_when_invalid, !chan_out_valid_o |-> (chan_out_o == '0 && !chan_sig_o))
+  `AMB_ASSERT(channel_quiet_after_abort, $past(abort_i) |-> !chan_out_valid_o)
+  `AMB_ASSERT_KNOWN(room_known, sig_room_o)
+  `AMB_ASSERT_KNOWN(chan_valid_known, chan_out_valid_o)
 
-  `AMB_COVER(GoldenBeforeSignature, capture && gold_ready)
-  `AMB_COVER(GoldenAfterSignature, compare && !$past(gold_ready))
-  `AMB_COVER(GoldenRequestWaited, want_q && !launch && !load_ctl_i.session_start)
-  `AMB_COVER(DumpBackpressure, dump_pend_q != '0 && $past(dump_pend_q != '0))
-  `AMB_COVER(Mismatch, sig_report_o.valid && sig_report_o.fail)
-  `AMB_COVER(QueueFull, entry_valid_q == 2'b11)
-  `AMB_COVER(RoomLowAtIntervalEnd, !room_q && cfg_i.sig_unload)
-  `AMB_COVER(WordWaitsForSlice, head_valid && slice)
-  `AMB_COVER(AbortWithQueue, abort_i && entry_valid_q != '0)
+  `AMB_COVER(golden_before_signature, capture && gold_ready)
+  `AMB_COVER(golden_after_signature, compare && !$past(gold_ready))
+  `AMB_COVER(golden_request_waited, want_q && !launch && !load_ctl_i.session_start)
+  `AMB_COVER(dump_backpressure, dump_pend_q != '0 && $past(dump_pend_q != '0))
+  `AMB_COVER(mismatch, sig_report_o.valid && sig_report_o.fail)
+  `AMB_COVER(queue_full, entry_valid_q == 2'b11)
+  `AMB_COVER(room_low_at_interval_end, !room_q && cfg_i.sig_unload)
+  `AMB_COVER(word_waits_for_slice, head_valid && slice)
+  `AMB_COVER(abort_with_queue, abort_i && entry_valid_q != '0)
 
 endmodule

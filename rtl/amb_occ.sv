@@ -7,23 +7,23 @@
 module amb_occ
   import amb_pkg::*;
 #(
-    parameter int unsigned GROUPS = 8
+  parameter int unsigned GROUPS = 8
 ) (
-    input  logic              clk_i,
-    // Reset also gates the assertions, which Verilator takes for a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
-    input  logic              rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
-    // Shared structs, of which only some fields are read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t              cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              scan_on_i,
-    input  logic              occ_start_i,
-    input  logic              abort_i,
-    output logic              scan_en_o,
-    output logic [GROUPS-1:0] capture_en_o,
-    output logic              occ_done_o
+  input  logic              clk_i,
+  // Reset also gates the assertions, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic              rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // Shared structs, of which only some fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  cfg_t              cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic              scan_on_i,
+  input  logic              occ_start_i,
+  input  logic              abort_i,
+  output logic              scan_en_o,
+  output logic [GROUPS-1:0] capture_en_o,
+  output logic              occ_done_o
 );
 
   if (GROUPS < 1 || GROUPS > MAX_GROUPS) begin : g_bad_groups
@@ -249,15 +249,15 @@ module amb_occ
     end
   end
 
-  `AMB_ASSERT(CaptureOnlyAfterSettle,
+  `AMB_ASSERT(capture_only_after_settle,
               (capture_en_o != '0) |-> (!scan_en_o && scan_quiet_q >= QUIET_W'(cfg_i.settle)))
-  `AMB_ASSERT(OccDoneOncePerWindow, occ_done_o |-> (scan_en_o && !done_seen_q))
-  `AMB_ASSERT(OccStartWhenReady, (occ_start_i && scan_on_i && !abort_i) |-> scan_ready)
-  `AMB_ASSERT(QuietAfterAbort, $past(abort_i) |-> (!scan_en_o && capture_en_o == '0 && !occ_done_o))
-  `AMB_ASSERT(StaggeredGroupAlone, staggered_pulse |-> $onehot0(current_q))
-  `AMB_ASSERT_KNOWN(ScanEnKnown, scan_en_o)
-  `AMB_ASSERT_KNOWN(CaptureEnKnown, capture_en_o)
-  `AMB_ASSERT_KNOWN(OccDoneKnown, occ_done_o)
+  `AMB_ASSERT(occ_done_once_per_window, occ_done_o |-> (scan_en_o && !done_seen_q))
+  `AMB_ASSERT(occ_start_when_ready, (occ_start_i && scan_on_i && !abort_i) |-> scan_ready)
+  `AMB_ASSERT(quiet_after_abort, $past(abort_i) |-> (!scan_en_o && capture_en_o == '0 && !occ_done_o))
+  `AMB_ASSERT(staggered_group_alone, staggered_pulse |-> $onehot0(current_q))
+  `AMB_ASSERT_KNOWN(scan_en_known, scan_en_o)
+  `AMB_ASSERT_KNOWN(capture_en_known, capture_en_o)
+  `AMB_ASSERT_KNOWN(occ_done_known, occ_done_o)
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_pulse_check
     logic [1:0] run_q;
@@ -275,17 +275,17 @@ module amb_occ
       end
     end
 
-    `AMB_ASSERT(PulseNotLonger, capture_en_o[g] |-> (run_q < pulse_limit))
+    `AMB_ASSERT(pulse_not_longer, capture_en_o[g] |-> (run_q < pulse_limit))
     `AMB_ASSERT(
-        PulseNotShorter,
+        pulse_not_shorter,
         ($fell(capture_en_o[g]) && !$past(abort_i) && $past(scan_on_i)) |-> (run_q == pulse_limit))
-    `AMB_ASSERT(OnePulsePerWindow, $rose(capture_en_o[g]) |-> !pulsed_q)
-    `AMB_ASSERT(GroupEnabled, capture_en_o[g] |-> cfg_i.group_enable[g])
+    `AMB_ASSERT(one_pulse_per_window, $rose(capture_en_o[g]) |-> !pulsed_q)
+    `AMB_ASSERT(group_enabled, capture_en_o[g] |-> cfg_i.group_enable[g])
   end
 
-  `AMB_COVER(DoublePulseStaggered, cfg_i.double_pulse && cfg_i.stagger && step_q.state == OCC_GAP)
-  `AMB_COVER(AbortInsideDoublePulse, abort_i && first_of_two)
-  `AMB_COVER(WindowDone, occ_done_o && $past(step_q.state == OCC_SETTLE_ON))
+  `AMB_COVER(double_pulse_staggered, cfg_i.double_pulse && cfg_i.stagger && step_q.state == OCC_GAP)
+  `AMB_COVER(abort_inside_double_pulse, abort_i && first_of_two)
+  `AMB_COVER(window_done, occ_done_o && $past(step_q.state == OCC_SETTLE_ON))
 `endif
 
 endmodule

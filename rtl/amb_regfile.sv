@@ -271,7 +271,7 @@ module amb_regfile
   function automatic cfg_t write_program(cfg_t settings, kind_e kind, logic [1:0] index,
                                          logic [APB_DW-1:0] wdata, logic [BYTES-1:0] strb);
     logic [APB_DW-1:0] image = program_image(settings, kind, index);
-    cfg_t value = settings;
+    cfg_t              value = settings;
     for (int unsigned b = 0; b < BYTES; b++) begin
       if (strb[b]) image[8*b+:8] = wdata[8*b+:8];
     end
@@ -376,8 +376,8 @@ module amb_regfile
   function automatic logic [APB_DW-1:0] read_image(kind_e kind, logic [2:0] offset, cfg_t settings,
                                                    logic [IRQS-1:0] irq_enable);
     logic [APB_DW-1:0] image;
-    logic [2:0] entry = offset - REG_ERR_LOG0[4:2];
-    logic [2:0] map_word = offset - REG_FAIL_MAP0[4:2];
+    logic [       2:0] entry = offset - REG_ERR_LOG0[4:2];
+    logic [       2:0] map_word = offset - REG_FAIL_MAP0[4:2];
     case (kind)
       KIND_ID:            image = ID_VALUE;
       KIND_BUILD0:        image = BUILD0_VALUE;
@@ -449,7 +449,7 @@ module amb_regfile
     if (apb_accept) begin
       if (is_program(apb_kind_q)) begin
         program_apb =
-          write_program(program_q, apb_kind_q, apb_entry_i[1:0], apb_wdata_i, apb_strb_i);
+            write_program(program_q, apb_kind_q, apb_entry_i[1:0], apb_wdata_i, apb_strb_i);
       end
       if (apb_strb_i[0]) begin
         case (apb_kind_q)

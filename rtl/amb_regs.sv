@@ -217,11 +217,11 @@ module amb_regs
   logic                    apb_beyond;
   logic                    apb_store_error;
 
-  assign apb_take = apb_state_q == APB_IDLE && psel_i;
-  assign apb_beyond = beyond_store(paddr_i[APB_AW-2:WORD_LSB]);
+  assign apb_take        = apb_state_q == APB_IDLE && psel_i;
+  assign apb_beyond      = beyond_store(paddr_i[APB_AW-2:WORD_LSB]);
   assign apb_store_error = apb_beyond || (pwrite_i && (pstrb_i != '1 || busy_i));
-  assign apb_commit = apb_state_q == APB_ACCESS && !apb_window_q;
-  assign apb_store_want = apb_state_q == APB_STORE;
+  assign apb_commit      = apb_state_q == APB_ACCESS && !apb_window_q;
+  assign apb_store_want  = apb_state_q == APB_STORE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

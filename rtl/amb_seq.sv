@@ -5,71 +5,71 @@
 module amb_seq
   import amb_pkg::*;
 #(
-    parameter int unsigned CHAINS      = 256,
-    parameter int unsigned MAX_LEN     = 512,
-    parameter int unsigned PRPG_W      = 64,
-    parameter int unsigned MISR_W      = 64,
-    parameter int unsigned GROUPS      = 8,
-    parameter int unsigned CHANNELS    = 8,
-    parameter int unsigned SEEDS       = 64,
-    parameter int unsigned INTERVALS   = 64,
-    parameter int unsigned STORE_WORDS = 512
+  parameter int unsigned CHAINS      = 256,
+  parameter int unsigned MAX_LEN     = 512,
+  parameter int unsigned PRPG_W      = 64,
+  parameter int unsigned MISR_W      = 64,
+  parameter int unsigned GROUPS      = 8,
+  parameter int unsigned CHANNELS    = 8,
+  parameter int unsigned SEEDS       = 64,
+  parameter int unsigned INTERVALS   = 64,
+  parameter int unsigned STORE_WORDS = 512
 ) (
-    input logic clk_i,
-    /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    // Shadow configuration and commands
-    /* verilator lint_off UNUSEDSIGNAL */  // capture and shaper fields belong to other units
-    input cfg_t cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input cmd_t cmd_i,
+  // Shadow configuration and commands
+  /* verilator lint_off UNUSEDSIGNAL */  // capture and shaper fields belong to other units
+  input cfg_t cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input cmd_t cmd_i,
 
-    // PMU and tile handshakes, acknowledges already synchronized
-    output logic pwr_req_o,
-    input  logic pwr_grant_i,
-    output logic quiesce_req_o,
-    input  logic quiesce_ack_i,
-    output logic tile_reset_req_o,
-    input  logic tile_reset_ack_i,
-    output logic isolate_o,
-    output logic test_mode_o,
+  // PMU and tile handshakes, acknowledges already synchronized
+  output logic pwr_req_o,
+  input  logic pwr_grant_i,
+  output logic quiesce_req_o,
+  input  logic quiesce_ack_i,
+  output logic tile_reset_req_o,
+  input  logic tile_reset_ack_i,
+  output logic isolate_o,
+  output logic test_mode_o,
 
-    // Register file
-    output logic busy_o,
-    output logic shadow_load_o,
+  // Register file
+  output logic busy_o,
+  output logic shadow_load_o,
 
-    // Pattern loop
-    output load_ctl_t   load_ctl_o,
-    output tick_t       tick_o,
-    output logic        abort_o,
-    output logic        scan_on_o,
-    output logic        loop_run_o,
-    output logic        occ_start_o,
-    input  logic        occ_done_i,
-    input  logic        prpg_ready_i,
-    input  logic        xmask_ready_i,
-    input  logic        word_ready_i,
-    input  logic        sig_room_i,
-    input  logic        misr_idle_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // the interval number is for the status unit
-    input  sig_report_t sig_report_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+  // Pattern loop
+  output load_ctl_t   load_ctl_o,
+  output tick_t       tick_o,
+  output logic        abort_o,
+  output logic        scan_on_o,
+  output logic        loop_run_o,
+  output logic        occ_start_o,
+  input  logic        occ_done_i,
+  input  logic        prpg_ready_i,
+  input  logic        xmask_ready_i,
+  input  logic        word_ready_i,
+  input  logic        sig_room_i,
+  input  logic        misr_idle_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // the interval number is for the status unit
+  input  sig_report_t sig_report_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    // Status
-    output logic                         start_accepted_o,
-    output source_e                      start_source_o,
-    output logic                         refused_o,
-    output logic                         refused_sm_o,
-    output err_report_t                  err_report_o,
-    output result_post_t                 result_post_o,
-    output logic                         stall_o,
-    output logic                         halted_o,
-    output logic                         paused_o,
-    output seq_state_e                   state_o,
-    output logic         [PATTERN_W-1:0] pattern_o,
-    output logic         [  INDEX_W-1:0] interval_o
+  // Status
+  output logic                         start_accepted_o,
+  output source_e                      start_source_o,
+  output logic                         refused_o,
+  output logic                         refused_sm_o,
+  output err_report_t                  err_report_o,
+  output result_post_t                 result_post_o,
+  output logic                         stall_o,
+  output logic                         halted_o,
+  output logic                         paused_o,
+  output seq_state_e                   state_o,
+  output logic         [PATTERN_W-1:0] pattern_o,
+  output logic         [  INDEX_W-1:0] interval_o
 );
 
   `include "amb_assert.svh"
@@ -188,33 +188,33 @@ module amb_seq
                       !reset_acked;
 
   amb_hs4 u_pwr_hs (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .need_i (pwr_need),
-      .ack_i  (pwr_grant_i),
-      .req_o  (pwr_req_o),
-      .acked_o(pwr_acked),
-      .idle_o (pwr_idle)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .need_i (pwr_need),
+    .ack_i  (pwr_grant_i),
+    .req_o  (pwr_req_o),
+    .acked_o(pwr_acked),
+    .idle_o (pwr_idle)
   );
 
   amb_hs4 u_quiesce_hs (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .need_i (quiesce_need),
-      .ack_i  (quiesce_ack_i),
-      .req_o  (quiesce_req_o),
-      .acked_o(quiesce_acked),
-      .idle_o (quiesce_idle)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .need_i (quiesce_need),
+    .ack_i  (quiesce_ack_i),
+    .req_o  (quiesce_req_o),
+    .acked_o(quiesce_acked),
+    .idle_o (quiesce_idle)
   );
 
   amb_hs4 u_reset_hs (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .need_i (reset_need),
-      .ack_i  (tile_reset_ack_i),
-      .req_o  (tile_reset_req_o),
-      .acked_o(reset_acked),
-      .idle_o (reset_idle)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .need_i (reset_need),
+    .ack_i  (tile_reset_ack_i),
+    .req_o  (tile_reset_req_o),
+    .acked_o(reset_acked),
+    .idle_o (reset_idle)
   );
 
   // ==========================================================================
@@ -290,23 +290,23 @@ module amb_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seed_end_q <= '0;
-      gold_end_q <= '0;
-      dump_end_q <= '0;
-      smask_end_q <= '0;
-      pmask_end_q <= '0;
+      seed_end_q    <= '0;
+      gold_end_q    <= '0;
+      dump_end_q    <= '0;
+      smask_end_q   <= '0;
+      pmask_end_q   <= '0;
       pmask_words_q <= '0;
-      stream_end_q <= '0;
-      check_fail_q <= '0;
+      stream_end_q  <= '0;
+      check_fail_q  <= '0;
     end else begin
-      seed_end_q <= REGION_W'(cfg_i.seed_base) + REGION_W'(cfg_i.seed_count) * REGION_W'(SW);
-      gold_end_q <= REGION_W'(cfg_i.gold_base) + REGION_W'(cfg_i.intervals) * REGION_W'(MW);
-      dump_end_q <= REGION_W'(cfg_i.dump_base) + REGION_W'(cfg_i.intervals) * REGION_W'(MW);
-      smask_end_q <= REGION_W'(cfg_i.smask_base) + REGION_W'(CW);
+      seed_end_q    <= REGION_W'(cfg_i.seed_base) + REGION_W'(cfg_i.seed_count) * REGION_W'(SW);
+      gold_end_q    <= REGION_W'(cfg_i.gold_base) + REGION_W'(cfg_i.intervals) * REGION_W'(MW);
+      dump_end_q    <= REGION_W'(cfg_i.dump_base) + REGION_W'(cfg_i.intervals) * REGION_W'(MW);
+      smask_end_q   <= REGION_W'(cfg_i.smask_base) + REGION_W'(CW);
       pmask_words_q <= REGION_W'(cfg_i.pmask_count) * REGION_W'(CW + 1);
-      pmask_end_q <= REGION_W'(cfg_i.pmask_base) + pmask_words_q;
-      stream_end_q <= REGION_W'(cfg_i.stream_base) + REGION_W'(cfg_i.stream_words);
-      check_fail_q <= check_fail_d;
+      pmask_end_q   <= REGION_W'(cfg_i.pmask_base) + pmask_words_q;
+      stream_end_q  <= REGION_W'(cfg_i.stream_base) + REGION_W'(cfg_i.stream_words);
+      check_fail_q  <= check_fail_d;
     end
   end
 
@@ -789,25 +789,25 @@ module amb_seq
   // ==========================================================================
 
   amb_seq_loop #(
-      .CHAINS(CHAINS),
-      .PRPG_W(PRPG_W)
+    .CHAINS(CHAINS),
+    .PRPG_W(PRPG_W)
   ) u_loop (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .clear_i      (accept),
-      .begin_i      (begin_loop),
-      .run_i        (run),
-      .stop_i       (abort_q),
-      .prpg_ready_i (prpg_ready_i),
-      .xmask_ready_i(xmask_ready_i),
-      .word_ready_i (word_ready_i),
-      .sig_room_i   (sig_room_i),
-      .load_ctl_o   (load_ctl),
-      .tick_o       (tick),
-      .issued_o     (issued),
-      .slot_end_o   (slot_end),
-      .held_o       (tick_held)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .clear_i      (accept),
+    .begin_i      (begin_loop),
+    .run_i        (run),
+    .stop_i       (abort_q),
+    .prpg_ready_i (prpg_ready_i),
+    .xmask_ready_i(xmask_ready_i),
+    .word_ready_i (word_ready_i),
+    .sig_room_i   (sig_room_i),
+    .load_ctl_o   (load_ctl),
+    .tick_o       (tick),
+    .issued_o     (issued),
+    .slot_end_o   (slot_end),
+    .held_o       (tick_held)
   );
 
   // ==========================================================================
@@ -880,41 +880,41 @@ module amb_seq
                                        SEQ_PAUSE, SEQ_DRAIN, SEQ_TEST_OFF, SEQ_RESET_WAIT,
                                        SEQ_RESET_HALT, SEQ_RELEASE, SEQ_POST, SEQ_ABORT};
 
-  `AMB_ASSERT(SeqStateLegal, state_legal)
-  `AMB_ASSERT(SeqTestModeInIsolation, test_mode_o |-> isolate_o)
-  `AMB_ASSERT(SeqScanOnInTestMode, scan_on_o |-> test_mode_o)
-  `AMB_ASSERT(SeqIsolateHeldUntilResetAck, (isolate_q && !isolate_d) |-> reset_acked)
-  `AMB_ASSERT(SeqIsolateFallsAfterAckSeen, $fell(isolate_o) |-> reset_seen_q)
-  `AMB_ASSERT(SeqResetReqOnlyIsolated, tile_reset_req_o |-> isolate_o)
-  `AMB_ASSERT(SeqIsolateOnlyWithPower, $rose(isolate_o) |-> (pwr_req_o && quiesce_req_o))
-  `AMB_ASSERT(SeqPowerAfterHandshakesIdle, $rose(pwr_req_o) |-> $past(quiesce_idle && reset_idle))
-  `AMB_ASSERT(SeqAbortStopsTicks, abort_o |-> !tick_o.tick)
-  `AMB_ASSERT(SeqAbortStopsCapture, abort_o |-> !occ_start_o)
-  `AMB_ASSERT(SeqOnePostPerStart, result_post_o.valid |-> owed_q)
-  `AMB_ASSERT(SeqNoStartWhileOwed, accept |-> !owed_q)
-  `AMB_ASSERT(SeqIdleOnlyWhenPosted, (state_q == SEQ_IDLE) |-> !owed_q)
-  `AMB_ASSERT(SeqOneResultKind, result_post_o.valid |-> (result_post_o.result != RESULT_NONE))
-  `AMB_ASSERT(SeqPassNeverEarly,
+  `AMB_ASSERT(seq_state_legal, state_legal)
+  `AMB_ASSERT(seq_test_mode_in_isolation, test_mode_o |-> isolate_o)
+  `AMB_ASSERT(seq_scan_on_in_test_mode, scan_on_o |-> test_mode_o)
+  `AMB_ASSERT(seq_isolate_held_until_reset_ack, (isolate_q && !isolate_d) |-> reset_acked)
+  `AMB_ASSERT(seq_isolate_falls_after_ack_seen, $fell(isolate_o) |-> reset_seen_q)
+  `AMB_ASSERT(seq_reset_req_only_isolated, tile_reset_req_o |-> isolate_o)
+  `AMB_ASSERT(seq_isolate_only_with_power, $rose(isolate_o) |-> (pwr_req_o && quiesce_req_o))
+  `AMB_ASSERT(seq_power_after_handshakes_idle, $rose(pwr_req_o) |-> $past(quiesce_idle && reset_idle))
+  `AMB_ASSERT(seq_abort_stops_ticks, abort_o |-> !tick_o.tick)
+  `AMB_ASSERT(seq_abort_stops_capture, abort_o |-> !occ_start_o)
+  `AMB_ASSERT(seq_one_post_per_start, result_post_o.valid |-> owed_q)
+  `AMB_ASSERT(seq_no_start_while_owed, accept |-> !owed_q)
+  `AMB_ASSERT(seq_idle_only_when_posted, (state_q == SEQ_IDLE) |-> !owed_q)
+  `AMB_ASSERT(seq_one_result_kind, result_post_o.valid |-> (result_post_o.result != RESULT_NONE))
+  `AMB_ASSERT(seq_pass_never_early,
               (result_post_o.valid && result_post_o.result == RESULT_PASS) |-> !result_post_o.early)
-  `AMB_ASSERT(SeqErrorHeldNoOverflow, !(err_valid && refuse && held_q.valid))
-  `AMB_ASSERT(SeqTickOnlyInLoad, tick_o.tick |-> (state_q == SEQ_LOAD))
-  `AMB_ASSERT(SeqOccStartWithScanOn, occ_start_o |-> scan_on_o)
-  `AMB_ASSERT(SeqTickInLoopRun, tick_o.tick |-> loop_run_o)
-  `AMB_ASSERT(SeqStreamEmptyReserved,
+  `AMB_ASSERT(seq_error_held_no_overflow, !(err_valid && refuse && held_q.valid))
+  `AMB_ASSERT(seq_tick_only_in_load, tick_o.tick |-> (state_q == SEQ_LOAD))
+  `AMB_ASSERT(seq_occ_start_with_scan_on, occ_start_o |-> scan_on_o)
+  `AMB_ASSERT(seq_tick_in_loop_run, tick_o.tick |-> loop_run_o)
+  `AMB_ASSERT(seq_stream_empty_reserved,
               !(err_report_o.valid && err_report_o.code == ERR_STREAM_EMPTY))
-  `AMB_ASSERT(SeqLoopRunIsolated, loop_run_o |-> isolate_o)
-  `AMB_ASSERT_KNOWN(SeqStateKnown, state_q)
-  `AMB_ASSERT_KNOWN(SeqPortsKnown, {pwr_req_o, quiesce_req_o, tile_reset_req_o, isolate_o,
+  `AMB_ASSERT(seq_loop_run_isolated, loop_run_o |-> isolate_o)
+  `AMB_ASSERT_KNOWN(seq_state_known, state_q)
+  `AMB_ASSERT_KNOWN(seq_ports_known, {pwr_req_o, quiesce_req_o, tile_reset_req_o, isolate_o,
                                     test_mode_o, abort_o, scan_on_o, occ_start_o})
-  `AMB_ASSERT_KNOWN(SeqReportsKnown, {err_report_o, result_post_o})
+  `AMB_ASSERT_KNOWN(seq_reports_known, {err_report_o, result_post_o})
 
-  `AMB_COVER(SeqPaused, state_q == SEQ_PAUSE)
-  `AMB_COVER(SeqGrantTimeout, grant_expire)
-  `AMB_COVER(SeqAbortInLoop, abort_start && state_q == SEQ_LOAD)
-  `AMB_COVER(SeqAbortBeforeIsolate, live && !post_iso && abort_cmd)
-  `AMB_COVER(SeqHalted, state_q == SEQ_RESET_HALT)
-  `AMB_COVER(SeqRefusalHeld, err_valid && refuse)
-  `AMB_COVER(SeqLateLoad, state_q == SEQ_BOUNDARY)
-  `AMB_COVER(SeqTickHeld, tick_held && state_q == SEQ_LOAD)
+  `AMB_COVER(seq_paused, state_q == SEQ_PAUSE)
+  `AMB_COVER(seq_grant_timeout, grant_expire)
+  `AMB_COVER(seq_abort_in_loop, abort_start && state_q == SEQ_LOAD)
+  `AMB_COVER(seq_abort_before_isolate, live && !post_iso && abort_cmd)
+  `AMB_COVER(seq_halted, state_q == SEQ_RESET_HALT)
+  `AMB_COVER(seq_refusal_held, err_valid && refuse)
+  `AMB_COVER(seq_late_load, state_q == SEQ_BOUNDARY)
+  `AMB_COVER(seq_tick_held, tick_held && state_q == SEQ_LOAD)
 
 endmodule

@@ -5,37 +5,37 @@
 module amb_seq_loop
   import amb_pkg::*;
 #(
-    parameter int unsigned CHAINS = 256,
-    parameter int unsigned PRPG_W = 64
+  parameter int unsigned CHAINS = 256,
+  parameter int unsigned PRPG_W = 64
 ) (
-    input logic clk_i,
-    /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    /* verilator lint_off UNUSEDSIGNAL */  // capture, mask and store fields belong to other units
-    input cfg_t cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // capture, mask and store fields belong to other units
+  input cfg_t cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    // Sequencer control
-    input logic clear_i,
-    input logic begin_i,
-    input logic run_i,
-    input logic stop_i,
+  // Sequencer control
+  input logic clear_i,
+  input logic begin_i,
+  input logic run_i,
+  input logic stop_i,
 
-    // Prefetch status of the next load
-    input logic prpg_ready_i,
-    input logic xmask_ready_i,
+  // Prefetch status of the next load
+  input logic prpg_ready_i,
+  input logic xmask_ready_i,
 
-    // Tick hold-back
-    input logic word_ready_i,
-    input logic sig_room_i,
+  // Tick hold-back
+  input logic word_ready_i,
+  input logic sig_room_i,
 
-    output load_ctl_t load_ctl_o,
-    output tick_t     tick_o,
-    output logic      issued_o,
-    output logic      slot_end_o,
-    output logic      held_o
+  output load_ctl_t load_ctl_o,
+  output tick_t     tick_o,
+  output logic      issued_o,
+  output logic      slot_end_o,
+  output logic      held_o
 );
 
   `include "amb_assert.svh"
@@ -378,25 +378,25 @@ module amb_seq_loop
   // Assertions
   // ==========================================================================
 
-  `AMB_ASSERT(LoopRunNeedsIssue, run_i |-> (issued_q && !active_q && !done_q))
-  `AMB_ASSERT(LoopNoIssueInLoad, issue |-> !active_q)
-  `AMB_ASSERT(LoopOneLoadAhead, issue |-> !issued_q)
-  `AMB_ASSERT(LoopActiveDoneExclusive, !(active_q && done_q))
-  `AMB_ASSERT(LoopPosInRange, !zero_q |-> (pos_q <= ilen_last_q))
-  `AMB_ASSERT(LoopNoLoadPastFinal, issue |-> (int_q <= intervals_q))
-  `AMB_ASSERT(LoopStopQuiet, stop_i |=> !tick_q.tick)
-  `AMB_ASSERT(LoopHeldStaysDue, held |=> step)
-  `AMB_ASSERT(LoopTopupTickHasWord, fire && topup_q |-> word_ready_i)
-  `AMB_ASSERT(LoopSignatureTickHasRoom,
+  `AMB_ASSERT(loop_run_needs_issue, run_i |-> (issued_q && !active_q && !done_q))
+  `AMB_ASSERT(loop_no_issue_in_load, issue |-> !active_q)
+  `AMB_ASSERT(loop_one_load_ahead, issue |-> !issued_q)
+  `AMB_ASSERT(loop_active_done_exclusive, !(active_q && done_q))
+  `AMB_ASSERT(loop_pos_in_range, !zero_q |-> (pos_q <= ilen_last_q))
+  `AMB_ASSERT(loop_no_load_past_final, issue |-> (int_q <= intervals_q))
+  `AMB_ASSERT(loop_stop_quiet, stop_i |=> !tick_q.tick)
+  `AMB_ASSERT(loop_held_stays_due, held |=> step)
+  `AMB_ASSERT(loop_topup_tick_has_word, fire && topup_q |-> word_ready_i)
+  `AMB_ASSERT(loop_signature_tick_has_room,
               fire && sig_unload_q && last_now && load_ctl_q.interval_end |-> sig_room_i)
-  `AMB_ASSERT_KNOWN(LoopTickKnown, tick_o)
-  `AMB_ASSERT_KNOWN(LoopLoadCtlKnown, load_ctl_o)
+  `AMB_ASSERT_KNOWN(loop_tick_known, tick_o)
+  `AMB_ASSERT_KNOWN(loop_load_ctl_known, load_ctl_o)
 
-  `AMB_COVER(LoopReseedOnIntervalLast, issue && fields.reseed && pos_wrap)
-  `AMB_COVER(LoopSplitLoad, issue && fields.split)
-  `AMB_COVER(LoopWarmup, tick_d.warmup)
-  `AMB_COVER(LoopHeldFirstTick, run_i && held)
-  `AMB_COVER(LoopHeldWarmup, held && warm_now)
-  `AMB_COVER(LoopHeldIntervalEnd, held && last_now && load_ctl_q.interval_end)
+  `AMB_COVER(loop_reseed_on_interval_last, issue && fields.reseed && pos_wrap)
+  `AMB_COVER(loop_split_load, issue && fields.split)
+  `AMB_COVER(loop_warmup, tick_d.warmup)
+  `AMB_COVER(loop_held_first_tick, run_i && held)
+  `AMB_COVER(loop_held_warmup, held && warm_now)
+  `AMB_COVER(loop_held_interval_end, held && last_now && load_ctl_q.interval_end)
 
 endmodule

@@ -7,23 +7,23 @@
 module amb_tdr
   import amb_pkg::*;
 #(
-    parameter int unsigned SYNC_STAGES = 2
+  parameter int unsigned SYNC_STAGES = 2
 ) (
-    input  logic     clk_i,
-    // Reset also gates the assertions, which Verilator takes for a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
-    input  logic     rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
-    input  logic     tck_i,
-    input  logic     tdi_i,
-    input  logic     tdr_select_i,
-    input  logic     capture_dr_i,
-    input  logic     shift_dr_i,
-    input  logic     update_dr_i,
-    input  logic     tap_reset_i,
-    output logic     tdo_o,
-    output bus_req_t bus_req_o,
-    input  bus_rsp_t bus_rsp_i
+  input  logic     clk_i,
+  // Reset also gates the assertions, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic     rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic     tck_i,
+  input  logic     tdi_i,
+  input  logic     tdr_select_i,
+  input  logic     capture_dr_i,
+  input  logic     shift_dr_i,
+  input  logic     update_dr_i,
+  input  logic     tap_reset_i,
+  output logic     tdo_o,
+  output bus_req_t bus_req_o,
+  input  bus_rsp_t bus_rsp_i
 );
 
   if (SYNC_STAGES < 2) begin : g_bad_stages
@@ -72,13 +72,13 @@ module amb_tdr
   tap_t tap;
 
   amb_sync #(
-      .WIDTH ($bits(tap_t)),
-      .STAGES(SYNC_STAGES)
+    .WIDTH ($bits(tap_t)),
+    .STAGES(SYNC_STAGES)
   ) u_tap_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   ({tck_i, tdi_i, tdr_select_i, capture_dr_i, shift_dr_i, update_dr_i, tap_reset_i}),
-      .q_o   (tap)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   ({tck_i, tdi_i, tdr_select_i, capture_dr_i, shift_dr_i, update_dr_i, tap_reset_i}),
+    .q_o   (tap)
   );
 
   // ==========================================================================

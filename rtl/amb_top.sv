@@ -16,69 +16,69 @@ module amb_top
   parameter int unsigned  STORE_WORDS       = 512,
   parameter group_first_t GROUP_FIRST_CHAIN = even_group_first(CHAINS, GROUPS)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // APB4 slave
-  input  logic                  psel_i,
-  input  logic                  penable_i,
-  input  logic                  pwrite_i,
-  input  logic [APB_AW-1:0]     paddr_i,
-  input  logic [APB_DW-1:0]     pwdata_i,
-  input  logic [APB_DW/8-1:0]   pstrb_i,
-  input  logic [2:0]            pprot_i,
-  output logic                  pready_o,
-  output logic [APB_DW-1:0]     prdata_o,
-  output logic                  pslverr_o,
+  input  logic                psel_i,
+  input  logic                penable_i,
+  input  logic                pwrite_i,
+  input  logic [  APB_AW-1:0] paddr_i,
+  input  logic [  APB_DW-1:0] pwdata_i,
+  input  logic [APB_DW/8-1:0] pstrb_i,
+  input  logic [         2:0] pprot_i,
+  output logic                pready_o,
+  output logic [  APB_DW-1:0] prdata_o,
+  output logic                pslverr_o,
 
   // Test-data register
-  input  logic                  tck_i,
-  input  logic                  tdi_i,
-  input  logic                  tdr_select_i,
-  input  logic                  capture_dr_i,
-  input  logic                  shift_dr_i,
-  input  logic                  update_dr_i,
-  input  logic                  tap_reset_i,
-  output logic                  tdo_o,
+  input  logic tck_i,
+  input  logic tdi_i,
+  input  logic tdr_select_i,
+  input  logic capture_dr_i,
+  input  logic shift_dr_i,
+  input  logic update_dr_i,
+  input  logic tap_reset_i,
+  output logic tdo_o,
 
   // Tile
-  output logic                  quiesce_req_o,
-  input  logic                  quiesce_ack_i,
-  output logic                  isolate_o,
-  output logic                  test_mode_o,
-  output logic                  tile_reset_req_o,
-  input  logic                  tile_reset_ack_i,
+  output logic quiesce_req_o,
+  input  logic quiesce_ack_i,
+  output logic isolate_o,
+  output logic test_mode_o,
+  output logic tile_reset_req_o,
+  input  logic tile_reset_ack_i,
 
   // PMU
-  output logic                  pwr_req_o,
-  input  logic                  pwr_grant_i,
+  output logic pwr_req_o,
+  input  logic pwr_grant_i,
 
   // Scan
-  output logic                  scan_en_o,
-  output logic [CHAINS-1:0]     scan_in_o,
-  input  logic [CHAINS-1:0]     scan_out_i,
-  output logic [CHAINS-1:0]     chain_shift_en_o,
-  output logic [GROUPS-1:0]     capture_en_o,
+  output logic              scan_en_o,
+  output logic [CHAINS-1:0] scan_in_o,
+  input  logic [CHAINS-1:0] scan_out_i,
+  output logic [CHAINS-1:0] chain_shift_en_o,
+  output logic [GROUPS-1:0] capture_en_o,
 
   // Tester channels
-  input  logic [CHANNELS-1:0]   chan_in_i,
-  output logic                  chan_in_req_o,
-  output logic [CHANNELS-1:0]   chan_out_o,
-  output logic                  chan_out_valid_o,
-  output logic                  chan_sig_o,
+  input  logic [CHANNELS-1:0] chan_in_i,
+  output logic                chan_in_req_o,
+  output logic [CHANNELS-1:0] chan_out_o,
+  output logic                chan_out_valid_o,
+  output logic                chan_sig_o,
 
   // Safety manager
-  input  logic                  sm_start_i,
-  input  logic                  sm_abort_i,
-  output logic                  sm_busy_o,
-  output logic                  sm_done_o,
-  output logic                  sm_pass_o,
-  output logic                  sm_fail_o,
-  output logic                  sm_error_o,
-  output logic [INDEX_W-1:0]    sm_fail_interval_o,
-  output logic [1:0]            sm_source_o,
-  output logic                  sm_refused_o,
-  output logic                  irq_o
+  input  logic               sm_start_i,
+  input  logic               sm_abort_i,
+  output logic               sm_busy_o,
+  output logic               sm_done_o,
+  output logic               sm_pass_o,
+  output logic               sm_fail_o,
+  output logic               sm_error_o,
+  output logic [INDEX_W-1:0] sm_fail_interval_o,
+  output logic [        1:0] sm_source_o,
+  output logic               sm_refused_o,
+  output logic               irq_o
 );
 
   // ==========================================================================
@@ -122,63 +122,63 @@ module amb_top
   // Internal signals
   // ==========================================================================
 
-  cfg_t           cfg;
-  cmd_t           cmd;
-  status_t        status;
-  logic           busy;
-  logic           shadow_load;
-  logic [IRQS-1:0] irq_clear;
-  logic [IRQS-1:0] irq_enable;
+  cfg_t                           cfg;
+  cmd_t                           cmd;
+  status_t                        status;
+  logic                           busy;
+  logic                           shadow_load;
+  logic           [     IRQS-1:0] irq_clear;
+  logic           [     IRQS-1:0] irq_enable;
 
-  bus_req_t       tdr_req;
-  bus_rsp_t       tdr_rsp;
+  bus_req_t                       tdr_req;
+  bus_rsp_t                       tdr_rsp;
 
-  apb_store_req_t apb_store_req;
-  apb_store_rsp_t apb_store_rsp;
-  bank_req_t [CLIENTS-1:0] client_req;
-  bank_rsp_t [CLIENTS-1:0] client_rsp;
+  apb_store_req_t                 apb_store_req;
+  apb_store_rsp_t                 apb_store_rsp;
+  bank_req_t      [  CLIENTS-1:0] client_req;
+  bank_rsp_t      [  CLIENTS-1:0] client_rsp;
 
-  load_ctl_t      load_ctl;
-  tick_t          tick;
-  logic           abort;
-  logic           scan_on;
-  logic           loop_run;
-  logic           occ_start;
-  logic           occ_done;
-  logic           prpg_ready;
-  logic           xmask_ready;
-  logic           word_ready;
-  logic           sig_room;
-  logic           misr_idle;
+  load_ctl_t                      load_ctl;
+  tick_t                          tick;
+  logic                           abort;
+  logic                           scan_on;
+  logic                           loop_run;
+  logic                           occ_start;
+  logic                           occ_done;
+  logic                           prpg_ready;
+  logic                           xmask_ready;
+  logic                           word_ready;
+  logic                           sig_room;
+  logic                           misr_idle;
 
-  logic           pwr_grant_sync;
-  logic           quiesce_ack_sync;
-  logic           tile_reset_ack_sync;
+  logic                           pwr_grant_sync;
+  logic                           quiesce_ack_sync;
+  logic                           tile_reset_ack_sync;
 
-  logic [CHAINS-1:0]   ps_data;
-  logic [CHAINS-1:0]   ps_ctrl;
-  logic [CHAINS-1:0]   unload_mask;
-  logic [CHANNELS-1:0] inject;
+  logic           [   CHAINS-1:0] ps_data;
+  logic           [   CHAINS-1:0] ps_ctrl;
+  logic           [   CHAINS-1:0] unload_mask;
+  logic           [ CHANNELS-1:0] inject;
 
-  logic [MISR_W-1:0]   comp;
-  logic                comp_valid;
-  logic                comp_interval_end;
-  logic [CHANNELS-1:0] chan_comp;
-  logic                chan_comp_valid;
+  logic           [   MISR_W-1:0] comp;
+  logic                           comp_valid;
+  logic                           comp_interval_end;
+  logic           [ CHANNELS-1:0] chan_comp;
+  logic                           chan_comp_valid;
 
-  sig_report_t    sig_report;
-  err_report_t    err_report;
-  result_post_t   result_post;
-  logic           start_accepted;
-  source_e        start_source;
-  logic           refused;
-  logic           refused_sm;
-  logic           stall;
-  logic           halted;
-  logic           paused;
-  seq_state_e     seq_state;
-  logic [PATTERN_W-1:0] pattern;
-  logic [INDEX_W-1:0]   interval;
+  sig_report_t                    sig_report;
+  err_report_t                    err_report;
+  result_post_t                   result_post;
+  logic                           start_accepted;
+  source_e                        start_source;
+  logic                           refused;
+  logic                           refused_sm;
+  logic                           stall;
+  logic                           halted;
+  logic                           paused;
+  seq_state_e                     seq_state;
+  logic           [PATTERN_W-1:0] pattern;
+  logic           [  INDEX_W-1:0] interval;
 
   // ==========================================================================
   // Handshake synchronizers
@@ -259,14 +259,14 @@ module amb_top
   // ==========================================================================
 
   amb_seq #(
-    .CHAINS   (CHAINS),
-    .MAX_LEN  (MAX_LEN),
-    .PRPG_W   (PRPG_W),
-    .MISR_W   (MISR_W),
-    .GROUPS   (GROUPS),
-    .CHANNELS (CHANNELS),
-    .SEEDS    (SEEDS),
-    .INTERVALS(INTERVALS),
+    .CHAINS     (CHAINS),
+    .MAX_LEN    (MAX_LEN),
+    .PRPG_W     (PRPG_W),
+    .MISR_W     (MISR_W),
+    .GROUPS     (GROUPS),
+    .CHANNELS   (CHANNELS),
+    .SEEDS      (SEEDS),
+    .INTERVALS  (INTERVALS),
     .STORE_WORDS(STORE_WORDS)
   ) u_seq (
     .clk_i           (clk_i),

@@ -7,32 +7,32 @@
 module amb_xmask
   import amb_pkg::*;
 #(
-    parameter int unsigned CHAINS   = 256,
-    parameter int unsigned MISR_W   = 64,
-    parameter int unsigned CHANNELS = 8
+  parameter int unsigned CHAINS   = 256,
+  parameter int unsigned MISR_W   = 64,
+  parameter int unsigned CHANNELS = 8
 ) (
-    input  logic                     clk_i,
-    // Reset also gates the assertions, which Verilator takes for a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
-    input  logic                     rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
-    // Shared structs, of which only some fields are read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                     cfg_i,
-    input  load_ctl_t                load_ctl_i,
-    input  tick_t                    tick_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [  CHAINS-1:0] scan_out_i,
-    input  logic      [  CHAINS-1:0] chain_shift_en_i,
-    output bank_req_t                mask_req_o,
-    input  bank_rsp_t                mask_rsp_i,
-    output logic      [  CHAINS-1:0] unload_mask_o,
-    output logic                     ready_o,
-    output logic      [  MISR_W-1:0] comp_o,
-    output logic                     comp_valid_o,
-    output logic                     comp_interval_end_o,
-    output logic      [CHANNELS-1:0] chan_comp_o,
-    output logic                     chan_comp_valid_o
+  input  logic                     clk_i,
+  // Reset also gates the assertions, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                     rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // Shared structs, of which only some fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  cfg_t                     cfg_i,
+  input  load_ctl_t                load_ctl_i,
+  input  tick_t                    tick_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic      [  CHAINS-1:0] scan_out_i,
+  input  logic      [  CHAINS-1:0] chain_shift_en_i,
+  output bank_req_t                mask_req_o,
+  input  bank_rsp_t                mask_rsp_i,
+  output logic      [  CHAINS-1:0] unload_mask_o,
+  output logic                     ready_o,
+  output logic      [  MISR_W-1:0] comp_o,
+  output logic                     comp_valid_o,
+  output logic                     comp_interval_end_o,
+  output logic      [CHANNELS-1:0] chan_comp_o,
+  output logic                     chan_comp_valid_o
 );
 
   if (CHAINS < 8 || CHAINS > MAX_CHAINS) begin : g_bad_chains
@@ -231,7 +231,7 @@ module amb_xmask
         if (r < take) begin
           for (int unsigned c = base + r; c < CHAINS; c += length) begin
             members.chain[members.count] = CHAIN_INDEX_W'(c);
-            members.count = members.count + 1'b1;
+            members.count                = members.count + 1'b1;
           end
         end
       end
@@ -334,10 +334,10 @@ module amb_xmask
           end
 
           amb_xor_tree #(
-              .WIDTH(SIZE)
+            .WIDTH(SIZE)
           ) u_tree (
-              .data_i  (leaves),
-              .parity_o(part_d[i][p])
+            .data_i  (leaves),
+            .parity_o(part_d[i][p])
           );
         end
       end
@@ -360,10 +360,10 @@ module amb_xmask
 
       for (genvar i = 0; i < WIDTH; i++) begin : g_sum
         amb_xor_tree #(
-            .WIDTH(PARTS)
+          .WIDTH(PARTS)
         ) u_tree (
-            .data_i  (part_q[i]),
-            .parity_o(sum_d[i])
+          .data_i  (part_q[i]),
+          .parity_o(sum_d[i])
         );
       end
 
@@ -422,21 +422,21 @@ module amb_xmask
   logic [   BANKS-1:0][STORE_DW-1:0] word_data;
 
   amb_mask_fetch #(
-      .MAX_WORDS(ENTRY_WORDS),
-      .OFFSET_W (OFFSET_W)
+    .MAX_WORDS(ENTRY_WORDS),
+    .OFFSET_W (OFFSET_W)
   ) u_fetch (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (fetch_start),
-      .base_i       (fetch_base),
-      .count_i      (fetch_count),
-      .flush_i      (load_ctl_i.session_start),
-      .busy_o       (fetch_busy),
-      .mem_req_o    (mask_req_o),
-      .mem_rsp_i    (mask_rsp_i),
-      .word_valid_o (word_valid),
-      .word_offset_o(word_offset),
-      .word_data_o  (word_data)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (fetch_start),
+    .base_i       (fetch_base),
+    .count_i      (fetch_count),
+    .flush_i      (load_ctl_i.session_start),
+    .busy_o       (fetch_busy),
+    .mem_req_o    (mask_req_o),
+    .mem_rsp_i    (mask_rsp_i),
+    .word_valid_o (word_valid),
+    .word_offset_o(word_offset),
+    .word_data_o  (word_data)
   );
 
   // ==========================================================================
@@ -702,27 +702,27 @@ module amb_xmask
     end
   end
 
-  `AMB_ASSERT(DroppedChainsNeverSampled, slice_valid_q |-> ((slice_q & dropped_q) == '0))
-  `AMB_ASSERT(IntervalEndOnLastTick, (tick_i.tick && tick_i.interval_end) |-> tick_i.last)
-  `AMB_ASSERT(EndTravelsWithSlice, slice_end_q |-> slice_valid_q)
-  `AMB_ASSERT(CompEndWithValid, comp_interval_end_o |-> comp_valid_o)
+  `AMB_ASSERT(dropped_chains_never_sampled, slice_valid_q |-> ((slice_q & dropped_q) == '0))
+  `AMB_ASSERT(interval_end_on_last_tick, (tick_i.tick && tick_i.interval_end) |-> tick_i.last)
+  `AMB_ASSERT(end_travels_with_slice, slice_end_q |-> slice_valid_q)
+  `AMB_ASSERT(comp_end_with_valid, comp_interval_end_o |-> comp_valid_o)
   // The sequencer registers load_start from ready in the cycle before
-  `AMB_ASSERT(LoadStartOnlyWhenReady,
+  `AMB_ASSERT(load_start_only_when_ready,
               (load_ctl_i.load_start && !load_ctl_i.session_start) |-> ($past(ready_o)
               && !static_wait_q && !fetching_q && !fetch_busy))
-  `AMB_ASSERT(FetchStartsWhenIdle, fetch_start |-> !fetch_busy)
-  `AMB_ASSERT(SingleHeaderWord, $countones(word_valid & {BANKS{kind_q == FETCH_HEADER}}) <= 1)
-  `AMB_ASSERT_KNOWN(ReadyKnown, ready_o)
-  `AMB_ASSERT_KNOWN(CompValidKnown, comp_valid_o)
-  `AMB_ASSERT_KNOWN(ChanValidKnown, chan_comp_valid_o)
-  `AMB_ASSERT_KNOWN(UnloadMaskKnown, unload_mask_o)
+  `AMB_ASSERT(fetch_starts_when_idle, fetch_start |-> !fetch_busy)
+  `AMB_ASSERT(single_header_word, $countones(word_valid & {BANKS{kind_q == FETCH_HEADER}}) <= 1)
+  `AMB_ASSERT_KNOWN(ready_known, ready_o)
+  `AMB_ASSERT_KNOWN(comp_valid_known, comp_valid_o)
+  `AMB_ASSERT_KNOWN(chan_valid_known, chan_comp_valid_o)
+  `AMB_ASSERT_KNOWN(unload_mask_known, unload_mask_o)
 
-  `AMB_COVER(EntryFetched, fetch_start && kind_d == FETCH_ENTRY)
-  `AMB_COVER(EntryWithNextHeader, fetch_start && kind_d == FETCH_ENTRY && entries_q != '0)
-  `AMB_COVER(HeaderDropped, quiet && !static_wait_q && !need_header && hdr_below)
-  `AMB_COVER(PatternMaskInstalled, load_ctl_i.load_start && stage_full_q)
-  `AMB_COVER(MaskedChainObserved, sample && (scan_out_i & chain_shift_en_i & unload_q) != '0)
-  `AMB_COVER(IntervalEndSlice, comp_valid_o && comp_interval_end_o)
+  `AMB_COVER(entry_fetched, fetch_start && kind_d == FETCH_ENTRY)
+  `AMB_COVER(entry_with_next_header, fetch_start && kind_d == FETCH_ENTRY && entries_q != '0)
+  `AMB_COVER(header_dropped, quiet && !static_wait_q && !need_header && hdr_below)
+  `AMB_COVER(pattern_mask_installed, load_ctl_i.load_start && stage_full_q)
+  `AMB_COVER(masked_chain_observed, sample && (scan_out_i & chain_shift_en_i & unload_q) != '0)
+  `AMB_COVER(interval_end_slice, comp_valid_o && comp_interval_end_o)
 `endif
 
 endmodule

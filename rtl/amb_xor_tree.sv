@@ -3,10 +3,10 @@
 // ============================================================================
 
 module amb_xor_tree #(
-    parameter int unsigned WIDTH = 8
+  parameter int unsigned WIDTH = 8
 ) (
-    input  logic [WIDTH-1:0] data_i,
-    output logic             parity_o
+  input  logic [WIDTH-1:0] data_i,
+  output logic             parity_o
 );
 
   if (WIDTH < 1) begin : g_bad_width
