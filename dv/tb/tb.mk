@@ -58,6 +58,9 @@ TB_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
                       -CFLAGS -O2 \
                       +incdir+$(TB_ROOT)/rtl +incdir+$(TB_ROOT)/dv/tb +incdir+$(TB_ROOT)/dv/tests/cases
 
+# Extra Verilator options of every build, for example coverage
+TB_EXTRA_FLAGS ?=
+
 tb_defines = $(foreach p,$(TB_PARAMS_$(1)),+define+AMB_$(p))
 
 # ----------------------------------------------------------------------------
@@ -70,7 +73,7 @@ tb_defines = $(foreach p,$(TB_PARAMS_$(1)),+define+AMB_$(p))
 $(TB_BUILD)/%/Vamb_tb_top: $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)/$*
 	@rm -f $@
-	verilator $(TB_VERILATOR_FLAGS) $(call tb_defines,$*) -Mdir $(TB_BUILD)/$* \
+	verilator $(TB_VERILATOR_FLAGS) $(TB_EXTRA_FLAGS) $(call tb_defines,$*) -Mdir $(TB_BUILD)/$* \
 	  -j $(or $(TB_JOBS),4) -F $(TB_ROOT)/rtl/amb.f $(TB_CUT_SOURCES) $(TB_SOURCES) \
 	  -LDFLAGS $(TB_MODEL_LIB) > $(TB_BUILD)/$*/build.log 2>&1 \
 	  || (tail -n 40 $(TB_BUILD)/$*/build.log; exit 1)
