@@ -1,5 +1,5 @@
 // ============================================================================
-// amb_tb_checkers.sv : port-level rules, capture window and overhead
+// amb_tb_checkers.sv : port-level rules, invariants and coverage
 // ============================================================================
 
 module amb_tb_checkers
@@ -408,5 +408,504 @@ module amb_tb_checkers
   function automatic int measured_stalls();
     return int'(held_cycles) + extra_overhead() + start_stalls();
   endfunction
+
+endmodule
+
+// ============================================================================
+// Session invariants, bound to amb_top
+// ============================================================================
+
+// Port names follow amb_top so that a bind with .* connects them
+module amb_invariant_check
+  import amb_tb_pkg::tb_error;
+#(
+    parameter int unsigned CHAINS = 256,
+    parameter int unsigned GROUPS = 8
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              psel_i,
+    input logic              penable_i,
+    input logic              pwrite_i,
+    input logic [      15:0] paddr_i,
+    input logic [      31:0] pwdata_i,
+    input logic              pready_o,
+    input logic              pslverr_o,
+    input logic              scan_en_o,
+    input logic [CHAINS-1:0] chain_shift_en_o,
+    input logic [GROUPS-1:0] capture_en_o,
+    input logic              sm_busy_o
+);
+
+  localparam logic [13:0] CAPTURE_WORD = 14'h022;
+  localparam logic [3:0]  SETTLE_RESET = 4'd2;
+  localparam int unsigned RUN_LIMIT    = 4095;
+
+  // ==========================================================================
+  // Programmed settle count
+  // ==========================================================================
+
+  // Writes through the TDR are not decoded here, so a test that programs
+  // CAPTURE from the TAP must also write it over APB.
+  logic [3:0] settle_q;
+  logic       capture_write;
+
+  assign capture_write = psel_i && penable_i && pwrite_i && pready_o && !pslverr_o &&
+                         paddr_i[15:2] == CAPTURE_WORD;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) settle_q <= SETTLE_RESET;
+    else if (capture_write) settle_q <= pwdata_i[3:0];
+  end
+
+  // ==========================================================================
+  // Cycles since the last change of scan_en_o
+  // ==========================================================================
+
+  logic        scan_en_q;
+  int unsigned steady_q;
+  int unsigned steady;
+
+  // Zero in the first cycle with the new value
+  assign steady = scan_en_o != scan_en_q ? 0 : steady_q + 1;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_en_q <= 1'b0;
+      steady_q  <= RUN_LIMIT;
+    end else begin
+      scan_en_q <= scan_en_o;
+      steady_q  <= steady < RUN_LIMIT ? steady : RUN_LIMIT;
+    end
+  end
+
+  // ==========================================================================
+  // Loads since each chain last shifted
+  // ==========================================================================
+
+  logic [CHAINS-1:0] shifted_q;
+  int unsigned       idle_loads_q[CHAINS];
+  int unsigned       longest_idle_q;
+  int unsigned       loads_checked;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shifted_q      <= '0;
+      longest_idle_q <= 0;
+      foreach (idle_loads_q[c]) idle_loads_q[c] <= 0;
+    end else if (!sm_busy_o) begin
+      shifted_q      <= '0;
+      longest_idle_q <= 0;
+      foreach (idle_loads_q[c]) idle_loads_q[c] <= 0;
+    end else if (scan_en_q && !scan_en_o) begin
+      int unsigned longest = 0;
+      for (int unsigned c = 0; c < CHAINS; c++) begin
+        int unsigned idle = shifted_q[c] ? 0 : idle_loads_q[c] + 1;
+        idle_loads_q[c] <= idle;
+        if (idle > longest) longest = idle;
+      end
+      longest_idle_q <= longest;
+      shifted_q      <= '0;
+      loads_checked++;
+    end else begin
+      shifted_q <= shifted_q | chain_shift_en_o;
+    end
+  end
+
+  // ==========================================================================
+  // Rules
+  // ==========================================================================
+
+  property every_chain_shifts;
+    @(posedge clk_i) disable iff (!rst_ni) $fell(scan_en_o) && sm_busy_o |=> longest_idle_q < CHAINS;
+  endproperty
+  assert_every_chain_shifts :
+  assert property (every_chain_shifts)
+  else tb_error($sformatf("a chain was not shifted in %0d consecutive loads", longest_idle_q));
+
+  property capture_outside_scan;
+    @(posedge clk_i) disable iff (!rst_ni) (|capture_en_o) |-> !scan_en_o;
+  endproperty
+  assert_capture_outside_scan :
+  assert property (capture_outside_scan)
+  else tb_error("capture_en_o high while scan_en_o is high");
+
+  property capture_after_settle;
+    @(posedge clk_i) disable iff (!rst_ni) (|capture_en_o) |-> steady >= settle_q;
+  endproperty
+  assert_capture_after_settle :
+  assert property (capture_after_settle)
+  else tb_error($sformatf("capture_en_o %0d cycles after a change of scan_en_o, SETTLE is %0d",
+                          steady, settle_q));
+
+  final $display("INFO invariants: %0d loads checked for chain rotation", loads_checked);
+
+endmodule
+
+// ============================================================================
+// Functional coverage of the top level
+// ============================================================================
+
+module amb_tb_coverage
+  import amb_pkg::*;
+  import amb_tb_pkg::*;
+#(
+    parameter chain_vec_t LONGEST_CHAINS = '0
+) (
+  input logic                clk_i,
+  input logic                rst_ni,
+  input logic                psel_i,
+  input logic                penable_i,
+  input logic                pwrite_i,
+  input logic [15:0]         paddr_i,
+  input logic [31:0]         pwdata_i,
+  input logic                pready_i,
+  input logic                pslverr_i,
+  input logic [31:0]         prdata_i,
+  input logic                pwr_req_i,
+  input logic                pwr_grant_i,
+  input logic                quiesce_req_i,
+  input logic                quiesce_ack_i,
+  input logic                isolate_i,
+  input logic                test_mode_i,
+  input logic                tile_reset_req_i,
+  input logic                scan_en_i,
+  input logic [CHAINS-1:0]   chain_shift_en_i,
+  input logic [GROUPS-1:0]   capture_en_i,
+  input logic                sm_abort_i,
+  input logic                sm_busy_i
+);
+
+  // Session of the test, set before each start
+  amb_session_cfg cfg;
+
+  // ==========================================================================
+  // Sampled values
+  // ==========================================================================
+
+  localparam int KIND_BIST        = 0;
+  localparam int KIND_TOPUP_PINS  = 1;
+  localparam int KIND_TOPUP_STORE = 2;
+
+  localparam int HOLD_ZERO    = 0;
+  localparam int HOLD_BETWEEN = 1;
+  localparam int HOLD_HALF    = 2;
+
+  localparam int CAPTURE_STUCK_AT     = 0;
+  localparam int CAPTURE_SIMULTANEOUS = 1;
+  localparam int CAPTURE_STAGGERED    = 2;
+
+  // Sequencer state of an abort request, as the ports show it
+  localparam int AT_IDLE           = 0;
+  localparam int AT_HANDSHAKE_BUSY = 1;
+  localparam int AT_POWER_WAIT     = 2;
+  localparam int AT_QUIESCE_WAIT   = 3;
+  localparam int AT_SEED_LOAD      = 4;
+  localparam int AT_SHIFT          = 5;
+  localparam int AT_WARMUP         = 6;
+  localparam int AT_CAPTURE_WINDOW = 7;
+  localparam int AT_FIRST_PULSE    = 8;
+  localparam int AT_SECOND_PULSE   = 9;
+  localparam int AT_FINAL_UNLOAD   = 10;
+  localparam int AT_POST_TEST      = 11;
+
+  localparam int END_PWR_TIMEOUT       = 0;
+  localparam int END_QUIESCE_TIMEOUT   = 1;
+  localparam int END_GRANT_TIMEOUT     = 2;
+  localparam int END_RESET_TIMEOUT     = 3;
+  localparam int END_HANDSHAKE_BUSY    = 4;
+  localparam int END_WATCHDOG_EARLY    = 5;
+  localparam int END_WATCHDOG_ISOLATED = 6;
+
+  localparam int CORNER_LONGEST_HELD    = 0;
+  localparam int CORNER_RESEED_LAST     = 1;
+  localparam int CORNER_HOLD_ZERO       = 2;
+  localparam int CORNER_HOLD_HALF       = 3;
+  localparam int CORNER_CHAINS_NOT_MISR = 4;
+  localparam int CORNER_ONE_CHAIN_GROUP = 5;
+
+  // ==========================================================================
+  // Covergroups
+  // ==========================================================================
+
+  covergroup cg_session with function sample (int kind, int divider);
+    cp_kind : coverpoint kind {
+      bins bist        = {KIND_BIST};
+      bins topup_pins  = {KIND_TOPUP_PINS};
+      bins topup_store = {KIND_TOPUP_STORE};
+    }
+    cp_divider : coverpoint divider {
+      bins d1 = {0};
+      bins d2 = {1};
+      bins d4 = {2};
+      bins d8 = {3};
+    }
+    kind_x_divider : cross cp_kind, cp_divider;
+  endgroup
+
+  covergroup cg_shape with function sample (int k, int hold, int capture);
+    cp_k : coverpoint k {
+      bins k0 = {0};
+      bins k1 = {1};
+      bins k2 = {2};
+      bins k3 = {3};
+      bins k4 = {4};
+    }
+    cp_hold : coverpoint hold {
+      bins zero    = {HOLD_ZERO};
+      bins between = {HOLD_BETWEEN};
+      bins half    = {HOLD_HALF};
+    }
+    cp_capture : coverpoint capture {
+      bins stuck_at     = {CAPTURE_STUCK_AT};
+      bins simultaneous = {CAPTURE_SIMULTANEOUS};
+      bins staggered    = {CAPTURE_STAGGERED};
+    }
+    k_x_hold_x_capture : cross cp_k, cp_hold, cp_capture;
+  endgroup
+
+  covergroup cg_abort with function sample (int state);
+    cp_state : coverpoint state {
+      bins idle           = {AT_IDLE};
+      bins handshake_busy = {AT_HANDSHAKE_BUSY};
+      bins power_wait     = {AT_POWER_WAIT};
+      bins quiesce_wait   = {AT_QUIESCE_WAIT};
+      bins seed_load      = {AT_SEED_LOAD};
+      bins shift          = {AT_SHIFT};
+      bins warmup         = {AT_WARMUP};
+      bins capture_window = {AT_CAPTURE_WINDOW};
+      bins first_pulse    = {AT_FIRST_PULSE};
+      bins second_pulse   = {AT_SECOND_PULSE};
+      bins final_unload   = {AT_FINAL_UNLOAD};
+      bins post_test      = {AT_POST_TEST};
+    }
+  endgroup
+
+  covergroup cg_config_check with function sample (int code);
+    cp_code : coverpoint code {
+      bins length           = {CHECK_LENGTH};
+      bins hold             = {CHECK_HOLD};
+      bins stride           = {CHECK_STRIDE};
+      bins k                = {CHECK_K};
+      bins interval_length  = {CHECK_INTERVAL_LEN};
+      bins intervals        = {CHECK_INTERVALS};
+      bins seed_count       = {CHECK_SEED_COUNT};
+      bins seed_region      = {CHECK_SEED_REGION};
+      bins gold_region      = {CHECK_GOLD_REGION};
+      bins dump_region      = {CHECK_DUMP_REGION};
+      bins smask_region     = {CHECK_SMASK_REGION};
+      bins pmask_region     = {CHECK_PMASK_REGION};
+      bins settle           = {CHECK_SETTLE};
+      bins groups           = {CHECK_GROUPS};
+      bins poly             = {CHECK_POLY};
+      bins channels         = {CHECK_CHANNELS};
+      bins stream           = {CHECK_STREAM};
+      bins stream_dump      = {CHECK_STREAM_DUMP};
+    }
+  endgroup
+
+  covergroup cg_early_end with function sample (int reason);
+    cp_reason : coverpoint reason {
+      bins pwr_timeout       = {END_PWR_TIMEOUT};
+      bins quiesce_timeout   = {END_QUIESCE_TIMEOUT};
+      bins grant_timeout     = {END_GRANT_TIMEOUT};
+      bins reset_timeout     = {END_RESET_TIMEOUT};
+      bins handshake_busy    = {END_HANDSHAKE_BUSY};
+      bins watchdog_early    = {END_WATCHDOG_EARLY};
+      bins watchdog_isolated = {END_WATCHDOG_ISOLATED};
+    }
+  endgroup
+
+  covergroup cg_corner with function sample (int corner);
+    cp_corner : coverpoint corner {
+      bins longest_held    = {CORNER_LONGEST_HELD};
+      bins reseed_last     = {CORNER_RESEED_LAST};
+      bins hold_zero       = {CORNER_HOLD_ZERO};
+      bins hold_half       = {CORNER_HOLD_HALF};
+      bins chains_not_misr = {CORNER_CHAINS_NOT_MISR};
+      bins one_chain_group = {CORNER_ONE_CHAIN_GROUP};
+    }
+  endgroup
+
+  cg_session      session_cov = new();
+  cg_shape        shape_cov = new();
+  cg_abort        abort_cov = new();
+  cg_config_check config_cov = new();
+  cg_early_end    early_end_cov = new();
+  cg_corner       corner_cov = new();
+
+  // ==========================================================================
+  // Build facts
+  // ==========================================================================
+
+  function automatic group_vec_t single_chain_groups();
+    group_vec_t groups = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      int unsigned last = g + 1 < GROUPS ? GROUP_FIRST[g+1] : CHAINS;
+      groups[g] = last - GROUP_FIRST[g] == 1;
+    end
+    return groups;
+  endfunction
+
+  localparam group_vec_t ONE_CHAIN_GROUPS = single_chain_groups();
+
+  // ==========================================================================
+  // Session as seen at the ports
+  // ==========================================================================
+
+  logic        busy_q;
+  logic        scan_en_q;
+  logic        sm_abort_q;
+  logic [GROUPS-1:0] capture_q;
+  bit          isolate_seen;
+  bit          scan_en_seen;
+  bit          test_mode_seen;
+  bit          tick_seen;
+  bit          capture_seen;
+  bit          load_sampled;
+  bit          last_isolated;
+  int          loads_done;
+
+  localparam logic [13:0] CTRL_WORD    = 14'h004;
+  localparam logic [15:0] ERR_LOG_LAST = 16'h004C;
+
+  function automatic int hold_class();
+    if (cfg.hold == 0) return HOLD_ZERO;
+    if (cfg.hold == CHAINS / 2) return HOLD_HALF;
+    return HOLD_BETWEEN;
+  endfunction
+
+  function automatic int abort_state();
+    int unsigned patterns = 0;
+    if (cfg != null) patterns = cfg.patterns();
+    if (!sm_busy_i) return AT_IDLE;
+    if (tile_reset_req_i || (test_mode_seen && !test_mode_i) || loads_done > int'(patterns)) begin
+      return AT_POST_TEST;
+    end
+    if (!isolate_seen) begin
+      if (quiesce_req_i) return AT_QUIESCE_WAIT;
+      if (pwr_req_i) return AT_POWER_WAIT;
+      return AT_HANDSHAKE_BUSY;
+    end
+    if (!scan_en_seen) return AT_SEED_LOAD;
+    if (scan_en_i) begin
+      if (loads_done == int'(patterns)) return AT_FINAL_UNLOAD;
+      if (cfg != null && cfg.topup && !tick_seen) return AT_WARMUP;
+      return AT_SHIFT;
+    end
+    if (cfg != null && cfg.double_pulse && (|capture_en_i)) begin
+      return (capture_en_i & capture_q) != '0 ? AT_SECOND_PULSE : AT_FIRST_PULSE;
+    end
+    return AT_CAPTURE_WINDOW;
+  endfunction
+
+  // Corner cases at the first tick of a load
+  function automatic void sample_load(int load);
+    int unsigned patterns = cfg.patterns();
+    int unsigned period   = cfg.reseed_period;
+    int unsigned interval = cfg.interval_length;
+    if (load == 0) begin
+      session_cov.sample(!cfg.topup ? KIND_BIST : cfg.stream_from_store ? KIND_TOPUP_STORE :
+                         KIND_TOPUP_PINS, int'(cfg.divider));
+    end
+    if (cfg.topup || load < 1 || load >= int'(patterns)) return;
+    if (load == 1 && cfg.hold == 0) corner_cov.sample(CORNER_HOLD_ZERO);
+    if (load == 1 && cfg.hold == CHAINS / 2) corner_cov.sample(CORNER_HOLD_HALF);
+    if (load == int'(interval) && CHAINS % MISR_W != 0) corner_cov.sample(CORNER_CHAINS_NOT_MISR);
+    if (period > 0 && load % period == 0 && interval >= 2 && (load + 1) % interval == 0) begin
+      corner_cov.sample(CORNER_RESEED_LAST);
+    end
+  endfunction
+
+  // Entries of the error log as software reads them
+  function automatic void sample_log_entry(logic [31:0] entry);
+    case (entry[7:0])
+      ERR_CONFIG:          config_cov.sample(int'(entry[31:16]));
+      ERR_PWR_TIMEOUT:     early_end_cov.sample(END_PWR_TIMEOUT);
+      ERR_QUIESCE_TIMEOUT: early_end_cov.sample(END_QUIESCE_TIMEOUT);
+      ERR_GRANT_TIMEOUT:   early_end_cov.sample(END_GRANT_TIMEOUT);
+      ERR_RESET_TIMEOUT:   early_end_cov.sample(END_RESET_TIMEOUT);
+      ERR_HANDSHAKE_BUSY:  early_end_cov.sample(END_HANDSHAKE_BUSY);
+      ERR_WATCHDOG: begin
+        early_end_cov.sample(last_isolated ? END_WATCHDOG_ISOLATED : END_WATCHDOG_EARLY);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      busy_q       = 1'b0;
+      scan_en_q    = 1'b0;
+      sm_abort_q   = 1'b0;
+      capture_q    = '0;
+      isolate_seen = 0;
+      loads_done   = 0;
+    end else begin
+      bit apb_abort;
+      bit tick;
+
+      // A new session
+      if (sm_busy_i && !busy_q) begin
+        isolate_seen   = 0;
+        scan_en_seen   = 0;
+        test_mode_seen = 0;
+        tick_seen      = 0;
+        capture_seen   = 0;
+        load_sampled   = 0;
+        loads_done     = 0;
+      end
+      if (sm_busy_i) begin
+        isolate_seen   |= isolate_i;
+        scan_en_seen   |= scan_en_i;
+        test_mode_seen |= test_mode_i;
+        last_isolated  = isolate_seen;
+        if (scan_en_q && !scan_en_i) loads_done++;
+        if (scan_en_i && !scan_en_q) begin
+          tick_seen    = 0;
+          load_sampled = 0;
+        end
+      end
+      tick = |chain_shift_en_i;
+
+      // Abort requests, classified by the cycle of the request
+      apb_abort = psel_i && penable_i && pwrite_i && pready_i && !pslverr_i &&
+                  paddr_i[15:2] == CTRL_WORD && pwdata_i[1];
+      if (apb_abort || (sm_abort_i && !sm_abort_q)) abort_cov.sample(abort_state());
+
+      // Error log reads
+      if (psel_i && penable_i && !pwrite_i && pready_i && !pslverr_i && paddr_i >= REG_ERR_LOG0 &&
+          paddr_i <= ERR_LOG_LAST) begin
+        sample_log_entry(prdata_i);
+      end
+
+      if (sm_busy_i && cfg != null) begin
+        if (tick && !load_sampled) begin
+          load_sampled = 1;
+          sample_load(loads_done);
+        end
+        if (tick && !cfg.topup && loads_done >= 1 && loads_done < int'(cfg.patterns()) &&
+            (LONGEST_CHAINS & ~chain_shift_en_i) != '0) begin
+          corner_cov.sample(CORNER_LONGEST_HELD);
+        end
+        if ((capture_en_i & ONE_CHAIN_GROUPS) != '0) corner_cov.sample(CORNER_ONE_CHAIN_GROUP);
+        if ((|capture_en_i) && !capture_seen && !cfg.topup && !cfg.plain) begin
+          capture_seen = 1;
+          for (int unsigned g = 0; g < GROUPS; g++) begin
+            if (!cfg.group_enable[g]) continue;
+            shape_cov.sample(int'(cfg.k[g]), hold_class(),
+                             !cfg.double_pulse ? CAPTURE_STUCK_AT :
+                             cfg.stagger ? CAPTURE_STAGGERED : CAPTURE_SIMULTANEOUS);
+          end
+        end
+      end
+      if (tick) tick_seen = 1;
+
+      busy_q     = sm_busy_i;
+      scan_en_q  = scan_en_i;
+      sm_abort_q = sm_abort_i;
+      capture_q  = capture_en_i;
+    end
+  end
 
 endmodule

@@ -172,7 +172,9 @@ module amb_tb_top;
   );
 
   // Testbench faults on the way back from the chains
-  assign scan_out = cut_scan_out ^ fault_flip;
+  logic [CHAINS-1:0] scan_out_clean;
+
+  assign scan_out_clean = cut_scan_out ^ fault_flip;
 
   amb_tile_model tile (
     .clk_i           (clk),
@@ -282,6 +284,16 @@ module amb_tb_top;
   localparam int unsigned LONGEST = amb_cut_pkg::max_chain_length(CHAINS, LANES);
   localparam chain_vec_t  X_CHAINS = chain_vec_t'(amb_cut_pkg::x_chain_mask(CHAINS, LANES));
 
+  function automatic chain_vec_t longest_chains();
+    chain_vec_t chains = '0;
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      chains[c] = amb_cut_pkg::chain_length(CHAINS, LANES, c) == LONGEST;
+    end
+    return chains;
+  endfunction
+
+  localparam chain_vec_t LONGEST_CHAINS = longest_chains();
+
   // The scoreboard's model follows the block, the golden model runs ahead
   amb_model       run_model;
   amb_model       gold_model;
@@ -297,6 +309,87 @@ module amb_tb_top;
     if (cfg.pattern_mask_enable && pmask_of.exists(tick.load - 1)) drop |= pmask_of[tick.load - 1];
     return drop;
   endfunction
+
+  // ==========================================================================
+  // Noise on chains that must not be observed
+  // ==========================================================================
+
+  // Every chain that does not shift in a tick, every chain outside ticks, the
+  // masked chains of the unload in progress and all chains in load 0 return
+  // random bits instead of the CUT response. The scoreboard's model is fed the
+  // CUT response, so any of these bits that reaches the MISR or the channel
+  // compactor changes a signature or a slice against the model.
+  bit                scan_noise_enable = 1;
+  logic [CHAINS-1:0] scan_noise;
+  logic [CHAINS-1:0] hidden_chains;
+  chain_vec_t        unload_mask;
+  int                noise_load;
+  logic              noise_busy_q;
+  logic              noise_scan_en_q;
+  longint            noise_ticks;
+  amb_rng            noise_rng;
+
+  assign hidden_chains = ~chain_shift_en | unload_mask;
+  assign scan_out = scan_noise_enable ?
+                    (scan_out_clean & ~hidden_chains) | (scan_noise & hidden_chains) :
+                    scan_out_clean;
+
+  always @(posedge clk) begin
+    chain_vec_t value;
+    word_t      word;
+    if (noise_rng != null) begin
+      for (int unsigned w = 0; w < CHAINS; w += 64) begin
+        word = noise_rng.next();
+        for (int unsigned b = 0; b < 64 && w + b < CHAINS; b++) value[w+b] = word[b];
+      end
+      scan_noise <= value;
+    end
+  end
+
+  // Chains masked for load noise_load by the session's own configuration
+  function automatic chain_vec_t masked_for_load(int load);
+    chain_vec_t mask = '0;
+    if (load == 0 || cfg == null) return '1;
+    if (cfg.static_mask_enable) mask |= cfg.static_mask;
+    if (cfg.pattern_mask_enable && pmask_of.exists(load - 1)) mask |= pmask_of[load-1];
+    return mask;
+  endfunction
+
+  // Loads counted from the falls of scan_en_o; the mask changes only while it is low
+  always @(negedge clk) begin
+    if (!rst_n || (sm_busy && !noise_busy_q)) noise_load = 0;
+    if (rst_n && sm_busy && noise_scan_en_q && !scan_en) noise_load++;
+    if (!scan_en) unload_mask = masked_for_load(noise_load);
+    noise_busy_q    = rst_n && sm_busy;
+    noise_scan_en_q = rst_n && scan_en;
+  end
+
+  amb_tb_coverage #(
+    .LONGEST_CHAINS(LONGEST_CHAINS)
+  ) coverage (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .psel_i          (apb_bus.psel),
+    .penable_i       (apb_bus.penable),
+    .pwrite_i        (apb_bus.pwrite),
+    .paddr_i         (apb_bus.paddr),
+    .pwdata_i        (apb_bus.pwdata),
+    .pready_i        (apb_bus.pready),
+    .pslverr_i       (apb_bus.pslverr),
+    .prdata_i        (apb_bus.prdata),
+    .pwr_req_i       (pwr_req),
+    .pwr_grant_i     (pwr_grant),
+    .quiesce_req_i   (quiesce_req),
+    .quiesce_ack_i   (quiesce_ack),
+    .isolate_i       (isolate),
+    .test_mode_i     (test_mode),
+    .tile_reset_req_i(tile_reset_req),
+    .scan_en_i       (scan_en),
+    .chain_shift_en_i(chain_shift_en),
+    .capture_en_i    (capture_en),
+    .sm_abort_i      (sm_abort),
+    .sm_busy_i       (sm_busy)
+  );
 
   // Scan-cell activity of the software session
   bit     count_cell_toggles;
@@ -372,6 +465,7 @@ module amb_tb_top;
     sb_pass       = 0;
     care_checked  = 0;
     care_errors   = 0;
+    noise_ticks   = 0;
     interval_end_cycle.delete();
     tick_trace.delete();
     foreach (unobserved_run[c]) unobserved_run[c] = 0;
@@ -445,11 +539,12 @@ module amb_tb_top;
           end
         end
         drop = drop_vector(tick);
+        if (((scan_out ^ scan_out_clean) & hidden_chains) != '0) noise_ticks++;
         if (tick.observe) begin
-          slice = run_model.observe(scan_out);
-          if (slice != (scan_out & ~drop) && sb_x_hits++ < 3) begin
+          slice = run_model.observe(scan_out_clean);
+          if (slice != (scan_out_clean & ~drop) && sb_x_hits++ < 3) begin
             tb_error($sformatf("cycle %0d load %0d: model slice differs from the drop rule, %s", cycle,
-                               tick.load, chain_diff(scan_out & ~drop, slice)));
+                               tick.load, chain_diff(scan_out_clean & ~drop, slice)));
           end
           if (cfg.topup) begin
             chan_expect_cycle.push_back(cycle + CHAN_LAT);
@@ -951,6 +1046,7 @@ module amb_tb_top;
     // Checkers, scoreboard and model ready for a session about to start
     function automatic void arm_session();
       checkers.cfg = cfg;
+      coverage.cfg = cfg;
       checkers.start_session_monitor();
       checkers.window_checks = 1;
       checkers.quiet_from = -1;
@@ -1205,6 +1301,9 @@ module amb_tb_top;
       if (isolate || tile_reset_req || quiesce_req || test_mode || scan_en) begin
         tb_error("tile outputs still asserted after the result");
       end
+      if (scan_noise_enable && sb_ticks > 0 && noise_ticks == 0) begin
+        tb_error("no tick carried noise on an unobserved chain");
+      end
     endtask
 
     // A whole session from start to checked result
@@ -1249,6 +1348,7 @@ module amb_tb_top;
     apb_rng = new(seed ^ 64'h5a5a);
     apb   = new(apb_bus, apb_rng);
     tester.rng = new(seed ^ 64'h3c3c);
+    noise_rng  = new(seed ^ 64'h6d6d);
     tester.disarm();
     apb.idle_max = rng.below(3);
     store = new();
@@ -1273,5 +1373,11 @@ module amb_tb_top;
       .CHAINS(CHAINS),
       .GROUPS(GROUPS)
   ) abort_check (.*);
+
+  // Session invariants of every test, from the ports
+  bind amb_top amb_invariant_check #(
+      .CHAINS(CHAINS),
+      .GROUPS(GROUPS)
+  ) invariant_check (.*);
 
 endmodule

@@ -1790,6 +1790,202 @@ task automatic test_overhead_worst();
 endtask
 
 // ============================================================================
+// Coverage closure
+// ============================================================================
+
+// Every shaper k, hold class and capture mode in one short session each
+task automatic test_shape_sweep();
+  int unsigned n = 0;
+  max_cycles = 4_000_000;
+  for (int unsigned k = 0; k <= 4; k++) begin
+    for (int unsigned hold_class = 0; hold_class < 3; hold_class++) begin
+      for (int unsigned mode = 0; mode < 3; mode++) begin
+        amb_session_cfg session = base_cfg(1, 2);
+        set_k(session, k);
+        case (hold_class)
+          0:       session.hold = 0;
+          1:       session.hold = rng.range(1, CHAINS / 2 - 1);
+          default: session.hold = CHAINS / 2;
+        endcase
+        session.stride       = rng.range(1, CHAINS - 1);
+        session.double_pulse = mode != 0;
+        session.stagger      = mode == 2 || (mode == 0 && rng.chance(50));
+        session.divider      = 2'(n % 4);
+        session.settle       = rng.range(1, 4);
+        session.dead         = rng.below(4);
+        session.gap          = rng.below(4);
+        run_session(session, pick_source());
+        n++;
+      end
+    end
+  end
+endtask
+
+// Abort from sm_abort_i in the present cycle, which is the request cycle
+task automatic abort_here(output longint request_cycle);
+  checkers.window_checks = 0;
+  sm_abort            <= 1'b1;
+  request_cycle       = cycle;
+  checkers.quiet_from = cycle + 2;
+  tester.quiet_from   = cycle + 2;
+  chan_quiet_from     = cycle + 2;
+  sig_stop            = cycle;
+  repeat (2) @(negedge clk);
+  sm_abort <= 1'b0;
+endtask
+
+// Waits on falling edges until the ports show the state, false if the session ended first
+task automatic wait_port_state(string state, output bit reached);
+  logic [GROUPS-1:0] capture_q = '0;
+  reached = 0;
+  while (sm_busy && !reached) begin
+    @(negedge clk);
+    case (state)
+      "seed_load":      reached = isolate && !scan_en;
+      "capture_window": reached = !scan_en && !(|capture_en) && sb_load >= 1;
+      "first_pulse":    reached = (|capture_en) && capture_q == '0;
+      "second_pulse":   reached = (capture_en & capture_q) != '0;
+      "post_test":      reached = tile_reset_req;
+      default:          reached = 0;
+    endcase
+    capture_q = capture_en;
+  end
+endtask
+
+// Abort after isolation: idle within the bound, incomplete, one tile reset
+task automatic abort_isolated(source_e start_source, string state);
+  longint abort_cycle;
+  longint idle_cycle;
+  bit     posted;
+  if (!sm_busy || !isolate) begin
+    tb_error($sformatf("session ended before an abort in the %s", state));
+    return;
+  end
+  abort_here(abort_cycle);
+  wait_idle(200, idle_cycle);
+  if (idle_cycle - abort_cycle > 64) begin
+    tb_error($sformatf("idle %0d cycles after an abort in the %s, limit 64", idle_cycle - abort_cycle,
+                       state));
+  end
+  if (|capture_en) tb_error($sformatf("capture enable left asserted after an abort in the %s", state));
+  wait_result(100, posted);
+  check_early_result(start_source);
+  expect_logged(ERR_ABORT, SRC_SM);
+  if (tile.reset_requests != 1) tb_error($sformatf("an abort in the %s did not reset the tile", state));
+  tb_note($sformatf("abort in the %s: idle after %0d cycles", state, idle_cycle - abort_cycle));
+endtask
+
+// Abort before isolation: incomplete, the tile untouched, requests complete later
+task automatic abort_early(source_e start_source, string state);
+  longint abort_cycle;
+  longint idle_cycle;
+  bit     posted;
+  abort_here(abort_cycle);
+  wait_result(400, posted);
+  wait_idle(100, idle_cycle);
+  if (sm_pass || sm_fail || !sm_error) tb_error($sformatf("abort in the %s did not post incomplete", state));
+  expect_logged(ERR_ABORT, SRC_SM);
+  if (tile.reset_requests != 0 || tile.isolations != 0) begin
+    tb_error($sformatf("abort in the %s touched the tile", state));
+  end
+  tb_note($sformatf("abort in the %s: result after %0d cycles", state, done_cycle - abort_cycle));
+endtask
+
+// One abort in every sequencer state that the ports show
+task automatic test_abort_states();
+  string          states[$] = '{"shift", "capture_window", "first_pulse", "second_pulse", "seed_load",
+                                "final_unload", "warmup"};
+  amb_session_cfg session;
+  longint         request_cycle;
+  longint         abort_cycle;
+  bit             posted;
+  bit             reached;
+  max_cycles = 3_000_000;
+  tile.reset_latency_min = 1;
+  tile.reset_latency_max = 12;
+
+  // After isolation
+  foreach (states[i]) begin
+    source_e start_source = pick_source();
+    if (states[i] == "warmup") session = topup_cfg(2, 2, rng.below(2), CHANNEL_LIMIT, rng.chance(50));
+    else session = keyon_cfg(2, 3, rng.below(2));
+    session.double_pulse = 1;
+    clear_results();
+    prepare_session(session);
+    start_session(start_source, request_cycle);
+    case (states[i])
+      "shift":        wait_load(rng.range(1, session.patterns() - 1), rng.below(session.length));
+      "final_unload": wait_load(session.patterns(), rng.below(session.length));
+      "capture_window", "first_pulse", "second_pulse": begin
+        wait_load(rng.range(1, session.patterns() - 1));
+        wait_port_state(states[i], reached);
+      end
+      "warmup": begin
+        wait_load(0, session.length - 1);
+        do @(negedge clk); while (sm_busy && scan_en);
+        do @(negedge clk); while (sm_busy && !scan_en);
+      end
+      default: wait_port_state(states[i], reached);
+    endcase
+    abort_isolated(start_source, states[i]);
+  end
+
+  // In the post-test reset the abort is ignored
+  session = keyon_cfg(2, 3, 0);
+  clear_results();
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  wait_port_state("post_test", reached);
+  if (!reached) tb_error("tile_reset_req_o not seen");
+  abort_here(abort_cycle);
+  checkers.quiet_from = -1;
+  wait_result(400, posted);
+  check_result(expected_result(0), SRC_APB);
+  check_complete_session();
+
+  // While idle the abort is ignored and the result stands
+  abort_here(abort_cycle);
+  wait_cycles(10);
+  if (sm_busy || pwr_req || quiesce_req) tb_error("abort while idle started something");
+  check_result(expected_result(0), SRC_APB);
+
+  // Waiting for the power grant, then for the quiesce acknowledge
+  for (int unsigned step = 0; step < 2; step++) begin
+    session = base_cfg(1, 2);
+    clear_results();
+    prepare_session(session);
+    pmu.hold_off          = step == 0;
+    tile.withhold_quiesce = step == 1;
+    start_session(SRC_APB, request_cycle);
+    if (step == 0) wait (pwr_req);
+    else wait (quiesce_req);
+    wait_cycles(rng.range(2, 20));
+    abort_early(SRC_APB, step == 0 ? "power wait" : "quiesce wait");
+    pmu.hold_off          = 0;
+    tile.withhold_quiesce = 0;
+    wait_cycles(100);
+    if (pwr_req || quiesce_req) tb_error("requests still high after their acknowledges");
+  end
+
+  // Waiting for the previous power handshake to complete
+  pmu.release_delay = 3000;
+  clear_results();
+  run_session(base_cfg(1, 2));
+  session = base_cfg(1, 2);
+  clear_results();
+  prepare_session(session);
+  if (!pwr_grant) tb_error("power grant fell before the next start");
+  start_session(SRC_APB, request_cycle);
+  wait_cycles(4);
+  if (pwr_req) tb_error("pwr_req_o rose before the previous grant fell");
+  abort_early(SRC_APB, "wait for the previous handshake");
+  pmu.release_delay = 0;
+  while (pwr_grant) @(negedge clk);
+  clear_results();
+  run_session(base_cfg(1, 2));
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -1842,6 +2038,8 @@ task automatic run_test(string name);
     "ctrl_multi":         test_ctrl_multi();
     "abort_at_post":      test_abort_at_post();
     "overhead_worst":     test_overhead_worst();
+    "shape_sweep":        test_shape_sweep();
+    "abort_states":       test_abort_states();
     "diag", "diag_good", "diag_stream": run_diag_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase

@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+# ============================================================================
+# fcov.py : covergroup bin hits from Verilator coverage data
+# ============================================================================
+"""Sum the covergroup bins of Verilator coverage files and judge them.
+
+Usage: fcov.py --unreached LIST FILE.dat...
+
+Exits non-zero on an unhit bin that LIST does not name with a reason, on a
+line it cannot parse, on a LIST entry that names no bin, and when the files
+hold no covergroup bin at all.
+"""
+
+import argparse
+import re
+import sys
+from collections import OrderedDict
+
+KEY_SEP = "\x01"
+VALUE_SEP = "\x02"
+POINT = re.compile(r"^C '(?P<key>.*)' (?P<count>\d+)$")
+
+
+def read_points(path, hits, errors):
+    """Adds the covergroup bins of one file to hits, returns the count of other points."""
+    others = 0
+    try:
+        handle = open(path, encoding="utf-8", errors="strict")
+    except OSError as error:
+        errors.append(f"{path}: {error.strerror}")
+        return 0
+    with handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = POINT.match(line)
+            if not match:
+                errors.append(f"{path}:{number}: not a coverage point")
+                continue
+            fields = {}
+            for item in match.group("key").split(KEY_SEP):
+                if not item:
+                    continue
+                name, sep, value = item.partition(VALUE_SEP)
+                if not sep:
+                    errors.append(f"{path}:{number}: field without a value")
+                    break
+                fields[name] = value
+            else:
+                if fields.get("t") != "covergroup":
+                    others += 1
+                    continue
+                name = fields.get("h")
+                if not name:
+                    errors.append(f"{path}:{number}: covergroup point without a name")
+                    continue
+                hits[name] = hits.get(name, 0) + int(match.group("count"))
+    return others
+
+
+def read_unreached(path, errors):
+    """Bin name to reason; every entry needs a reason."""
+    listed = OrderedDict()
+    try:
+        handle = open(path, encoding="utf-8")
+    except OSError as error:
+        errors.append(f"{path}: {error.strerror}")
+        return listed
+    with handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 1)
+            if len(parts) < 2:
+                errors.append(f"{path}:{number}: {parts[0]} has no reason")
+                continue
+            listed[parts[0]] = parts[1]
+    return listed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="covergroup bins of Verilator coverage files")
+    parser.add_argument("--unreached", required=True, help="bins known unreachable, with reasons")
+    parser.add_argument("files", nargs="+", help="Verilator coverage data files")
+    args = parser.parse_args()
+
+    errors = []
+    hits = {}
+    others = 0
+    for path in args.files:
+        others += read_points(path, hits, errors)
+    listed = read_unreached(args.unreached, errors)
+
+    if not hits:
+        errors.append("no covergroup bin in " + " ".join(args.files))
+
+    # Report
+    missed = []
+    width = max((len(name) for name in hits), default=0)
+    for name in sorted(hits):
+        count = hits[name]
+        if count > 0:
+            status = "hit"
+        elif name in listed:
+            status = "unreached: " + listed[name]
+        else:
+            status = "MISSED"
+            missed.append(name)
+        print(f"{name:<{width}}  {count:>10}  {status}")
+    for name in listed:
+        if name not in hits:
+            errors.append(f"{args.unreached}: {name} names no bin")
+        elif hits[name] > 0:
+            print(f"note: {name} is listed as unreached but was hit {hits[name]} times")
+
+    total = len(hits)
+    covered = sum(1 for count in hits.values() if count > 0)
+    print(f"{covered} of {total} bins hit, {total - covered - len(missed)} listed as unreached, "
+          f"{len(missed)} missed, {others} other coverage points ignored, {len(args.files)} files")
+    for error in errors:
+        print("error: " + error, file=sys.stderr)
+    if missed:
+        print(f"error: {len(missed)} bins neither hit nor listed in {args.unreached}", file=sys.stderr)
+    return 1 if errors or missed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
