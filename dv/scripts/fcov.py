@@ -2,14 +2,6 @@
 # ============================================================================
 # fcov.py : covergroup bin hits from Verilator coverage data
 # ============================================================================
-"""Sum the covergroup bins of Verilator coverage files and judge them.
-
-Usage: fcov.py --unreached LIST FILE.dat...
-
-Exits non-zero on an unhit bin that LIST does not name with a reason, on a
-line it cannot parse, on a LIST entry that names no bin, and when the files
-hold no covergroup bin at all.
-"""
 
 import argparse
 import re
@@ -30,7 +22,12 @@ def read_points(path, hits, errors):
         errors.append(f"{path}: {error.strerror}")
         return 0
     with handle:
-        for number, line in enumerate(handle, 1):
+        try:
+            lines = handle.readlines()
+        except UnicodeDecodeError:
+            errors.append(f"{path}: not a text file")
+            return 0
+        for number, line in enumerate(lines, 1):
             line = line.rstrip("\n")
             if not line or line.startswith("#"):
                 continue

@@ -521,21 +521,22 @@ module amb_invariant_check
   endproperty
   assert_every_chain_shifts :
   assert property (every_chain_shifts)
-  else tb_error($sformatf("a chain was not shifted in %0d consecutive loads", longest_idle_q));
+  else tb_error($sformatf("rotation invariant: a chain not shifted in %0d consecutive loads",
+                          longest_idle_q));
 
   property capture_outside_scan;
     @(posedge clk_i) disable iff (!rst_ni) (|capture_en_o) |-> !scan_en_o;
   endproperty
   assert_capture_outside_scan :
   assert property (capture_outside_scan)
-  else tb_error("capture_en_o high while scan_en_o is high");
+  else tb_error("settle invariant: capture_en_o high while scan_en_o is high");
 
   property capture_after_settle;
     @(posedge clk_i) disable iff (!rst_ni) (|capture_en_o) |-> steady >= settle_q;
   endproperty
   assert_capture_after_settle :
   assert property (capture_after_settle)
-  else tb_error($sformatf("capture_en_o %0d cycles after a change of scan_en_o, SETTLE is %0d",
+  else tb_error($sformatf("settle invariant: capture_en_o %0d cycles after scan_en_o changed, SETTLE %0d",
                           steady, settle_q));
 
   final $display("INFO invariants: %0d loads checked for chain rotation", loads_checked);
@@ -608,6 +609,7 @@ module amb_tb_coverage
   localparam int AT_SECOND_PULSE   = 9;
   localparam int AT_FINAL_UNLOAD   = 10;
   localparam int AT_POST_TEST      = 11;
+  localparam int AT_GRANT_PAUSE    = 12;
 
   localparam int END_PWR_TIMEOUT       = 0;
   localparam int END_QUIESCE_TIMEOUT   = 1;
@@ -678,6 +680,7 @@ module amb_tb_coverage
       bins second_pulse   = {AT_SECOND_PULSE};
       bins final_unload   = {AT_FINAL_UNLOAD};
       bins post_test      = {AT_POST_TEST};
+      bins grant_pause    = {AT_GRANT_PAUSE};
     }
   endgroup
 
@@ -793,6 +796,7 @@ module amb_tb_coverage
       if (cfg != null && cfg.topup && !tick_seen) return AT_WARMUP;
       return AT_SHIFT;
     end
+    if (!pwr_grant_i && !(|capture_en_i)) return AT_GRANT_PAUSE;
     if (cfg != null && cfg.double_pulse && (|capture_en_i)) begin
       return (capture_en_i & capture_q) != '0 ? AT_SECOND_PULSE : AT_FIRST_PULSE;
     end

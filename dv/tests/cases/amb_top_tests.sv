@@ -1853,7 +1853,7 @@ task automatic wait_port_state(string state, output bit reached);
 endtask
 
 // Abort after isolation: idle within the bound, incomplete, one tile reset
-task automatic abort_isolated(source_e start_source, string state);
+task automatic abort_isolated(source_e start_source, string state, bit bounded = 1);
   longint abort_cycle;
   longint idle_cycle;
   bit     posted;
@@ -1862,8 +1862,8 @@ task automatic abort_isolated(source_e start_source, string state);
     return;
   end
   abort_here(abort_cycle);
-  wait_idle(200, idle_cycle);
-  if (idle_cycle - abort_cycle > 64) begin
+  wait_idle(bounded ? 200 : 2000, idle_cycle);
+  if (bounded && idle_cycle - abort_cycle > 64) begin
     tb_error($sformatf("idle %0d cycles after an abort in the %s, limit 64", idle_cycle - abort_cycle,
                        state));
   end
@@ -1929,6 +1929,21 @@ task automatic test_abort_states();
     endcase
     abort_isolated(start_source, states[i]);
   end
+
+  // Paused for the power grant between loads; the bound assumes the grant, so none applies
+  session = keyon_cfg(2, 3, 0);
+  clear_results();
+  prepare_session(session);
+  start_session(SRC_SM, request_cycle);
+  wait_load(2, session.length - 2);
+  fork
+    pmu.withdraw(session.window() + 300);
+  join_none
+  do @(negedge clk); while (sm_busy && (scan_en || pwr_grant));
+  wait_cycles(session.window() + 20);
+  abort_isolated(SRC_SM, "grant pause", 0);
+  wait_cycles(session.window() + 400);
+  if (pwr_req) tb_error("pwr_req_o still high after the grant pause ended");
 
   // In the post-test reset the abort is ignored
   session = keyon_cfg(2, 3, 0);
