@@ -498,9 +498,12 @@ module amb_invariant_check
       longest_idle_q <= 0;
       foreach (idle_loads_q[c]) idle_loads_q[c] <= 0;
     end else if (scan_en_q && !scan_en_o) begin
-      int unsigned longest = 0;
+      // Declared without initializers, which a static block would run only once
+      int unsigned longest;
+      int unsigned idle;
+      longest = 0;
       for (int unsigned c = 0; c < CHAINS; c++) begin
-        int unsigned idle = shifted_q[c] ? 0 : idle_loads_q[c] + 1;
+        idle = shifted_q[c] ? 0 : idle_loads_q[c] + 1;
         idle_loads_q[c] <= idle;
         if (idle > longest) longest = idle;
       end
