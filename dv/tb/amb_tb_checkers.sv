@@ -417,6 +417,7 @@ endmodule
 
 // Port names follow amb_top so that a bind with .* connects them
 module amb_invariant_check
+  import amb_pkg::REG_CAPTURE;
   import amb_tb_pkg::tb_error;
 #(
     parameter int unsigned CHAINS = 256,
@@ -437,7 +438,6 @@ module amb_invariant_check
     input logic              sm_busy_o
 );
 
-  localparam logic [13:0] CAPTURE_WORD = 14'h022;
   localparam logic [3:0]  SETTLE_RESET = 4'd2;
   localparam int unsigned RUN_LIMIT    = 4095;
 
@@ -451,7 +451,7 @@ module amb_invariant_check
   logic       capture_write;
 
   assign capture_write = psel_i && penable_i && pwrite_i && pready_o && !pslverr_o &&
-                         paddr_i[15:2] == CAPTURE_WORD;
+                         paddr_i[15:2] == REG_CAPTURE[15:2];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) settle_q <= SETTLE_RESET;
@@ -772,8 +772,7 @@ module amb_tb_coverage
   bit          last_isolated;
   int          loads_done;
 
-  localparam logic [13:0] CTRL_WORD    = 14'h004;
-  localparam logic [15:0] ERR_LOG_LAST = 16'h004C;
+  localparam logic [15:0] ERR_LOG_LAST = REG_ERR_LOG0 + 4 * (ERR_DEPTH - 1);
 
   function automatic int hold_class();
     if (cfg.hold == 0) return HOLD_ZERO;
@@ -877,7 +876,7 @@ module amb_tb_coverage
 
       // Abort requests, classified by the cycle of the request
       apb_abort = psel_i && penable_i && pwrite_i && pready_i && !pslverr_i &&
-                  paddr_i[15:2] == CTRL_WORD && pwdata_i[1];
+                  paddr_i[15:2] == REG_CTRL[15:2] && pwdata_i[1];
       if (apb_abort || (sm_abort_i && !sm_abort_q)) abort_cov.sample(abort_state());
 
       // Error log reads
