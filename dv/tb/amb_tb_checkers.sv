@@ -793,12 +793,16 @@ module amb_tb_coverage
       return AT_HANDSHAKE_BUSY;
     end
     if (!scan_en_seen) return AT_SEED_LOAD;
+
+    // The pause before a load may hold scan_en_o at either level
+    if (!pwr_grant_i && !(|capture_en_i) && !(|chain_shift_en_i) && (!scan_en_i || !tick_seen)) begin
+      return AT_GRANT_PAUSE;
+    end
     if (scan_en_i) begin
       if (loads_done == int'(patterns)) return AT_FINAL_UNLOAD;
       if (cfg != null && cfg.topup && !tick_seen) return AT_WARMUP;
       return AT_SHIFT;
     end
-    if (!pwr_grant_i && !(|capture_en_i)) return AT_GRANT_PAUSE;
     if (cfg != null && cfg.double_pulse && (|capture_en_i)) begin
       return (capture_en_i & capture_q) != '0 ? AT_SECOND_PULSE : AT_FIRST_PULSE;
     end
