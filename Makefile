@@ -9,7 +9,7 @@ export BUILD_DIR
 
 PIP_PACKAGES := galois==0.4.12 kyupy==0.0.5 numba==0.68.1
 
-.PHONY: all setup lint elab test mutants ci synth pnr clean format
+.PHONY: all setup lint elab test coverage mutants ci synth pnr clean format
 
 all: ci
 
@@ -35,6 +35,43 @@ test:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+# CI runs its test step with coverage and then this target with
+# COVERAGE_RUN=0, which reports on that data instead of running again
+COVERAGE_DIR  := $(BUILD_DIR)/coverage
+COVERAGE_DATA := $(COVERAGE_DIR)/data
+COVERAGE_RUN  ?= 1
+FCOV_UNREACHED := dv/tests/cases/fcov_unreached.txt
+
+coverage:
+	@status=0; \
+	if [ "$(COVERAGE_RUN)" = 1 ]; then \
+	  rm -rf $(COVERAGE_DATA); \
+	  AMB_COVERAGE_DIR=$(COVERAGE_DATA) bash scripts/test.sh unit top || status=1; \
+	fi; \
+	ls $(COVERAGE_DATA)/amb_*.dat $(COVERAGE_DATA)/top_*.dat > /dev/null \
+	  || { echo "FAIL coverage (unit or top-level data missing in $(COVERAGE_DATA))"; exit 1; }; \
+	cd $(COVERAGE_DIR) && verilator_coverage --write merged.dat data/*.dat \
+	  && verilator_coverage --filter-type line --write line.dat merged.dat \
+	  && verilator_coverage --filter-type branch --write branch.dat merged.dat \
+	  && verilator_coverage --write-info rtl.info line.dat branch.dat \
+	  || { echo "FAIL coverage (verilator_coverage)"; exit 1; }; \
+	cd $(ROOT); \
+	$(PYTHON) scripts/coverage.py --info $(COVERAGE_DIR)/rtl.info --dat $(COVERAGE_DIR)/merged.dat \
+	  --filelist rtl/amb.f --exclude dv/coverage/exclusions.txt \
+	  --covers dv/coverage/cover_unreached.txt || status=1; \
+	if [ ! -f dv/scripts/fcov.py ]; then \
+	  echo "FAIL fcov (dv/scripts/fcov.py not found)"; status=1; \
+	elif $(PYTHON) dv/scripts/fcov.py --unreached $(FCOV_UNREACHED) $(COVERAGE_DATA)/top_*.dat; then \
+	  echo "PASS fcov"; \
+	else \
+	  echo "FAIL fcov"; status=1; \
+	fi; \
+	exit $$status
 
 ci:
 	bash scripts/ci.sh

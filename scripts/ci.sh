@@ -1,31 +1,66 @@
 #!/usr/bin/env bash
 # ============================================================================
-# ci.sh : lint, elaboration and tests with one closing count
+# ci.sh : CI steps with one closing count
 # ============================================================================
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${BUILD_DIR:-$root/build}
 mkdir -p "$out"
 cd "$root" || exit 2
+export BUILD_DIR=$out
 
 summary="$out/ci-results.txt"
 : >"$summary"
+cores=$(nproc)
+
 # A step that exits non-zero without a FAIL line of its own has crashed
 run_step() {
   local name=$1; shift
   local log="$out/ci-$name.log"
-  echo "== $name"
-  "$@" | bash scripts/known.sh | tee "$log" | tee -a "$summary"
+  local start=$SECONDS
+  "$@" 2>&1 | bash scripts/known.sh >"$log"
   local status=${PIPESTATUS[0]}
   if [ "$status" -ne 0 ] && ! grep -q '^FAIL ' "$log"; then
-    echo "FAIL $name (exit $status)" | tee -a "$summary"
+    echo "FAIL $name (exit $status)" >>"$log"
   fi
+  echo "INFO step $name $((SECONDS - start)) s" >>"$log"
 }
 
-run_step lint bash scripts/lint.sh
-run_step elab bash scripts/elab.sh
-run_step test bash scripts/test.sh
-run_step mutants python3 scripts/mutants.py run
+# Logs are printed in step order, each once its step has ended
+show() {
+  for name; do
+    echo "== $name"
+    tee -a "$summary" <"$out/ci-$name.log"
+  done
+}
+
+# ============================================================================
+# Steps
+# ============================================================================
+
+# The test step writes the coverage data that the coverage step reports on
+coverage_data=$out/coverage/data
+rm -rf "$coverage_data"
+
+# Steps share the machine from four cores up, the mutants at low priority so
+# that the test step keeps its cores. Below that they run one at a time.
+if [ "$cores" -ge 4 ]; then
+  run_step lint bash scripts/lint.sh &
+  run_step elab bash scripts/elab.sh &
+  run_step test env AMB_COVERAGE_DIR="$coverage_data" bash scripts/test.sh &
+  testing=$!
+  run_step mutants env MUTANT_JOBS=$(( cores / 2 )) nice -n 10 python3 scripts/mutants.py run &
+  wait "$testing"
+  run_step coverage make -s coverage COVERAGE_RUN=0
+  wait
+else
+  run_step lint bash scripts/lint.sh
+  run_step elab bash scripts/elab.sh
+  run_step test env AMB_COVERAGE_DIR="$coverage_data" bash scripts/test.sh
+  run_step coverage make -s coverage COVERAGE_RUN=0
+  run_step mutants env MUTANT_JOBS=1 python3 scripts/mutants.py run
+fi
+show lint elab test coverage mutants
 
 passed=$(grep -c '^PASS ' "$summary")
 failed=$(grep -c '^FAIL ' "$summary")

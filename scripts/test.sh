@@ -8,10 +8,28 @@ out=${BUILD_DIR:-$root/build}/test
 mkdir -p "$out"
 cd "$root" || exit 2
 
+# Suites by name, all of them when none is given: unit cut model galois top fault
+selected=${*:-unit cut model galois top fault}
+for choice in $selected; do
+  case $choice in
+    unit | unit-* | cut | model | galois | top | fault) ;;
+    *) echo "FAIL test (unknown suite $choice)"; exit 1 ;;
+  esac
+done
+
+# With AMB_COVERAGE_DIR set, the unit and top-level builds carry coverage and
+# every simulation writes its data file there
+if [ -n "${AMB_COVERAGE_DIR:-}" ]; then
+  mkdir -p "$AMB_COVERAGE_DIR"
+  export AMB_COVERAGE_DIR
+  export AMB_UNIT_VFLAGS="${AMB_UNIT_VFLAGS:-} --coverage-line --coverage-user"
+fi
+
 # A suite must print PASS or FAIL lines; a crash or a silent suite is a failure
 run_suite() {
   local name=$1; shift
   local log="$out/$name.log"
+  local start=$SECONDS
   "$@" >"$log" 2>&1
   local status=$?
   grep -E '^(PASS|FAIL|KNOWN) ' "$log"
@@ -21,17 +39,31 @@ run_suite() {
   elif ! grep -qE '^(PASS|FAIL|KNOWN) |^cut .*: PASS$' "$log"; then
     echo "FAIL $name (no result lines, see $log)"
   fi
+  echo "INFO suite $name $((SECONDS - start)) s"
 }
 export -f run_suite
 export out
 
-{
+# The longest suites are listed first, so that they start first
+suites() {
+  echo "top bash dv/scripts/run_tests.sh"
+  echo "fault make -s fault-ci"
   for script in dv/unit/*/run.sh; do
     [ -f "$script" ] && echo "unit-$(basename "$(dirname "$script")") bash $script"
   done
   echo "cut make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest"
   echo "model make -s model-selftest"
   echo "galois make -s galois"
-  echo "top bash dv/scripts/run_tests.sh"
-  echo "fault make -s fault-ci"
-} | xargs -P "${SUITES:-4}" -L 1 bash -c 'run_suite "$@"' _ | bash scripts/known.sh
+}
+
+# Each suite runs its own jobs, so only a few run side by side
+cores=$(nproc)
+parallel=${SUITES:-$(( cores < 4 ? 1 : cores / 2 ))}
+suites | while read -r name command; do
+  for choice in $selected; do
+    if [ "$name" = "$choice" ] || [[ "$name" == "$choice"-* ]]; then
+      echo "$name $command"
+      break
+    fi
+  done
+done | xargs -P "$parallel" -L 1 bash -c 'run_suite "$@"' _ | bash scripts/known.sh

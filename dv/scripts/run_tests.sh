@@ -7,7 +7,8 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 list=${1:-$root/dv/tests/cases/fast.cfg}
 jobs=${JOBS:-$(nproc)}
-build=${BUILD_DIR:-$root/build}/tb
+coverage=${AMB_COVERAGE_DIR:-}
+build=${BUILD_DIR:-$root/build}/tb${coverage:+-cov}
 known_file=$root/dv/tests/known_issues.txt
 logs=$build/logs
 mkdir -p "$logs"
@@ -17,10 +18,15 @@ cd "$root" || exit 2
 mapfile -t tests < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
 configs=$(printf '%s\n' "${tests[@]}" | awk '{print $2}' | sort -u)
 
-# Builds, each failed one fails its tests
+# Builds, each failed one fails its tests. Compile jobs are shared out so
+# that the builds together use about one job per core.
 targets=""
 for c in $configs; do targets="$targets $build/$c/Vamb_tb_top"; done
-make --no-print-directory -k -j "$jobs" -f "$root/dv/tb/tb.mk" TB_JOBS=2 $targets
+count=$(echo "$configs" | wc -w)
+compile_jobs=$(( (jobs + count - 1) / count ))
+make --no-print-directory -k -j "$jobs" -f "$root/dv/tb/tb.mk" TB_JOBS="$compile_jobs" \
+  TB_COVERAGE="${coverage:+1}" $targets
+[ -n "$coverage" ] && mkdir -p "$coverage"
 
 run_one() {
   local name=$1 cfg=$2 seed=$3 limit=$4; shift 4
@@ -30,7 +36,8 @@ run_one() {
     echo "build failed" > "$log"
     verdict=FAIL
   else
-    timeout "$limit" "$bin" +TEST="$name" +SEED="$seed" +verilator+quiet "$@" > "$log" 2>&1
+    timeout "$limit" "$bin" +TEST="$name" +SEED="$seed" +verilator+quiet \
+      ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/top_$id.dat"} "$@" > "$log" 2>&1
     if grep -q "^PASS $name\$" "$log" && ! grep -q "^FAIL " "$log"; then verdict=PASS; else verdict=FAIL; fi
   fi
   echo "$verdict $id"
@@ -38,7 +45,8 @@ run_one() {
 export -f run_one
 export build logs
 
-results=$(printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
+# Longest limits first, so that the slowest tests do not start last
+results=$(printf '%s\n' "${tests[@]}" | sort -s -k4,4nr | xargs -P "$jobs" -I{} bash -c 'run_one {}')
 
 passed=0; failed=0; known_failed=0; known_passed=0
 while read -r verdict id; do

@@ -3,7 +3,12 @@
 # ============================================================================
 
 TB_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
-TB_BUILD := $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb
+
+# Coverage builds have a folder of their own, so that a binary built without
+# coverage is never taken for one built with it
+TB_COVERAGE       ?= 0
+TB_COVERAGE_FLAGS := --coverage-line --coverage-toggle --coverage-user
+TB_BUILD          := $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb$(if $(filter 1,$(TB_COVERAGE)),-cov)
 
 # ----------------------------------------------------------------------------
 # Build configurations (parameter overrides of amb_top)
@@ -58,8 +63,11 @@ TB_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
                       -CFLAGS -O2 \
                       +incdir+$(TB_ROOT)/rtl +incdir+$(TB_ROOT)/dv/tb +incdir+$(TB_ROOT)/dv/tests/cases
 
-# Extra Verilator options of every build, for example coverage
+# Extra Verilator options of every build
 TB_EXTRA_FLAGS ?=
+ifeq ($(TB_COVERAGE),1)
+TB_EXTRA_FLAGS += $(TB_COVERAGE_FLAGS)
+endif
 
 tb_defines = $(foreach p,$(TB_PARAMS_$(1)),+define+AMB_$(p))
 

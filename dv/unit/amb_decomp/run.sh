@@ -28,7 +28,7 @@ run_build() {
       -Irtl rtl/amb_pkg.sv rtl/amb_decomp.sv dv/unit/amb_decomp/tb_amb_decomp.sv \
       --top-module tb_amb_decomp -GCHAINS="$chains" -GPRPG_W="$width" -GCHANNELS="$channels" \
       -GSESSIONS="$sessions" -GSEED="$seed" \
-      --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
+      ${AMB_UNIT_VFLAGS:-} --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
     echo "FAIL amb_decomp_$name (build, see $dir/build.log)"
     return
   fi
@@ -38,7 +38,7 @@ run_build() {
     echo "FAIL amb_decomp_$name (warnings, see $dir/build.log)"
     return
   fi
-  timeout 1200 "$dir/obj/tb" >"$dir/run.log" 2>&1
+  timeout 1200 "$dir/obj/tb" ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/amb_decomp_$name.dat"} >"$dir/run.log" 2>&1
   local status=$?
   if [ $status -eq 0 ] && grep -q "^PASS " "$dir/run.log" &&
       ! grep -qE "ERROR|Assertion failed|failed" "$dir/run.log"; then

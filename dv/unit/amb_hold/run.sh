@@ -17,13 +17,13 @@ for run in "8 5 60" "13 17 60" "256 29 40" "1024 41 20"; do
   rm -rf "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -j 2 -I"$root/rtl" \
       "$root/rtl/amb_pkg.sv" "$root/rtl/amb_hold.sv" "$root/dv/unit/amb_hold/amb_hold_tb.sv" \
-      --top-module amb_hold_tb -GCHAINS="$1" -GSEED="$2" -GSESSIONS="$3" --Mdir "$dir" -o sim \
+      --top-module amb_hold_tb -GCHAINS="$1" -GSEED="$2" -GSESSIONS="$3" ${AMB_UNIT_VFLAGS:-} --Mdir "$dir" -o sim \
       >"$log" 2>&1; then
     echo "FAIL $name (build, see $log)"
     status=1
     continue
   fi
-  "$dir/sim" >>"$log" 2>&1
+  "$dir/sim" ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/$name.dat"} >>"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS $name\$" "$log" && ! grep -q "Assertion failed" "$log"; then
     echo "PASS $name"

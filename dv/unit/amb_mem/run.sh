@@ -29,14 +29,14 @@ for entry in "${builds[@]}"; do
       -I"$root/rtl" "$root/rtl/amb_pkg.sv" "${extra[@]}" "$root/rtl/amb_sram_sp.sv" \
       "$root/rtl/amb_mem_arb.sv" "$root/rtl/amb_mem.sv" "$root/dv/unit/amb_mem/tb_amb_mem.sv" \
       --top-module tb_amb_mem -GSTORE_WORDS="$words" -GCYCLES="$cycles" \
-      --Mdir "$build/$name" -o sim >"$build/$name.build.log" 2>&1; then
+      ${AMB_UNIT_VFLAGS:-} --Mdir "$build/$name" -o sim >"$build/$name.build.log" 2>&1; then
     echo "FAIL amb_mem.$name (build, see $build/$name.build.log)"
     failed=1
     continue
   fi
   for seed in "${seeds[@]}"; do
     log=$build/$name.$seed.log
-    timeout 600 "$build/$name/sim" +SEED="$seed" >"$log" 2>&1
+    timeout 600 "$build/$name/sim" +SEED="$seed" ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/amb_mem_$name.$seed.dat"} >"$log" 2>&1
     # The last line before the simulator's own report
     if grep -v '^- ' "$log" | tail -n 1 | grep -q "^PASS amb_mem$"; then
       echo "PASS amb_mem.$name.$seed"

@@ -29,12 +29,12 @@ run_one() {
   mkdir -p "$dir"
   if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -j 1 -Irtl \
       -GMISR_W="$misr" -GINTERVALS="$intervals" -GCHANNELS="$channels" -GSEED="$seed" \
-      --top-module tb_amb_misr -Mdir "$dir/obj" \
+      --top-module tb_amb_misr ${AMB_UNIT_VFLAGS:-} -Mdir "$dir/obj" \
       rtl/amb_pkg.sv rtl/amb_misr.sv dv/unit/amb_misr/tb_amb_misr.sv >"$dir/build.log" 2>&1; then
     echo "FAIL $name (build, see $dir/build.log)"
     return
   fi
-  if "$dir/obj/Vtb_amb_misr" >"$dir/sim.log" 2>&1 && grep -q "^PASS $name" "$dir/sim.log"; then
+  if "$dir/obj/Vtb_amb_misr" ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/$name.dat"} >"$dir/sim.log" 2>&1 && grep -q "^PASS $name" "$dir/sim.log"; then
     echo "PASS $name"
   else
     echo "FAIL $name (see $dir/sim.log)"

@@ -17,12 +17,12 @@ for run in "1 11" "3 23" "8 37"; do
   rm -rf "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -j 2 -I"$root/rtl" \
       "$root/rtl/amb_pkg.sv" "$root/rtl/amb_occ.sv" "$root/dv/unit/amb_occ/amb_occ_tb.sv" \
-      --top-module amb_occ_tb -GGROUPS="$1" -GSEED="$2" --Mdir "$dir" -o sim >"$log" 2>&1; then
+      --top-module amb_occ_tb -GGROUPS="$1" -GSEED="$2" ${AMB_UNIT_VFLAGS:-} --Mdir "$dir" -o sim >"$log" 2>&1; then
     echo "FAIL $name (build, see $log)"
     status=1
     continue
   fi
-  "$dir/sim" >>"$log" 2>&1
+  "$dir/sim" ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/$name.dat"} >>"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS $name\$" "$log" && ! grep -q "Assertion failed" "$log"; then
     echo "PASS $name"

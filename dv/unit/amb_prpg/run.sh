@@ -28,7 +28,7 @@ run_build() {
       -Irtl rtl/amb_pkg.sv rtl/amb_prpg.sv rtl/amb_shape.sv dv/unit/amb_prpg/tb_amb_prpg.sv \
       --top-module tb_amb_prpg -GPRPG_W="$width" -GCHAINS="$chains" -GCHANNELS="$channels" \
       -GGROUPS="$groups" -GLAYOUT="$layout" -GSESSIONS="$sessions" -GSEED="$seed" \
-      --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
+      ${AMB_UNIT_VFLAGS:-} --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
     echo "FAIL amb_prpg_$name (build, see $dir/build.log)"
     return
   fi
@@ -38,7 +38,7 @@ run_build() {
     echo "FAIL amb_prpg_$name (warnings, see $dir/build.log)"
     return
   fi
-  timeout 1200 "$dir/obj/tb" >"$dir/run.log" 2>&1
+  timeout 1200 "$dir/obj/tb" ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/amb_prpg_$name.dat"} >"$dir/run.log" 2>&1
   local status=$?
   if [ $status -eq 0 ] && grep -q "^PASS " "$dir/run.log"; then
     echo "PASS amb_prpg_$name"

@@ -25,7 +25,7 @@ for entry in "${builds[@]}"; do
   for param in "${params[@]}"; do flags+=("-G$param"); done
   if ! verilator --binary --timing --assert -Wno-fatal -j 4 \
       -I"$root/rtl" "$root/rtl/amb_pkg.sv" "$root/rtl/amb_regfile.sv" "$root/rtl/amb_regs.sv" \
-      "$root/dv/unit/amb_regs/tb_amb_regs.sv" --top-module tb_amb_regs "${flags[@]}" \
+      "$root/dv/unit/amb_regs/tb_amb_regs.sv" --top-module tb_amb_regs "${flags[@]}" ${AMB_UNIT_VFLAGS:-} \
       --Mdir "$build/$name" -o sim >"$build/$name.build.log" 2>&1; then
     echo "FAIL amb_regs.$name (build, see $build/$name.build.log)"
     failed=1
@@ -33,7 +33,7 @@ for entry in "${builds[@]}"; do
   fi
   for seed in "${seeds[@]}"; do
     log=$build/$name.$seed.log
-    timeout 600 "$build/$name/sim" +SEED="$seed" >"$log" 2>&1
+    timeout 600 "$build/$name/sim" +SEED="$seed" ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/amb_regs_$name.$seed.dat"} >"$log" 2>&1
     # The last line before the simulator's own report
     if grep -v '^- ' "$log" | tail -n 1 | grep -q "^PASS amb_regs$"; then
       echo "PASS amb_regs.$name.$seed"

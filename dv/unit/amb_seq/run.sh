@@ -19,14 +19,14 @@ run_build() {
   shift 2
   local obj="$out/obj_$name"
   if ! verilator --binary --timing --assert -j 4 -Irtl $rtl dv/unit/amb_seq/tb_amb_seq.sv \
-      --top-module tb_amb_seq -Mdir "$obj" "$@" >"$out/$name.build.log" 2>&1; then
+      --top-module tb_amb_seq -Mdir "$obj" "$@" ${AMB_UNIT_VFLAGS:-} >"$out/$name.build.log" 2>&1; then
     echo "FAIL amb_seq_$name (build, see $out/$name.build.log)"
     status=1
     return
   fi
   for seed in $seeds; do
     local log="$out/$name.seed$seed.log"
-    if timeout 600 "$obj/Vtb_amb_seq" +seed="$seed" +verilator+quiet >"$log" 2>&1 &&
+    if timeout 600 "$obj/Vtb_amb_seq" +seed="$seed" +verilator+quiet ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/amb_seq_$name.$seed.dat"} >"$log" 2>&1 &&
         grep -qx "PASS amb_seq" "$log" && ! grep -qE "ERROR|Assertion failed" "$log"; then
       echo "PASS amb_seq_${name}_s$seed"
     else

@@ -25,7 +25,7 @@ run_build() {
   if ! verilator --binary --timing --assert --timescale 1ps/1ps -Wno-fatal --no-sched-zero-delay -j 2 \
       -Irtl rtl/amb_pkg.sv rtl/amb_sync.sv rtl/amb_tdr.sv dv/unit/amb_tdr/tb_amb_tdr.sv \
       --top-module tb_amb_tdr -GTCK_DIV="$divider" -GSCANS="$scans" \
-      --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
+      ${AMB_UNIT_VFLAGS:-} --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
     echo "FAIL amb_tdr_$name (build, see $dir/build.log)"
     return
   fi
@@ -36,7 +36,7 @@ run_build() {
     return
   fi
   for seed in $seeds; do
-    timeout 600 "$dir/obj/tb" +verilator+seed+"$seed" >"$dir/run_$seed.log" 2>&1
+    timeout 600 "$dir/obj/tb" +verilator+seed+"$seed" ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/amb_tdr_$name.$seed.dat"} >"$dir/run_$seed.log" 2>&1
     local status=$?
     if [ $status -eq 0 ] && grep -q "^PASS " "$dir/run_$seed.log"; then
       echo "PASS amb_tdr_${name}_$seed"

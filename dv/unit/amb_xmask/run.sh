@@ -26,13 +26,13 @@ run_one() {
   mkdir -p "$dir"
   if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -j 4 -Irtl \
       -GCHAINS="$chains" -GMISR_W="$misr" -GCHANNELS="$channels" -GSEED="$seed" \
-      --top-module tb_amb_xmask -Mdir "$dir/obj" \
+      --top-module tb_amb_xmask ${AMB_UNIT_VFLAGS:-} -Mdir "$dir/obj" \
       rtl/amb_pkg.sv rtl/amb_xor_tree.sv rtl/amb_mask_fetch.sv rtl/amb_xmask.sv \
       dv/unit/amb_xmask/tb_amb_xmask.sv >"$dir/build.log" 2>&1; then
     echo "FAIL $name (build, see $dir/build.log)"
     return
   fi
-  if "$dir/obj/Vtb_amb_xmask" >"$dir/sim.log" 2>&1 && grep -q "^PASS $name" "$dir/sim.log"; then
+  if "$dir/obj/Vtb_amb_xmask" ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/$name.dat"} >"$dir/sim.log" 2>&1 && grep -q "^PASS $name" "$dir/sim.log"; then
     echo "PASS $name"
   else
     echo "FAIL $name (see $dir/sim.log)"
