@@ -97,7 +97,7 @@ def read_dat(path):
 
 
 def read_rules(path, sources):
-    """Exclusion rules: file, regular expression, reason."""
+    """Exclusion rules: file or *, pattern or START..END, reason."""
     rules = []
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         if not text.strip() or text.lstrip().startswith("#"):
@@ -105,10 +105,25 @@ def read_rules(path, sources):
         fields = text.split(None, 2)
         if len(fields) < 3:
             sys.exit(f"coverage.py: {path}:{number}: a rule needs a file, a pattern and a reason")
-        if fields[0] not in sources:
+        if fields[0] != "*" and fields[0] not in sources:
             sys.exit(f"coverage.py: {path}:{number}: {fields[0]} is not an RTL file")
-        rules.append((fields[0], re.compile(fields[1]), fields[2], number))
+        start, _, end = fields[1].partition("..")
+        rules.append((fields[0], re.compile(start), re.compile(end) if end else None, number))
     return rules
+
+
+def rule_lines(text, start, end):
+    """Line numbers that a rule covers in one source file."""
+    matched = set()
+    inside = False
+    for index, line in enumerate(text, 1):
+        if end is None:
+            if start.search(line):
+                matched.add(index)
+        elif inside or start.search(line):
+            matched.add(index)
+            inside = not (inside and end.search(line))
+    return matched
 
 
 def read_unreached(path):
@@ -155,13 +170,15 @@ def main():
 
     # Exclusions by source text
     excluded = defaultdict(set)
-    for name, pattern, reason, number in rules:
-        matched = {index + 1 for index, text in enumerate(sources[name]) if pattern.search(text)}
-        hits = [line for line in matched
-                if line in lines[name] or any(key[0] == line for key in branches[name])]
-        if not hits:
-            problem(f"exclusion rule on line {number} matches no point in {name}")
-        excluded[name] |= matched
+    for target, start, end, number in rules:
+        points = 0
+        for name in (sources if target == "*" else [target]):
+            matched = rule_lines(sources[name], start, end)
+            points += sum(1 for line in lines[name] if line in matched)
+            points += sum(1 for key in branches[name] if key[0] in matched)
+            excluded[name] |= matched
+        if not points:
+            problem(f"exclusion rule on line {number} matches no point in {target}")
 
     # Lines and branches per file
     print(f"{'file':<20} {'lines':>11} {'%':>6} {'branches':>11} {'%':>6} {'excluded':>9}")

@@ -1233,6 +1233,7 @@ module amb_tb_top;
 
     `include "amb_top_tests.sv"
     `include "amb_diag_tests.sv"
+    `include "amb_cov_tests.sv"
   endclass
 
   amb_tb_runner runner;
