@@ -110,13 +110,17 @@ poly-table:
 -include dv/fault/diag.mk
 -include syn/syn.mk
 
-# Coverage sample and diagnosis sample, run one after the other because they
-# share the fault flow's inputs
+# Coverage sample and diagnosis sample side by side, once the fault flow's
+# shared inputs are built
 .PHONY: fault-ci
 fault-ci:
 	@status=0; \
-	$(MAKE) --no-print-directory -s fault-coverage-ci || status=1; \
+	$(MAKE) --no-print-directory -s -f dv/fault/fault.mk fault-prepare || exit 1; \
+	$(MAKE) --no-print-directory -s fault-coverage-ci > $(BUILD_DIR)/fault-coverage-ci.log 2>&1 & \
+	coverage=$$!; \
 	$(MAKE) --no-print-directory -s diag-ci || status=1; \
+	wait $$coverage || status=1; \
+	cat $(BUILD_DIR)/fault-coverage-ci.log; \
 	exit $$status
 
 clean:

@@ -171,13 +171,13 @@ def main():
     # Exclusions by source text
     excluded = defaultdict(set)
     for target, start, end, number in rules:
-        points = 0
+        dropped = 0
         for name in (sources if target == "*" else [target]):
             matched = rule_lines(sources[name], start, end)
-            points += sum(1 for line in lines[name] if line in matched)
-            points += sum(1 for key in branches[name] if key[0] in matched)
+            dropped += sum(1 for line in lines[name] if line in matched)
+            dropped += sum(1 for key in branches[name] if key[0] in matched)
             excluded[name] |= matched
-        if not points:
+        if not dropped:
             problem(f"exclusion rule on line {number} matches no point in {target}")
 
     # Lines and branches per file

@@ -69,6 +69,7 @@ diag-build: $(DIAG_SIM)
 diag:
 	bash $(DIAG_ROOT)/dv/fault/diag_run.sh full
 
-# Every tenth fault and every undetected one
+# Every tenth fault and every undetected one. The gate-level build is most of
+# the run, so it compiles with a job per core.
 diag-ci:
-	bash $(DIAG_ROOT)/dv/fault/diag_run.sh ci
+	TB_JOBS=$$(nproc) bash $(DIAG_ROOT)/dv/fault/diag_run.sh ci

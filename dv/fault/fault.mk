@@ -32,14 +32,15 @@ FAULT_REPLAY_SOURCES := $(FAULT_ROOT)/dv/tb/cut_selftest/amb_cut_tb.vlt \
                         $(FAULT_ROOT)/dv/tb/amb_cut.sv \
                         $(FAULT_ROOT)/dv/tb/cut_selftest/amb_cut_replay_tb.sv
 
-# Numba kernels and Python bytecode stay in the build folder
-FAULT_RUN = cd $(FAULT_ROOT)/dv/fault && TMPDIR=/tmp NUMBA_CACHE_DIR=$(FAULT_BUILD)/numba \
+# Numba kernels and Python bytecode stay in the build folder, the kernels in
+# one folder per target because fault-ci runs two targets at once
+FAULT_RUN = cd $(FAULT_ROOT)/dv/fault && TMPDIR=/tmp NUMBA_CACHE_DIR=$(FAULT_BUILD)/numba/$@ \
             PYTHONPYCACHEPREFIX=$(FAULT_BUILD)/pycache \
             $(or $(PYTHON),python3) fault_run.py --table $(FAULT_TABLE) \
             --netlist $(FAULT_NETLIST) --model $(abspath $(MODEL_LIB)) \
             --replay $(FAULT_REPLAY) --out $(FAULT_BUILD) --seed $(FAULT_SEED)
 
-.PHONY: fault-inputs fault-crosscheck fault-coverage fault-coverage-ci fault-diag
+.PHONY: fault-inputs fault-prepare fault-crosscheck fault-coverage fault-coverage-ci fault-diag
 
 # ----------------------------------------------------------------------------
 # Inputs
@@ -76,6 +77,9 @@ FAULT_PREPARE = @mkdir -p $(FAULT_BUILD); \
 	  fault-inputs > $(FAULT_BUILD)/inputs.log 2>&1 \
 	  || { tail -n 20 $(FAULT_BUILD)/inputs.log; \
 	       echo "FAIL fault-inputs (see $(FAULT_BUILD)/inputs.log)"; exit 1; }
+
+fault-prepare:
+	$(FAULT_PREPARE)
 
 # ----------------------------------------------------------------------------
 # Runs

@@ -157,6 +157,99 @@ task automatic test_refusal_meets_error();
 endtask
 
 // ============================================================================
+// Halt after a tile-reset timeout
+// ============================================================================
+
+// A halt released by the acknowledge alone, then a halt whose wait CTRL clear
+// restarts: STATUS.halted falls for the fresh timeout and rises again.
+task automatic test_halt_release();
+  bit [31:0] value;
+  max_cycles = 1_000_000;
+  for (int unsigned n = 0; n < 2; n++) begin
+    amb_session_cfg session = base_cfg(1, 2);
+    longint         request_cycle;
+    bit             posted;
+    bit             restarted = 0;
+    session.reset_timeout = 4;
+    clear_results();
+    prepare_session(session);
+    tile.withhold_reset = 1;
+    start_session(SRC_APB, request_cycle);
+    wait_result(session_limit(session), posted);
+    apb.read_ok(REG_STATUS, value);
+    if (value[3:2] != RESULT_INCOMPLETE || !value[6]) begin
+      tb_error($sformatf("STATUS %08h after a tile-reset timeout, expected incomplete and halted", value));
+    end
+    if (n == 1) begin
+      apb.write_ok(REG_CTRL, 32'h4);
+      for (int unsigned i = 0; i < 8; i++) begin
+        apb.read_ok(REG_STATUS, value);
+        if (!value[6]) restarted = 1;
+      end
+      if (!restarted) tb_error("STATUS.halted stayed high after CTRL clear, the wait did not restart");
+      wait_cycles(16 * session.reset_timeout + 40);
+      apb.read_ok(REG_STATUS, value);
+      if (!value[6]) tb_error("STATUS.halted low after the fresh tile-reset timeout");
+    end
+    if (!isolate || !tile_reset_req) tb_error("isolate_o or tile_reset_req_o dropped in the halt");
+    tile.withhold_reset = 0;
+    wait_cycles(100);
+    if (isolate || tile_reset_req || sm_busy) tb_error("the acknowledge did not release the halt");
+    if (done_rises != session_rises + 1) tb_error("a second result was posted after the halt");
+    apb.read_ok(REG_STATUS, value);
+    if (value[3:2] != RESULT_INCOMPLETE || value[6]) begin
+      tb_error($sformatf("STATUS %08h after the halt was released, expected incomplete", value));
+    end
+  end
+  run_session(base_cfg(1, 2));
+endtask
+
+// ============================================================================
+// TDR store access during a session
+// ============================================================================
+
+// A TDR write to the store is refused like an APB write while the session
+// runs, and a TDR read of a seed word returns it
+task automatic test_tdr_store_locked();
+  amb_session_cfg    session = base_cfg(INTERVALS < 4 ? INTERVALS : 4, 8);
+  longint            request_cycle;
+  longint            update_cycle;
+  bit                posted;
+  bit [TDR_BITS-1:0] captured;
+  bit [31:0]         data;
+  bit                error;
+  max_cycles = 2_000_000;
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  wait_load(0, 1);
+  tdr_scan({1'b0, 1'b1, 16'(STORE_WINDOW + 8 * session.seed_base), 32'hDEAD_BEEF}, captured,
+           update_cycle);
+  repeat (8) @(negedge clk);
+  tdr_scan({1'b0, 1'b0, 16'(STORE_WINDOW + 8 * session.seed_base), 32'd0}, captured, update_cycle);
+  if (!sm_busy) tb_error("the session ended before the TDR write was captured");
+  if (!captured[49] || !captured[48]) begin
+    tb_error($sformatf("TDR store write in a session captured with error %0b write %0b, expected both set",
+                       captured[49], captured[48]));
+  end
+  repeat (8) @(negedge clk);
+  tdr_scan({1'b0, 1'b0, 16'(STORE_WINDOW + 8 * session.seed_base), 32'd0}, captured, update_cycle);
+  if (captured[49] || captured[31:0] != store.words[session.seed_base][31:0]) begin
+    tb_error($sformatf("TDR read of seed word %0d in a session gave %08h error %0b, expected %08h",
+                       session.seed_base, captured[31:0], captured[49],
+                       store.words[session.seed_base][31:0]));
+  end
+  wait_result(session_limit(cfg), posted);
+  if (!posted) return;
+  check_result(expected_result(0), SRC_APB);
+  check_complete_session();
+  tdr_read(16'(STORE_WINDOW + 8 * session.seed_base), data, error);
+  if (error || data != store.words[session.seed_base][31:0]) begin
+    tb_error($sformatf("seed word %0d holds %08h after the session, written %08h", session.seed_base,
+                       data, store.words[session.seed_base][31:0]));
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -165,6 +258,8 @@ task automatic run_cov_test(string name);
     "store_contention":      test_store_contention();
     "apb_tdr_same_cycle":    test_apb_tdr_same_cycle();
     "refusal_meets_error":   test_refusal_meets_error();
+    "halt_release":          test_halt_release();
+    "tdr_store_locked":      test_tdr_store_locked();
     default:                 tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

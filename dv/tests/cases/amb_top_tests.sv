@@ -1843,7 +1843,8 @@ task automatic run_test(string name);
     "abort_at_post":      test_abort_at_post();
     "overhead_worst":     test_overhead_worst();
     "diag", "diag_good", "diag_stream": run_diag_test(name);
-    "store_contention", "apb_tdr_same_cycle", "refusal_meets_error": run_cov_test(name);
+    "store_contention", "apb_tdr_same_cycle", "refusal_meets_error", "halt_release",
+        "tdr_store_locked": run_cov_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
