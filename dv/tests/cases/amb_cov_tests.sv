@@ -250,6 +250,83 @@ task automatic test_tdr_store_locked();
 endtask
 
 // ============================================================================
+// Abort against the capture pulses
+// ============================================================================
+
+// The SM abort is moved one cycle at a time from the fall of scan_en_o across
+// the settle window and the double pulse, so that some abort meets the first
+// pulse of a pair. The enables must be low from the second cycle after each
+// request.
+task automatic test_abort_pulse_sweep();
+  max_cycles = 4_000_000;
+  for (int unsigned offset = 0; offset < 8; offset++) begin
+    amb_session_cfg session = keyon_cfg(INTERVALS < 2 ? INTERVALS : 2, 4, 0);
+    longint         request_cycle;
+    longint         latency;
+    bit             aborted;
+    session.double_pulse = 1;
+    session.stagger      = offset % 2;
+    session.settle       = 2;
+    tile.reset_latency_min = 1;
+    tile.reset_latency_max = 12;
+    prepare_session(session);
+    start_session(SRC_APB, request_cycle);
+    wait_load(1, 1);
+    while (scan_en && sm_busy) @(negedge clk);
+    wait_cycles(offset);
+    abort_checked(session, SRC_APB, SRC_SM, $sformatf("capture window, offset %0d", offset),
+                  latency, aborted);
+    if (!aborted) tb_error($sformatf("offset %0d: no abort made", offset));
+  end
+endtask
+
+// ============================================================================
+// Interrupt set and cleared together
+// ============================================================================
+
+// IRQ_STATUS is cleared by back-to-back APB writes while sessions post their
+// results, so that some clear meets the setting of the done bit. irq_o must
+// follow IRQ_STATUS and IRQ_ENABLE after each session.
+task automatic test_irq_set_and_clear();
+  bit [31:0] status;
+  max_cycles = 2_000_000;
+  apb.idle_max = 0;
+  apb.write_ok(REG_IRQ_ENABLE, 32'hF);
+  for (int unsigned n = 0; n < 8; n++) begin
+    amb_session_cfg session = base_cfg(1, 2);
+    longint         request_cycle;
+    bit             clearing = 1;
+    bit             posted;
+    prepare_session(session);
+    start_session(SRC_APB, request_cycle);
+    while (sm_busy && !tile_reset_req) @(negedge clk);
+    wait_cycles(n % 4);
+    fork
+      begin
+        wait_result(session_limit(session), posted);
+        clearing = 0;
+      end
+      while (clearing) apb.write_ok(REG_IRQ_STATUS, 32'hF);
+    join
+    apb.read_ok(REG_IRQ_STATUS, status);
+    wait_cycles(2);
+    if (irq != |status[3:0]) begin
+      tb_error($sformatf("session %0d: irq_o %0b with IRQ_STATUS %0h and every enable set", n, irq,
+                         status[3:0]));
+    end
+    apb.write_ok(REG_IRQ_STATUS, 32'hF);
+    wait_cycles(2);
+    apb.read_ok(REG_IRQ_STATUS, status);
+    if (status[3:0] != 0 || irq) begin
+      tb_error($sformatf("session %0d: IRQ_STATUS %0h irq_o %0b after clearing every bit", n,
+                         status[3:0], irq));
+    end
+    if (posted) check_result(expected_result(0), SRC_APB);
+  end
+  apb.write_ok(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -260,6 +337,8 @@ task automatic run_cov_test(string name);
     "refusal_meets_error":   test_refusal_meets_error();
     "halt_release":          test_halt_release();
     "tdr_store_locked":      test_tdr_store_locked();
+    "abort_pulse_sweep":     test_abort_pulse_sweep();
+    "irq_set_and_clear":     test_irq_set_and_clear();
     default:                 tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1844,7 +1844,7 @@ task automatic run_test(string name);
     "overhead_worst":     test_overhead_worst();
     "diag", "diag_good", "diag_stream": run_diag_test(name);
     "store_contention", "apb_tdr_same_cycle", "refusal_meets_error", "halt_release",
-        "tdr_store_locked": run_cov_test(name);
+        "tdr_store_locked", "abort_pulse_sweep", "irq_set_and_clear": run_cov_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
