@@ -56,6 +56,12 @@ suites() {
   echo "galois make -s galois"
 }
 
+# Model files that several suites need are made once, so that no two
+# suites write them at the same time
+if ! make -s build/model/amb_poly_table.h build/model/libamb_model.so >"$out/model-prepare.log" 2>&1; then
+  echo "FAIL model-prepare (see $out/model-prepare.log)"
+fi
+
 # Each suite runs its own jobs, so only a few run side by side
 cores=$(nproc)
 parallel=${SUITES:-$(( cores < 4 ? 1 : cores / 2 ))}
