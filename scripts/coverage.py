@@ -2,18 +2,8 @@
 # ============================================================================
 # coverage.py : per-file RTL coverage report and limits
 # ============================================================================
-"""Reports merged Verilator coverage per RTL file and checks the limits.
-
-    coverage.py --info LINES.info --dat MERGED.dat --filelist rtl/amb.f
-                --exclude dv/coverage/exclusions.txt
-                --covers dv/coverage/unreached_covers.txt
-
-LINES.info is written by verilator_coverage --write-info from the line and
-branch points alone, MERGED.dat by verilator_coverage --write. A line it
-cannot read, a design unit without data, a file under the line or branch
-limit, an exclusion rule that matches nothing and a cover point that is
-neither hit nor listed each fail the run.
-"""
+"""The lcov file comes from verilator_coverage --write-info on the line and
+branch points alone, the data file from verilator_coverage --write."""
 import argparse
 import re
 import sys
@@ -33,6 +23,11 @@ problems = []
 def problem(text):
     problems.append(text)
     print(f"FAIL coverage ({text})")
+
+
+def stop(text):
+    print(f"FAIL coverage ({text})")
+    sys.exit(1)
 
 
 def rtl_name(path):
@@ -57,13 +52,13 @@ def read_info(path):
         elif tag == "DA":
             fields = value.split(",")
             if len(fields) < 2 or not fields[0].isdigit() or not fields[1].isdigit():
-                sys.exit(f"coverage.py: {path}:{number}: unparsed line: {text}")
+                stop(f"{path}:{number}: unparsed line: {text}")
             if name:
                 lines[name][int(fields[0])] += int(fields[1])
         elif tag == "BRDA":
             fields = value.split(",")
             if len(fields) != 4 or not fields[0].isdigit():
-                sys.exit(f"coverage.py: {path}:{number}: unparsed line: {text}")
+                stop(f"{path}:{number}: unparsed line: {text}")
             count = 0 if fields[3] == "-" else int(fields[3])
             if name:
                 branches[name][(int(fields[0]), fields[1], fields[2])] += count
@@ -71,7 +66,7 @@ def read_info(path):
                 text == "end_of_record":
             continue
         else:
-            sys.exit(f"coverage.py: {path}:{number}: unparsed line: {text}")
+            stop(f"{path}:{number}: unparsed line: {text}")
     return lines, branches
 
 
@@ -83,14 +78,14 @@ def read_dat(path):
             continue
         match = re.match(r"^C '(.*)' (\d+)$", text)
         if not match:
-            sys.exit(f"coverage.py: {path}:{number}: unparsed line: {text[:80]}")
+            stop(f"{path}:{number}: unparsed line: {text[:80]}")
         fields = {}
         for item in match[1].split("\x01"):
             if item:
                 key, _, value = item.partition("\x02")
                 fields[key] = value
         if "f" not in fields or "t" not in fields:
-            sys.exit(f"coverage.py: {path}:{number}: point without file or type")
+            stop(f"{path}:{number}: point without file or type")
         fields["count"] = int(match[2])
         points.append(fields)
     return points
@@ -104,9 +99,9 @@ def read_rules(path, sources):
             continue
         fields = text.split(None, 2)
         if len(fields) < 3:
-            sys.exit(f"coverage.py: {path}:{number}: a rule needs a file, a pattern and a reason")
+            stop(f"{path}:{number}: a rule needs a file, a pattern and a reason")
         if fields[0] != "*" and fields[0] not in sources:
-            sys.exit(f"coverage.py: {path}:{number}: {fields[0]} is not an RTL file")
+            stop(f"{path}:{number}: {fields[0]} is not an RTL file")
         start, _, end = fields[1].partition("..")
         rules.append((fields[0], re.compile(start), re.compile(end) if end else None, number))
     return rules
@@ -133,7 +128,7 @@ def read_unreached(path):
             continue
         fields = text.split(None, 1)
         if len(fields) < 2:
-            sys.exit(f"coverage.py: {path}:{number}: a cover point needs a reason")
+            stop(f"{path}:{number}: a cover point needs a reason")
         listed[fields[0]] = fields[1]
     return listed
 
