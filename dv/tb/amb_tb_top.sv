@@ -1332,6 +1332,7 @@ module amb_tb_top;
 
     `include "amb_top_tests.sv"
     `include "amb_diag_tests.sv"
+    `include "amb_cov_tests.sv"
   endclass
 
   amb_tb_runner runner;

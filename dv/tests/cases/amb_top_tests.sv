@@ -2056,6 +2056,8 @@ task automatic run_test(string name);
     "shape_sweep":        test_shape_sweep();
     "abort_states":       test_abort_states();
     "diag", "diag_good", "diag_stream": run_diag_test(name);
+    "store_contention", "apb_tdr_same_cycle", "refusal_meets_error", "halt_release",
+        "tdr_store_locked", "abort_pulse_sweep", "irq_set_and_clear": run_cov_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,344 @@
+// ============================================================================
+// amb_cov_tests.sv : top-level tests of requests that meet
+// ============================================================================
+
+// ============================================================================
+// Store traffic from APB during a session
+// ============================================================================
+
+// APB reads the seed, mask and golden regions while the sequencer fetches
+// from them on every pattern. The session must still match the model, and
+// every word read must hold what was written before the start.
+task automatic test_store_contention();
+  amb_session_cfg session = base_cfg(INTERVALS < 4 ? INTERVALS : 4, 6);
+  longint         request_cycle;
+  bit             posted;
+  bit             reading = 1;
+  int unsigned    reads = 0;
+  int unsigned    words[$];
+  set_k(session, 2);
+  session.hold   = CHAINS / 4;
+  session.stride = 1;
+  set_seeds(session, SEEDS < 4 ? SEEDS : 4, 1);
+  session.pattern_mask_enable = 1;
+  for (int unsigned p = 0; p < session.patterns(); p++) begin
+    session.pmask_pattern.push_back(p);
+    session.pmask_value.push_back(rng.chain_bits(25));
+  end
+  place_or_fail(session);
+  max_cycles = 2_000_000;
+  prepare_session(session);
+
+  // Words that the session reads and never writes
+  for (int unsigned w = 0; w < session.seed_count * SW; w++) words.push_back(session.seed_base + w);
+  for (int unsigned w = 0; w < session.pmask_count * (CW + 1); w++) words.push_back(session.pmask_base + w);
+  for (int unsigned w = 0; w < session.intervals * MW; w++) words.push_back(session.gold_base + w);
+  for (int unsigned w = 0; w < CW; w++) words.push_back(session.smask_base + w);
+
+  apb.idle_max = 0;
+  start_session(SRC_APB, request_cycle);
+  fork
+    begin
+      wait_result(session_limit(cfg), posted);
+      reading = 0;
+    end
+    while (reading) begin
+      int unsigned word = words[rng.below(words.size())];
+      word_t       value;
+      apb.store_read(word, value);
+      reads++;
+      if (value != store.words[word]) begin
+        tb_error($sformatf("store word %0d read %016h during the session, written %016h", word,
+                           value, store.words[word]));
+      end
+    end
+  join
+  tb_note($sformatf("%0d store reads during the session", reads));
+  if (!posted) return;
+  check_result(expected_result(0), SRC_APB);
+  check_complete_session();
+endtask
+
+// ============================================================================
+// APB and TDR in one cycle
+// ============================================================================
+
+// The APB write is moved across the TDR update one cycle at a time, so that
+// one step meets it in the same cycle. Both writes must take effect.
+task automatic test_apb_tdr_same_cycle();
+  bit [31:0] value;
+  word_t     word;
+  longint    update_cycle;
+  int        span = 2 * int'(tck_half) + 12;
+  max_cycles = 2_000_000;
+  apb.idle_max = 0;
+  for (int offset = 0; offset < span; offset++) begin
+    bit [31:0] tdr_value = 32'(16 + offset);
+    bit [31:0] apb_value = 32'(2 * offset + 1);
+    fork
+      tdr_write(REG_LENGTH, tdr_value, update_cycle);
+      begin
+        wait (update_dr);
+        wait_cycles(offset);
+        apb.write_ok(REG_SEED_BASE, apb_value);
+      end
+    join
+    wait_cycles(8);
+    apb.read_ok(REG_LENGTH, value);
+    if (value != tdr_value) tb_error($sformatf("offset %0d: LENGTH %0d, TDR wrote %0d", offset, value, tdr_value));
+    apb.read_ok(REG_SEED_BASE, value);
+    if (value != apb_value) tb_error($sformatf("offset %0d: SEED_BASE %0d, APB wrote %0d", offset, value, apb_value));
+  end
+
+  // Same for the store port: the TDR writes the low half of one word, APB
+  // the low half of the next
+  for (int offset = 0; offset < span + 16; offset++) begin
+    int unsigned tdr_word = 2 * offset;
+    bit [31:0]   tdr_value = 32'hA500_0000 | 32'(offset);
+    bit [31:0]   apb_value = 32'h5A00_0000 | 32'(offset);
+    fork
+      tdr_write(16'(STORE_WINDOW + 8 * tdr_word), tdr_value, update_cycle);
+      begin
+        wait (update_dr);
+        wait_cycles(offset);
+        apb.write_ok(16'(STORE_WINDOW + 8 * (tdr_word + 1)), apb_value);
+      end
+    join
+    wait_cycles(24);
+    apb.store_read(tdr_word, word);
+    if (word[31:0] != tdr_value) tb_error($sformatf("offset %0d: store word %0d low half %08h, TDR wrote %08h", offset, tdr_word, word[31:0], tdr_value));
+    apb.store_read(tdr_word + 1, word);
+    if (word[31:0] != apb_value) tb_error($sformatf("offset %0d: store word %0d low half %08h, APB wrote %08h", offset, tdr_word + 1, word[31:0], apb_value));
+  end
+  run_session(base_cfg(1, 2));
+endtask
+
+// ============================================================================
+// Refused start against a session error
+// ============================================================================
+
+// An APB abort logs ERR_ABORT while sm_start_i rises a few cycles around it.
+// The start is refused and logged as well, whichever cycle it lands in.
+task automatic test_refusal_meets_error();
+  max_cycles = 4_000_000;
+  for (int offset = -2; offset <= 6; offset++) begin
+    amb_session_cfg session = base_cfg(INTERVALS < 2 ? INTERVALS : 2, 3);
+    longint         request_cycle;
+    longint         idle_cycle;
+    int unsigned    pulses;
+    clear_results();
+    prepare_session(session);
+    start_session(SRC_APB, request_cycle);
+    wait_load(1, 2);
+    pulses = refused_pulses;
+    fork
+      abort_session(SRC_APB, request_cycle);
+      begin
+        do begin
+          @(negedge clk);
+          #1;
+        end while (!(apb_bus.psel && !apb_bus.penable));
+        wait_cycles(2 + offset);
+        sm_start <= 1'b1;
+        wait_cycles(3);
+        sm_start <= 1'b0;
+      end
+    join
+    wait_idle(2000, idle_cycle);
+    wait_cycles(4);
+    check_early_result(SRC_APB);
+    expect_logged(ERR_ABORT, -1, SRC_APB);
+    expect_logged(ERR_START_REFUSED, 0, SRC_SM);
+    if (refused_pulses != pulses + 1) begin
+      tb_error($sformatf("offset %0d: %0d sm_refused_o pulses, expected one", offset,
+                         refused_pulses - pulses));
+    end
+  end
+endtask
+
+// ============================================================================
+// Halt after a tile-reset timeout
+// ============================================================================
+
+// A halt released by the acknowledge alone, then a halt whose wait CTRL clear
+// restarts: STATUS.halted falls for the fresh timeout and rises again.
+task automatic test_halt_release();
+  bit [31:0] value;
+  max_cycles = 1_000_000;
+  for (int unsigned n = 0; n < 2; n++) begin
+    amb_session_cfg session = base_cfg(1, 2);
+    longint         request_cycle;
+    bit             posted;
+    bit             restarted = 0;
+    session.reset_timeout = 4;
+    clear_results();
+    prepare_session(session);
+    tile.withhold_reset = 1;
+    start_session(SRC_APB, request_cycle);
+    wait_result(session_limit(session), posted);
+    apb.read_ok(REG_STATUS, value);
+    if (value[3:2] != RESULT_INCOMPLETE || !value[6]) begin
+      tb_error($sformatf("STATUS %08h after a tile-reset timeout, expected incomplete and halted", value));
+    end
+    if (n == 1) begin
+      apb.write_ok(REG_CTRL, 32'h4);
+      for (int unsigned i = 0; i < 8; i++) begin
+        apb.read_ok(REG_STATUS, value);
+        if (!value[6]) restarted = 1;
+      end
+      if (!restarted) tb_error("STATUS.halted stayed high after CTRL clear, the wait did not restart");
+      wait_cycles(16 * session.reset_timeout + 40);
+      apb.read_ok(REG_STATUS, value);
+      if (!value[6]) tb_error("STATUS.halted low after the fresh tile-reset timeout");
+    end
+    if (!isolate || !tile_reset_req) tb_error("isolate_o or tile_reset_req_o dropped in the halt");
+    tile.withhold_reset = 0;
+    wait_cycles(100);
+    if (isolate || tile_reset_req || sm_busy) tb_error("the acknowledge did not release the halt");
+    if (done_rises != session_rises + 1) tb_error("a second result was posted after the halt");
+    apb.read_ok(REG_STATUS, value);
+    if (value[3:2] != RESULT_INCOMPLETE || value[6]) begin
+      tb_error($sformatf("STATUS %08h after the halt was released, expected incomplete", value));
+    end
+  end
+  run_session(base_cfg(1, 2));
+endtask
+
+// ============================================================================
+// TDR store access during a session
+// ============================================================================
+
+// A TDR write to the store is refused like an APB write while the session
+// runs, and a TDR read of a seed word returns it
+task automatic test_tdr_store_locked();
+  amb_session_cfg    session = base_cfg(INTERVALS < 4 ? INTERVALS : 4, 8);
+  longint            request_cycle;
+  longint            update_cycle;
+  bit                posted;
+  bit [TDR_BITS-1:0] captured;
+  bit [31:0]         data;
+  bit                error;
+  max_cycles = 2_000_000;
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  wait_load(0, 1);
+  tdr_scan({1'b0, 1'b1, 16'(STORE_WINDOW + 8 * session.seed_base), 32'hDEAD_BEEF}, captured,
+           update_cycle);
+  repeat (8) @(negedge clk);
+  tdr_scan({1'b0, 1'b0, 16'(STORE_WINDOW + 8 * session.seed_base), 32'd0}, captured, update_cycle);
+  if (!sm_busy) tb_error("the session ended before the TDR write was captured");
+  if (!captured[49] || !captured[48]) begin
+    tb_error($sformatf("TDR store write in a session captured with error %0b write %0b, expected both set",
+                       captured[49], captured[48]));
+  end
+  repeat (8) @(negedge clk);
+  tdr_scan({1'b0, 1'b0, 16'(STORE_WINDOW + 8 * session.seed_base), 32'd0}, captured, update_cycle);
+  if (captured[49] || captured[31:0] != store.words[session.seed_base][31:0]) begin
+    tb_error($sformatf("TDR read of seed word %0d in a session gave %08h error %0b, expected %08h",
+                       session.seed_base, captured[31:0], captured[49],
+                       store.words[session.seed_base][31:0]));
+  end
+  wait_result(session_limit(cfg), posted);
+  if (!posted) return;
+  check_result(expected_result(0), SRC_APB);
+  check_complete_session();
+  tdr_read(16'(STORE_WINDOW + 8 * session.seed_base), data, error);
+  if (error || data != store.words[session.seed_base][31:0]) begin
+    tb_error($sformatf("seed word %0d holds %08h after the session, written %08h", session.seed_base,
+                       data, store.words[session.seed_base][31:0]));
+  end
+endtask
+
+// ============================================================================
+// Abort against the capture pulses
+// ============================================================================
+
+// The SM abort is moved one cycle at a time from the fall of scan_en_o across
+// the settle window and the double pulse, so that some abort meets the first
+// pulse of a pair. The enables must be low from the second cycle after each
+// request.
+task automatic test_abort_pulse_sweep();
+  max_cycles = 4_000_000;
+  for (int unsigned offset = 0; offset < 8; offset++) begin
+    amb_session_cfg session = keyon_cfg(INTERVALS < 2 ? INTERVALS : 2, 4, 0);
+    longint         request_cycle;
+    longint         latency;
+    bit             aborted;
+    session.double_pulse = 1;
+    session.stagger      = offset % 2;
+    session.settle       = 2;
+    tile.reset_latency_min = 1;
+    tile.reset_latency_max = 12;
+    prepare_session(session);
+    start_session(SRC_APB, request_cycle);
+    wait_load(1, 1);
+    while (scan_en && sm_busy) @(negedge clk);
+    wait_cycles(offset);
+    abort_checked(session, SRC_APB, SRC_SM, $sformatf("capture window, offset %0d", offset),
+                  latency, aborted);
+    if (!aborted) tb_error($sformatf("offset %0d: no abort made", offset));
+  end
+endtask
+
+// ============================================================================
+// Interrupt set and cleared together
+// ============================================================================
+
+// IRQ_STATUS is cleared by back-to-back APB writes while sessions post their
+// results, so that some clear meets the setting of the done bit. irq_o must
+// follow IRQ_STATUS and IRQ_ENABLE after each session.
+task automatic test_irq_set_and_clear();
+  bit [31:0] status;
+  max_cycles = 2_000_000;
+  apb.idle_max = 0;
+  apb.write_ok(REG_IRQ_ENABLE, 32'hF);
+  for (int unsigned n = 0; n < 8; n++) begin
+    amb_session_cfg session = base_cfg(1, 2);
+    longint         request_cycle;
+    bit             clearing = 1;
+    bit             posted;
+    prepare_session(session);
+    start_session(SRC_APB, request_cycle);
+    while (sm_busy && !tile_reset_req) @(negedge clk);
+    wait_cycles(n % 4);
+    fork
+      begin
+        wait_result(session_limit(session), posted);
+        clearing = 0;
+      end
+      while (clearing) apb.write_ok(REG_IRQ_STATUS, 32'hF);
+    join
+    apb.read_ok(REG_IRQ_STATUS, status);
+    wait_cycles(2);
+    if (irq != |status[3:0]) begin
+      tb_error($sformatf("session %0d: irq_o %0b with IRQ_STATUS %0h and every enable set", n, irq,
+                         status[3:0]));
+    end
+    apb.write_ok(REG_IRQ_STATUS, 32'hF);
+    wait_cycles(2);
+    apb.read_ok(REG_IRQ_STATUS, status);
+    if (status[3:0] != 0 || irq) begin
+      tb_error($sformatf("session %0d: IRQ_STATUS %0h irq_o %0b after clearing every bit", n,
+                         status[3:0], irq));
+    end
+    if (posted) check_result(expected_result(0), SRC_APB);
+  end
+  apb.write_ok(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+
+task automatic run_cov_test(string name);
+  case (name)
+    "store_contention":      test_store_contention();
+    "apb_tdr_same_cycle":    test_apb_tdr_same_cycle();
+    "refusal_meets_error":   test_refusal_meets_error();
+    "halt_release":          test_halt_release();
+    "tdr_store_locked":      test_tdr_store_locked();
+    "abort_pulse_sweep":     test_abort_pulse_sweep();
+    "irq_set_and_clear":     test_irq_set_and_clear();
+    default:                 tb_error($sformatf("unknown test %s", name));
+  endcase
+endtask
