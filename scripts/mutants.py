@@ -4,111 +4,223 @@
 # ============================================================================
 """One-line RTL faults, applied to a copy of rtl/ and run against a test.
 
-draw   adds rows to dv/mutants/mutants.tsv: lines drawn with shuf from the
-       units, half from control files, each given the first operator of the
-       fixed list that applies to it. Existing rows are never redrawn.
-run    applies each row to a copy of the tree in build/mutants/<id> and runs
-       the row's test there. A killed mutant prints PASS, a
-       survivor FAIL, a waived survivor KNOWN. A row that no longer builds
-       or whose line is gone prints FAIL, because it was not killed by a test.
+draw   adds rows to dv/mutants/mutants.tsv until every file of rtl/ holds its
+       share of TOTAL in proportion to its size, at least three. Lines are
+       drawn with shuf and each line's operator is drawn with shuf among the
+       operators of the fixed list that apply to it. Existing rows are never
+       redrawn.
+run    applies each row to a copy of the tree in $BUILD_DIR/mutants/<id> and
+       runs the row's test there. A killed mutant prints PASS, a survivor
+       FAIL, a waived survivor KNOWN. A row whose waiver names a proof re-runs
+       the proof instead and prints PASS when it closes. A row that no longer
+       builds, whose line is gone or whose test times out prints FAIL,
+       because it was not killed by a test.
 """
 import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+BUILD = Path(os.environ.get("BUILD_DIR") or ROOT / "build") / "mutants"
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
+HEADER = ("# Deliberate test bugs: one-line RTL faults that scripts/mutants.py applies "
+          "to a copy of rtl/, never to the product\n")
+
+# Wall-clock limit of one row. Reaching it is a failure, never a kill.
+ROW_SECONDS = 420
+
+# ============================================================================
+# Files and their tests
+# ============================================================================
 
 CONTROL = ["amb_seq", "amb_seq_loop", "amb_hs4", "amb_occ", "amb_hold", "amb_regs",
            "amb_regfile", "amb_status", "amb_mem", "amb_mem_arb", "amb_mask_fetch",
-           "amb_decomp"]
-DATA = ["amb_prpg", "amb_shape", "amb_xmask", "amb_misr"]
+           "amb_decomp", "amb_tdr", "amb_sync", "amb_top"]
+DATA = ["amb_prpg", "amb_shape", "amb_xmask", "amb_misr", "amb_pkg", "amb_xor_tree",
+        "amb_sram_sp"]
 
-# Fixed operator list, tried in this order
+# amb_poly_table.svh is generated and amb_assert.svh holds only check macros
+DRAWN_TOTAL = 80
+MINIMUM = 3
+
+UNIT = "bash dv/mutants/unit.sh"
+SEQ = f"{UNIT} amb_seq +seed=1"
+PRPG = (f"{UNIT} amb_prpg -GPRPG_W=24 -GCHAINS=8 -GCHANNELS=8 -GGROUPS=8 -GLAYOUT=0 "
+        "-GSESSIONS=3000 -GSEED=12")
+XMASK = f"{UNIT} amb_xmask -GCHAINS=100 -GMISR_W=16 -GCHANNELS=3 -GSEED=14"
+MISR = f"{UNIT} amb_misr -GMISR_W=65 -GINTERVALS=8 -GCHANNELS=8 -GSEED=24"
+DECOMP = (f"{UNIT} amb_decomp -GCHAINS=40 -GPRPG_W=32 -GCHANNELS=2 -GSESSIONS=400 "
+          "-GSEED=46")
+REGS = f"{UNIT} amb_regs -GPRPG_W=40 -GGROUPS=3 -GSTORE_WORDS=1024 -GINTERVALS=40 +SEED=1"
+MEM = f"{UNIT} amb_mem -GSTORE_WORDS=512 +SEED=1"
+
+# Test of each file, one build of its unit testbench
+TESTS = {
+    "amb_seq": SEQ,
+    "amb_seq_loop": SEQ,
+    "amb_hs4": SEQ,
+    "amb_occ": f"{UNIT} amb_occ -GGROUPS=3 -GSEED=23",
+    "amb_hold": f"{UNIT} amb_hold -GCHAINS=13 -GSEED=17 -GSESSIONS=60",
+    "amb_regs": REGS,
+    "amb_regfile": REGS,
+    "amb_status": f"{UNIT} amb_status -GSEED=1",
+    "amb_mem": MEM,
+    "amb_mem_arb": MEM,
+    "amb_sram_sp": f"{UNIT} amb_mem_macro -GSTORE_WORDS=2048 +SEED=1",
+    "amb_mask_fetch": XMASK,
+    "amb_xmask": XMASK,
+    "amb_xor_tree": XMASK,
+    "amb_prpg": PRPG,
+    "amb_shape": PRPG,
+    "amb_misr": MISR,
+    "amb_decomp": DECOMP,
+    "amb_tdr": f"{UNIT} amb_tdr -GTCK_DIV=8 -GSCANS=300 +verilator+seed+1",
+    "amb_sync": f"{UNIT} amb_sync -GSEED=1",
+    "amb_top": "bash dv/scripts/run_tests.sh dv/mutants/top.cfg",
+}
+
+# Package functions by the unit whose testbench checks them independently
+PACKAGE_TESTS = [
+    (r"ceil_div", MISR),
+    (r"warmup_table|subword_table", DECOMP),
+    (r"rotate_left|orbit_period|lowest_bit|compactor_column", XMASK),
+    (r".", PRPG),
+]
+
+# ============================================================================
+# Fixed operator list
+# ============================================================================
+
+
+def sub_first(pattern, replacement):
+    def apply(text):
+        if not re.search(pattern, text):
+            return None
+        return re.sub(pattern, replacement, text, count=1)
+    return apply
+
+
+def compare_le(text):
+    # A <= is a comparison only inside parentheses, else it is an assignment
+    for match in re.finditer(r"(?<![<>=!])<=", text):
+        prefix = text[:match.start()]
+        if prefix.count("(") > prefix.count(")"):
+            return text[:match.start()] + "<" + text[match.end():]
+    return None
+
+
+# Name, function and kind of fault, in the order first drawn
 OPERATORS = [
-    (r"==", "!="),
-    (r"!=", "=="),
-    (r"&&", "||"),
-    (r"\|\|", "&&"),
-    (r"(?<=\s)&(?=\s)", "|"),
-    (r"(?<=\s)\|(?=\s)", "&"),
-    (r"(?<=\s)\^(?=\s)", "|"),
-    (r"\+ 1'b1", "- 1'b1"),
-    (r"\+ 1\b", "- 1"),
-    (r"1'b1", "1'b0"),
-    (r"1'b0", "1'b1"),
-    (r"'0\b", "'1"),
-    (r"!(?=[a-z(])", ""),
-    (r"~(?=[a-z(])", ""),
+    ("eq", sub_first(r"==", "!="), None),
+    ("ne", sub_first(r"!=", "=="), None),
+    ("and", sub_first(r"&&", "||"), None),
+    ("or", sub_first(r"\|\|", "&&"), None),
+    ("bit-and", sub_first(r"(?<=\s)&(?=\s)", "|"), None),
+    ("bit-or", sub_first(r"(?<=\s)\|(?=\s)", "&"), None),
+    ("xor", sub_first(r"(?<=\s)\^(?=\s)", "|"), None),
+    ("inc-bit", sub_first(r"\+ 1'b1", "- 1'b1"), None),
+    ("inc", sub_first(r"\+ 1\b", "- 1"), None),
+    ("one", sub_first(r"1'b1", "1'b0"), None),
+    ("zero", sub_first(r"1'b0", "1'b1"), None),
+    ("fill", sub_first(r"'0\b", "'1"), None),
+    ("not", sub_first(r"!(?=[a-z(])", ""), None),
+    ("invert", sub_first(r"~(?=[a-z(])", ""), None),
+    ("lt", sub_first(r"(?<![<\s])\s<\s(?![<=])", " <= "), "off-by-one"),
+    ("le", compare_le, "off-by-one"),
+    ("gt", sub_first(r"(?<![>\-=\s])\s>\s(?![>=])", " >= "), "off-by-one"),
+    ("ge", sub_first(r"\s>=\s", " > "), "off-by-one"),
+    ("plus-one", sub_first(r"\+(\s?)1(?![\w'.])", r"+\g<1>2"), "off-by-one"),
+    ("minus-one", sub_first(r"(?<=[\w)\]])(\s?)-(\s?)1(?![\w'.])", r"\g<1>-\g<2>2"),
+     "off-by-one"),
+    ("tie-low", sub_first(r"^(\s*\.\w+_i\s*)\((?!'0\)).*\)(,?)\s*$", r"\g<1>('0)\g<2>"), None),
 ]
 
 SKIP = re.compile(r"^\s*(//|`|input|output|logic|localparam|parameter|import|typedef|"
                   r"module|endmodule|end|begin|else\s*$|case|endcase|default:\s*;|"
-                  r"genvar|function|endfunction|return|\)|\(|for\s)")
+                  r"genvar|function|endfunction|\)|\(|for\s)")
 
-# Unit test that covers each file
-TESTS = {
-    "amb_seq": "bash dv/unit/amb_seq/run.sh",
-    "amb_seq_loop": "bash dv/unit/amb_seq/run.sh",
-    "amb_hs4": "bash dv/unit/amb_seq/run.sh",
-    "amb_occ": "bash dv/unit/amb_occ/run.sh",
-    "amb_hold": "bash dv/unit/amb_hold/run.sh",
-    "amb_regs": "bash dv/unit/amb_regs/run.sh",
-    "amb_regfile": "bash dv/unit/amb_regs/run.sh",
-    "amb_status": "bash dv/unit/amb_regs/run.sh",
-    "amb_mem": "bash dv/unit/amb_mem/run.sh",
-    "amb_mem_arb": "bash dv/unit/amb_mem/run.sh",
-    "amb_mask_fetch": "bash dv/unit/amb_xmask/run.sh",
-    "amb_prpg": "bash dv/unit/amb_prpg/run.sh",
-    "amb_shape": "bash dv/unit/amb_prpg/run.sh",
-    "amb_xmask": "bash dv/unit/amb_xmask/run.sh",
-    "amb_misr": "bash dv/unit/amb_misr/run.sh",
-    "amb_decomp": "bash dv/unit/amb_decomp/run.sh",
-}
+DECLARATION = re.compile(r"^\s*[a-z_][\w:]*(\s+(signed|unsigned))?(\s*\[[^\]]*\])*\s+"
+                         r"[a-z_]\w*(\s*\[[^\]]*\])*(\s*,\s*[a-z_]\w*)*\s*;\s*(//.*)?$")
+
+RESET_START = re.compile(r"^\s*if \(!rst_ni\)")
+
+
+# ============================================================================
+# Table
+# ============================================================================
 
 
 def read_table():
     if not TABLE.exists():
         return []
     with TABLE.open() as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with TABLE.open("w", newline="") as handle:
+        handle.write(HEADER)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
 
-def candidates(names):
-    lines = []
-    for name in names:
-        path = ROOT / "rtl" / f"{name}.sv"
-        if not path.exists():
+# ============================================================================
+# Draw
+# ============================================================================
+
+
+def reset_lines(lines):
+    """Line numbers of every `if (!rst_ni)` and the branch below it."""
+    found = set()
+    for number, text in enumerate(lines, 1):
+        if not RESET_START.match(text):
             continue
-        in_check = False
-        for number, text in enumerate(path.read_text().splitlines(), 1):
-            if "ifndef SYNTHESIS" in text:
-                in_check = True
-            elif in_check and ("`endif" in text or "`else" in text):
-                in_check = False
-            if in_check or SKIP.match(text) or "AMB_" in text or not text.strip():
-                continue
-            if any(re.search(pattern, text) for pattern, _ in OPERATORS):
-                lines.append(f"{name}.sv:{number}")
-    return lines
+        found.add(number)
+        indent = len(text) - len(text.lstrip())
+        for offset, body in enumerate(lines[number:], number + 1):
+            if body.strip() and len(body) - len(body.lstrip()) <= indent:
+                break
+            found.add(offset)
+    return found
+
+
+def candidates(name):
+    path = ROOT / "rtl" / f"{name}.sv"
+    lines = path.read_text().splitlines()
+    result = []
+    in_check = False
+    in_macro = 0
+    for number, text in enumerate(lines, 1):
+        if "ifndef SYNTHESIS" in text:
+            in_check = True
+        elif in_check and ("`endif" in text or "`else" in text):
+            in_check = False
+        if "`AMB_" in text or in_macro:
+            in_macro += text.count("(") - text.count(")")
+            continue
+        if in_check or SKIP.match(text) or DECLARATION.match(text) or not text.strip():
+            continue
+        # Elaboration checks only stop a bad build
+        following = lines[number] if number < len(lines) else ""
+        if "g_bad" in text or "g_bad" in following or "$error" in text:
+            continue
+        if any(apply(text) for _, apply, _ in OPERATORS):
+            result.append(f"{name}.sv:{number}")
+    return result
 
 
 def shuf(lines, count, seed):
-    source = ROOT / "build" / "mutants" / f"seed-{seed}"
+    source = BUILD / f"seed-{seed}"
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes((seed * 4096).encode())
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
@@ -116,37 +228,93 @@ def shuf(lines, count, seed):
     return result.stdout.split()
 
 
-def mutate(text):
-    for pattern, replacement in OPERATORS:
-        if re.search(pattern, text):
-            return re.sub(pattern, replacement, text, count=1)
-    return None
+def mutate(text, seed):
+    names = [name for name, apply, _ in OPERATORS if apply(text)]
+    if not names:
+        return None, None
+    chosen = shuf(names, 1, seed)[0]
+    for name, apply, kind in OPERATORS:
+        if name == chosen:
+            return apply(text), kind
+    return None, None
 
 
-def draw(count):
+def package_test(lines, number):
+    for index in range(number - 1, -1, -1):
+        match = re.match(r"\s*function automatic \S+ (\w+)", lines[index])
+        if match:
+            for pattern, test in PACKAGE_TESTS:
+                if re.search(pattern, match.group(1)):
+                    return test
+    return PACKAGE_TESTS[-1][1]
+
+
+def quotas():
+    sizes = {name: len((ROOT / "rtl" / f"{name}.sv").read_text().splitlines())
+             for name in CONTROL + DATA}
+    total = sum(sizes.values())
+    return {name: max(MINIMUM, round(DRAWN_TOTAL * size / total))
+            for name, size in sizes.items()}
+
+
+def draw():
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    per_kind = count // 2
-    for kind, names in (("control", CONTROL), ("data", DATA)):
-        pool = [item for item in candidates(names) if tuple(item.split(":")) not in taken]
-        for item in shuf(pool, per_kind, f"amble-{kind}-{len(rows)}"):
+    for name, quota in sorted(quotas().items()):
+        have = sum(1 for row in rows if row["file"] == f"{name}.sv")
+        if have >= quota:
+            continue
+        pool = [item for item in candidates(name) if tuple(item.split(":")) not in taken]
+        lines = (ROOT / "rtl" / f"{name}.sv").read_text().splitlines()
+        resets = reset_lines(lines)
+        for item in shuf(pool, quota - have, f"amble-{name}-{len(rows)}"):
             file_name, line = item.split(":")
-            text = (ROOT / "rtl" / file_name).read_text().splitlines()[int(line) - 1]
-            new = mutate(text)
+            text = lines[int(line) - 1]
+            new, kind = mutate(text, f"amble-{item}")
             if new is None:
                 continue
+            if int(line) in resets:
+                kind = "reset"
+            elif kind is None:
+                kind = "control" if name in CONTROL else "data"
+            test = package_test(lines, int(line)) if name == "amb_pkg" else TESTS[name]
             next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
             rows.append({
                 "id": f"M{next_id:02d}", "file": file_name, "line": line, "kind": kind,
-                "old": text.strip(), "new": new.strip(),
-                "test": TESTS[file_name[:-3]], "waiver": "",
+                "old": text.strip(), "new": new.strip(), "test": test, "waiver": "",
             })
+            taken.add((file_name, line))
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
+# ============================================================================
+# Run
+# ============================================================================
+
+
+def proof_of(row):
+    match = re.match(r"proved equivalent by (\S+)", row["waiver"])
+    return match.group(1) if match else None
+
+
+def run_proof(row, work):
+    proof = proof_of(row)
+    log = work / "proof.log"
+    try:
+        result = subprocess.run(["bash", str(ROOT / "dv" / "mutants" / "prove.sh"), proof],
+                                cwd=ROOT, capture_output=True, text=True, timeout=ROW_SECONDS,
+                                env=dict(os.environ, BUILD_DIR=str(work / "build")))
+    except subprocess.TimeoutExpired:
+        return "FAIL", f"proof {proof} timed out"
+    log.write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and re.search(r"^PASS ", result.stdout, re.M):
+        return "PASS", f"proved equivalent by {proof}"
+    return "FAIL", f"proof {proof} did not close, see {log}"
+
+
 def run_one(row):
-    work = ROOT / "build" / "mutants" / row["id"]
+    work = BUILD / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for item in ("rtl", "dv", "scripts", "syn"):
@@ -157,17 +325,31 @@ def run_one(row):
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         return "FAIL", "line gone"
+    if proof_of(row):
+        return run_proof(row, work)
     lines[index] = lines[index].replace(row["old"], row["new"])
     path.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, BUILD_DIR=str(work / "build"))
-    result = subprocess.run(row["test"], shell=True, cwd=work, env=env,
-                            capture_output=True, text=True)
-    output = result.stdout + result.stderr
-    (work / "test.log").write_text(output)
+    log = work / "test.log"
+    with log.open("w") as handle:
+        test = subprocess.Popen(row["test"], shell=True, cwd=work, env=env, stdout=handle,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            returncode = test.wait(timeout=ROW_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(test.pid, signal.SIGKILL)
+            test.wait()
+            return "FAIL", f"time-out after {ROW_SECONDS} s, not a kill"
+    output = log.read_text(errors="replace")
     failures = re.findall(r"^FAIL .*$", output, re.M)
-    if failures and all("(build" in line for line in failures):
-        return "FAIL", "does not build"
-    if result.returncode != 0 or failures:
+    unbuilt = [line for line in failures if "(build" in line]
+    logs = work / "build" / "tb" / "logs"
+    if logs.is_dir():
+        unbuilt += [log.name for log in logs.glob("*.log")
+                    if log.read_text(errors="replace").startswith("build failed")]
+    if unbuilt:
+        return "FAIL", f"does not build ({len(unbuilt)} builds or tests)"
+    if returncode != 0 or failures:
         return "PASS", "killed"
     if row["waiver"]:
         return "KNOWN", f"survived, waived: {row['waiver']}"
@@ -179,7 +361,7 @@ def run(selected):
     if not rows:
         print("FAIL mutants (empty table)")
         return 1
-    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+    jobs = int(os.environ.get("MUTANT_JOBS") or max(1, (os.cpu_count() or 2) // 2))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, (verdict, reason) in zip(rows, pool.map(run_one, rows)):
             print(f"{verdict} mutant-{row['id']} {row['file']}:{row['line']} {reason}", flush=True)
@@ -188,8 +370,8 @@ def run(selected):
 
 if __name__ == "__main__":
     if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run"):
-        sys.exit("usage: mutants.py draw COUNT | run [ID ...]")
+        sys.exit("usage: mutants.py draw | run [ID ...]")
     if sys.argv[1] == "draw":
-        draw(int(sys.argv[2]) if len(sys.argv) > 2 else 30)
+        draw()
     else:
         sys.exit(run(sys.argv[2:]))
