@@ -77,23 +77,7 @@ module tb_amb_decomp
   // Random source and reporting
   // ==========================================================================
 
-  longint unsigned rng_state;
-
-  function automatic longint unsigned rnd64();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned rnd(int unsigned range);
-    if (range == 0) return 0;
-    return int'(rnd64() % longint'(range));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return rnd(100) < percent;
-  endfunction
+  `include "../dv/unit/amb_unit_rand.svh"
 
   string name;
   int    errors;
@@ -606,7 +590,7 @@ module tb_amb_decomp
 
   initial begin
     name          = $sformatf("amb_decomp_c%0d_w%0d_ch%0d", CHAINS, PRPG_W, CHANNELS);
-    rng_state     = 64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED);
+    rnd_seed(64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED));
     errors        = 0;
     checks        = 0;
     cycle         = 0;

@@ -1,8 +1,8 @@
 // ============================================================================
-// amb_hold_tb.sv : shift enables against a hold rotation reference
+// tb_amb_hold.sv : shift enables against a hold rotation reference
 // ============================================================================
 
-module amb_hold_tb;
+module tb_amb_hold;
   import amb_pkg::*;
 
   parameter int unsigned CHAINS = 256;
@@ -41,18 +41,7 @@ module amb_hold_tb;
   // Random numbers
   // ==========================================================================
 
-  longint unsigned rng;
-
-  function automatic int rnd(int range);
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return (range <= 0) ? 0 : int'((rng >> 11) % 64'(range));
-  endfunction
-
-  function automatic int rnd_between(int low, int high);
-    return low + rnd(high - low + 1);
-  endfunction
+  `include "../dv/unit/amb_unit_rand.svh"
 
   // ==========================================================================
   // Reference model
@@ -368,7 +357,7 @@ module amb_hold_tb;
   plan_t plan;
 
   initial begin
-    rng                = 64'hD1B5_4A32_D192_ED03 ^ 64'(SEED) ^ (64'(CHAINS) << 32);
+    rnd_seed(64'hD1B5_4A32_D192_ED03 ^ 64'(SEED) ^ (64'(CHAINS) << 32));
     cycle              = 0;
     errors             = 0;
     ticks_checked      = 0;

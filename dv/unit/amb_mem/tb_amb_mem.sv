@@ -48,22 +48,7 @@ module tb_amb_mem;
   // Random numbers
   // ==========================================================================
 
-  longint unsigned rng;
-
-  function automatic int unsigned rand32();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng[47:16];
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return rand32() % n;
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return below(100) < percent;
-  endfunction
+  `include "../dv/unit/amb_unit_rand.svh"
 
   // ==========================================================================
   // Store model
@@ -300,8 +285,8 @@ module tb_amb_mem;
   bit          first_after_reset;
 
   function automatic logic [BANK_AW-1:0] pick_bank_addr();
-    if (hot_words != 0) return BANK_AW'(below(hot_words));
-    return BANK_AW'(below(BANK_DEPTH));
+    if (hot_words != 0) return BANK_AW'(rnd(hot_words));
+    return BANK_AW'(rnd(BANK_DEPTH));
   endfunction
 
   function automatic mem_req_t new_request();
@@ -309,7 +294,7 @@ module tb_amb_mem;
     request.valid = 1'b1;
     request.write = chance(40);
     request.addr  = pick_bank_addr();
-    request.wdata = {rand32(), rand32()};
+    request.wdata = {32'(rnd64()), 32'(rnd64())};
     return request;
   endfunction
 
@@ -317,9 +302,9 @@ module tb_amb_mem;
     apb_store_req_t request;
     request.valid = 1'b1;
     request.write = chance(45);
-    if (hot_words != 0) request.addr = (STORE_AW + 1)'(below(4 * hot_words));
-    else request.addr = (STORE_AW + 1)'(below(LANES));
-    request.wdata = rand32();
+    if (hot_words != 0) request.addr = (STORE_AW + 1)'(rnd(4 * hot_words));
+    else request.addr = (STORE_AW + 1)'(rnd(LANES));
+    request.wdata = 32'(rnd64());
     apb_req <= request;
     apb_valid_cycle = cycle + 1;
   endtask
@@ -327,10 +312,10 @@ module tb_amb_mem;
   task automatic drive();
     // Traffic phases: light, heavy and saturated, on the whole store or a few words
     if (phase_left == 0) begin
-      int unsigned pick = below(4);
+      int unsigned pick = rnd(4);
       load       = pick == 0 ? 10 : (pick == 1 ? 40 : (pick == 2 ? 75 : 95));
-      hot_words  = chance(40) ? 1 + below(8) : 0;
-      phase_left = 500 + below(2000);
+      hot_words  = chance(40) ? 1 + rnd(8) : 0;
+      phase_left = 500 + rnd(2000);
     end else begin
       phase_left--;
     end
@@ -394,8 +379,8 @@ module tb_amb_mem;
       drive();
 
       // Reset in mid-traffic, with the requesters reset alongside
-      if (below(3000) == 0) begin
-        reset_cycles = 1 + below(3);
+      if (rnd(3000) == 0) begin
+        reset_cycles = 1 + rnd(3);
         resets++;
         apb_req    <= '0;
         client_req <= '0;
@@ -413,8 +398,7 @@ module tb_amb_mem;
     longint unsigned seed = 1;
     bit missing = 1'b0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    rng = 64'h9E37_79B9_7F4A_7C15 ^ (seed * 64'hD1B5_4A32_D192_ED03);
-    if (rng == 0) rng = 1;
+    rnd_seed(64'h9E37_79B9_7F4A_7C15 ^ (seed * 64'hD1B5_4A32_D192_ED03));
 
     for (int unsigned l = 0; l < LANES; l++) lane_known[l] = 1'b0;
     for (int unsigned l = 0; l < LANES; l++) lane_epoch[l] = 0;

@@ -8,6 +8,11 @@ out=${BUILD_DIR:-$root/build}/amb_occ
 mkdir -p "$out"
 status=0
 
+# Coverage data of each run goes to AMB_COVERAGE_DIR when set
+coverage_args() {
+  [ -n "${AMB_COVERAGE_DIR:-}" ] && echo "+verilator+coverage+file+$AMB_COVERAGE_DIR/$1.dat"
+}
+
 # group count and seed of each build
 for run in "1 11" "3 23" "8 37"; do
   set -- $run
@@ -16,13 +21,13 @@ for run in "1 11" "3 23" "8 37"; do
   log=$out/$name.log
   rm -rf "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -j 2 -I"$root/rtl" \
-      "$root/rtl/amb_pkg.sv" "$root/rtl/amb_occ.sv" "$root/dv/unit/amb_occ/amb_occ_tb.sv" \
-      --top-module amb_occ_tb -GGROUPS="$1" -GSEED="$2" --Mdir "$dir" -o sim >"$log" 2>&1; then
+      "$root/rtl/amb_pkg.sv" "$root/rtl/amb_occ.sv" "$root/dv/unit/amb_occ/tb_amb_occ.sv" \
+      ${AMB_UNIT_VFLAGS:-} --top-module tb_amb_occ -GGROUPS="$1" -GSEED="$2" --Mdir "$dir" -o sim >"$log" 2>&1; then
     echo "FAIL $name (build, see $log)"
     status=1
     continue
   fi
-  "$dir/sim" >>"$log" 2>&1
+  "$dir/sim" $(coverage_args "$name") >>"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS $name\$" "$log" && ! grep -q "Assertion failed" "$log"; then
     echo "PASS $name"

@@ -1,8 +1,8 @@
 // ============================================================================
-// amb_occ_tb.sv : capture window timing against the window table
+// tb_amb_occ.sv : capture window timing against the window table
 // ============================================================================
 
-module amb_occ_tb;
+module tb_amb_occ;
   import amb_pkg::*;
 
   parameter int unsigned GROUPS = 8;
@@ -42,18 +42,7 @@ module amb_occ_tb;
   // Random numbers
   // ==========================================================================
 
-  longint unsigned rng;
-
-  function automatic int rnd(int range);
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return (range <= 0) ? 0 : int'((rng >> 11) % 64'(range));
-  endfunction
-
-  function automatic int rnd_between(int low, int high);
-    return low + rnd(high - low + 1);
-  endfunction
+  `include "../dv/unit/amb_unit_rand.svh"
 
   // ==========================================================================
   // Reference model of the capture window table
@@ -386,7 +375,7 @@ module amb_occ_tb;
   bit [MAX_GROUPS-1:0] one_group;
 
   initial begin
-    rng                    = 64'h9E37_79B9_7F4A_7C15 ^ 64'(SEED);
+    rnd_seed(64'h9E37_79B9_7F4A_7C15 ^ 64'(SEED));
     cycle                  = 0;
     model_on               = 1'b0;
     rise_at                = -1;

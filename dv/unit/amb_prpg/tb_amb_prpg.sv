@@ -108,23 +108,7 @@ module tb_amb_prpg
   // Random source
   // ==========================================================================
 
-  longint unsigned rng_state;
-
-  function automatic longint unsigned rnd64();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned rnd(int unsigned range);
-    if (range == 0) return 0;
-    return int'(rnd64() % longint'(range));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return rnd(100) < percent;
-  endfunction
+  `include "../dv/unit/amb_unit_rand.svh"
 
   // ==========================================================================
   // Reference phase shifter (interface specification 5.2)
@@ -819,7 +803,7 @@ module tb_amb_prpg
 
   initial begin
     name         = $sformatf("amb_prpg_w%0d_c%0d", PRPG_W, CHAINS);
-    rng_state    = 64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED);
+    rnd_seed(64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED));
     errors       = 0;
     checks       = 0;
     cycle        = 0;

@@ -108,22 +108,7 @@ module tb_amb_regs;
   // Random numbers
   // ==========================================================================
 
-  longint unsigned rng;
-
-  function automatic int unsigned rand32();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng[47:16];
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return rand32() % n;
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return below(100) < percent;
-  endfunction
+  `include "../dv/unit/amb_unit_rand.svh"
 
   // ==========================================================================
   // Register model
@@ -801,35 +786,35 @@ module tb_amb_regs;
   bit          align_sm;
 
   function automatic logic [15:0] pick_address();
-    int unsigned r = below(100);
+    int unsigned r = rnd(100);
     logic [15:0] addr;
     if (r < 45) begin
-      addr = 16'(mapped_offsets[below(mapped_offsets.size())]);
+      addr = 16'(mapped_offsets[rnd(mapped_offsets.size())]);
     end else if (r < 55) begin
-      case (below(
+      case (rnd(
         6
       ))
         0: addr = 16'h0070;
         1: addr = 16'h00AC;
-        2: addr = 16'h00D0 + 16'(4 * below(12));
-        3: addr = 16'h0110 + 16'(4 * below(60));
+        2: addr = 16'h00D0 + 16'(4 * rnd(12));
+        3: addr = 16'h0110 + 16'(4 * rnd(60));
         4: addr = 16'h7FFC;
-        default: addr = 16'(4 * below('h2000));
+        default: addr = 16'(4 * rnd('h2000));
       endcase
     end else if (r < 92 || STORE_WORDS == 4096) begin
-      addr = 16'h8000 + 16'(4 * below(2 * STORE_WORDS));
+      addr = 16'h8000 + 16'(4 * rnd(2 * STORE_WORDS));
     end else begin
-      addr = 16'h8000 + 16'(8 * STORE_WORDS) + 16'(4 * below(2 * (4096 - STORE_WORDS)));
+      addr = 16'h8000 + 16'(8 * STORE_WORDS) + 16'(4 * rnd(2 * (4096 - STORE_WORDS)));
     end
-    if (chance(15)) addr[1:0] = 2'(below(4));
+    if (chance(15)) addr[1:0] = 2'(rnd(4));
     return addr;
   endfunction
 
   function automatic logic [31:0] pick_data(logic [15:0] addr);
-    logic [31:0] data = rand32();
+    logic [31:0] data = 32'(rnd64());
     if (addr[15:2] == 14'h0004) begin
       // CTRL: mostly single commands, sometimes all three
-      data = chance(70) ? (32'(1) << below(3)) : (chance(50) ? 32'h7 : rand32());
+      data = chance(70) ? (32'(1) << rnd(3)) : (chance(50) ? 32'h7 : 32'(rnd64()));
     end
     return data;
   endfunction
@@ -857,7 +842,7 @@ module tb_amb_regs;
       if (!first_after_reset && !chance(60)) return;
       addr  = 16'(mapped_offsets[sweep_index]);
       write = 1'b0;
-      data  = rand32();
+      data  = 32'(rnd64());
       strb  = '0;
       sweep_index++;
       if (sweep_index == mapped_offsets.size()) begin
@@ -870,7 +855,7 @@ module tb_amb_regs;
       addr  = chance(10) ? 16'h0010 : pick_address();
       write = chance(55);
       data  = pick_data(addr);
-      strb  = write ? (chance(80) ? 4'hF : 4'(rand32())) : 4'h0;
+      strb  = write ? (chance(80) ? 4'hF : 4'(rnd64())) : 4'h0;
 
       // Line a TDR access up with this one, so both commit together
       if (!tdr_busy && chance(30)) start_tdr(addr[15:2] == 14'h0004 && chance(60));
@@ -882,13 +867,13 @@ module tb_amb_regs;
     paddr   <= addr;
     pwdata  <= data;
     pstrb   <= strb;
-    pprot   <= 3'(rand32());
+    pprot   <= 3'(rnd64());
     master = MASTER_SETUP;
   endtask
 
   task automatic start_tdr(bit control);
     logic [15:0] addr;
-    int unsigned r = below(100);
+    int unsigned r = rnd(100);
     if (control || r < 25) addr = 16'h0010;
     else if (r < 35) addr = 16'h0024;
     else addr = pick_address();
@@ -924,14 +909,14 @@ module tb_amb_regs;
     end
     if (!store_counting) begin
       store_counting = 1'b1;
-      store_wait = below(5);
+      store_wait = rnd(5);
     end
     if (store_wait == 0) begin
       int lane = int'(store_req.addr);
       store_counting = 1'b0;
       store_rsp.ready <= 1'b1;
-      if (!store_lanes.exists(lane)) store_lanes[lane] = rand32();
-      store_rsp.rdata <= store_req.write ? rand32() : store_lanes[lane];
+      if (!store_lanes.exists(lane)) store_lanes[lane] = 32'(rnd64());
+      store_rsp.rdata <= store_req.write ? 32'(rnd64()) : store_lanes[lane];
     end else begin
       store_wait--;
     end
@@ -941,7 +926,7 @@ module tb_amb_regs;
     // Busy runs, as the sequencer would hold it
     if (busy_run == 0) begin
       busy <= !busy;
-      busy_run = busy ? 5 + below(40) : 5 + below(60);
+      busy_run = busy ? 5 + rnd(40) : 5 + rnd(60);
     end else begin
       busy_run--;
     end
@@ -961,7 +946,7 @@ module tb_amb_regs;
     if (chance(30)) begin
       status_t value;
       logic [$bits(status_t)-1:0] bits;
-      for (int unsigned i = 0; i < $bits(status_t); i += 32) bits[i+:32] = rand32();
+      for (int unsigned i = 0; i < $bits(status_t); i += 32) bits[i+:32] = 32'(rnd64());
       value = status_t'(bits);
       status <= value;
     end
@@ -1011,7 +996,7 @@ module tb_amb_regs;
       drive_apb();
 
       // Reset in mid-traffic
-      if (below(1500) == 0) reset_cycles = 1 + below(3);
+      if (rnd(1500) == 0) reset_cycles = 1 + rnd(3);
     end
     drive_tdr();
     drive_store();
@@ -1027,8 +1012,7 @@ module tb_amb_regs;
     longint unsigned seed = 1;
     bit missing = 1'b0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    rng = 64'h9E37_79B9_7F4A_7C15 ^ (seed * 64'hD1B5_4A32_D192_ED03);
-    if (rng == 0) rng = 1;
+    rnd_seed(64'h9E37_79B9_7F4A_7C15 ^ (seed * 64'hD1B5_4A32_D192_ED03));
 
     build_map();
     reset_model();

@@ -166,14 +166,7 @@ module tb_amb_seq
   // Helpers
   // ==========================================================================
 
-  function automatic int urange(int lo, int hi);
-    if (hi <= lo) return lo;
-    return lo + int'($urandom % (hi - lo + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'($urandom % 100) < percent;
-  endfunction
+  `include "../dv/unit/amb_unit_rand.svh"
 
   function automatic int imin(int a, int b);
     return (a < b) ? a : b;
@@ -184,7 +177,7 @@ module tb_amb_seq
   endfunction
 
   function automatic source_e rand_source();
-    case (urange(
+    case (rnd_between(
         0, 2
     ))
       0:       return SRC_SM;
@@ -261,31 +254,31 @@ module tb_amb_seq
     int   present = (1 << GROUPS) - 1;
     int   max_n = imin(INTERVALS, 5);
     c.topup        = chance(20);
-    c.divider      = 2'(urange(0, 3));
+    c.divider      = 2'(rnd_between(0, 3));
     c.double_pulse = chance(50);
     c.stagger      = chance(50);
     do begin
-      c.group_enable = MAX_GROUPS'($urandom);
+      c.group_enable = MAX_GROUPS'(rnd64());
     end while ((int'(c.group_enable) & present) == 0);
     c.static_mask_enable = chance(30);
     c.pattern_mask_enable = chance(30);
     c.dump_enable = chance(50);
-    c.length = LEN_W'(chance(85) ? urange(16, imin(MAX_LEN, 40)) : urange(16, imin(MAX_LEN, 160)));
-    c.settle = 4'(urange(1, 15));
-    c.dead = 4'(urange(0, 15));
-    c.gap = 4'(urange(0, 15));
+    c.length = LEN_W'(chance(85) ? rnd_between(16, imin(MAX_LEN, 40)) : rnd_between(16, imin(MAX_LEN, 160)));
+    c.settle = 4'(rnd_between(1, 15));
+    c.dead = 4'(rnd_between(0, 15));
+    c.gap = 4'(rnd_between(0, 15));
     for (int g = 0; g < MAX_GROUPS; g++) begin
-      c.k[g] = (g < GROUPS) ? K_W'(urange(0, 4)) : K_W'(urange(0, 7));
+      c.k[g] = (g < GROUPS) ? K_W'(rnd_between(0, 4)) : K_W'(rnd_between(0, 7));
     end
     if (chance(50)) begin
-      c.hold   = CHAIN_W'(urange(1, CHAINS / 2));
-      c.stride = CHAIN_W'(urange(1, CHAINS - 1));
+      c.hold   = CHAIN_W'(rnd_between(1, CHAINS / 2));
+      c.stride = CHAIN_W'(rnd_between(1, CHAINS - 1));
     end else begin
       c.hold   = '0;
-      c.stride = CHAIN_W'(urange(0, 2047));
+      c.stride = CHAIN_W'(rnd_between(0, 2047));
     end
-    c.interval_length = 16'(urange(1, 4));
-    c.intervals       = COUNT_W'(urange(1, max_n));
+    c.interval_length = 16'(rnd_between(1, 4));
+    c.intervals       = COUNT_W'(rnd_between(1, max_n));
     if (long_session) begin
       c.length          = LEN_W'(imin(MAX_LEN, 64));
       c.divider         = 2'd3;
@@ -293,30 +286,30 @@ module tb_amb_seq
       c.intervals       = COUNT_W'(imin(INTERVALS, 4));
       if (INTERVALS == 1) c.interval_length = 16'(8);
     end
-    c.reseed_period     = 16'(urange(0, 5));
-    c.seed_count        = COUNT_W'(urange(1, imin(SEEDS, 5)));
-    c.channels          = CHANNEL_W'(urange(1, CHAN_MAX));
+    c.reseed_period     = 16'(rnd_between(0, 5));
+    c.seed_count        = COUNT_W'(rnd_between(1, imin(SEEDS, 5)));
+    c.channels          = CHANNEL_W'(rnd_between(1, CHAN_MAX));
     c.stream_from_store = chance(50);
     c.sig_unload        = chance(50);
-    c.stream_words      = STORE_AW'(urange(1, 16));
-    c.stream_base       = STORE_AW'(urange(0, STORE_WORDS - 16));
-    c.pwr_timeout       = chance(20) ? '0 : TIMEOUT_W'(urange(64, 256));
-    c.quiesce_timeout   = chance(20) ? '0 : TIMEOUT_W'(urange(64, 256));
-    c.reset_timeout     = chance(20) ? '0 : TIMEOUT_W'(urange(64, 256));
+    c.stream_words      = STORE_AW'(rnd_between(1, 16));
+    c.stream_base       = STORE_AW'(rnd_between(0, STORE_WORDS - 16));
+    c.pwr_timeout       = chance(20) ? '0 : TIMEOUT_W'(rnd_between(64, 256));
+    c.quiesce_timeout   = chance(20) ? '0 : TIMEOUT_W'(rnd_between(64, 256));
+    c.reset_timeout     = chance(20) ? '0 : TIMEOUT_W'(rnd_between(64, 256));
     c.watchdog          = '0;
-    c.seed_base         = STORE_AW'(urange(0, STORE_WORDS - int'(c.seed_count) * SW));
-    c.gold_base         = STORE_AW'(urange(0, STORE_WORDS - int'(c.intervals) * MW));
-    c.dump_base         = STORE_AW'(urange(0, STORE_WORDS - int'(c.intervals) * MW));
-    c.smask_base        = STORE_AW'(urange(0, STORE_WORDS - CW));
-    c.pmask_count       = STORE_AW'(urange(0, 8));
-    c.pmask_base        = STORE_AW'(urange(0, STORE_WORDS - int'(c.pmask_count) * (CW + 1)));
+    c.seed_base         = STORE_AW'(rnd_between(0, STORE_WORDS - int'(c.seed_count) * SW));
+    c.gold_base         = STORE_AW'(rnd_between(0, STORE_WORDS - int'(c.intervals) * MW));
+    c.dump_base         = STORE_AW'(rnd_between(0, STORE_WORDS - int'(c.intervals) * MW));
+    c.smask_base        = STORE_AW'(rnd_between(0, STORE_WORDS - CW));
+    c.pmask_count       = STORE_AW'(rnd_between(0, 8));
+    c.pmask_base        = STORE_AW'(rnd_between(0, STORE_WORDS - int'(c.pmask_count) * (CW + 1)));
     c.poly              = '0;
-    for (int i = 0; i < PRPG_W; i++) c.poly[i] = 1'($urandom);
+    for (int i = 0; i < PRPG_W; i++) c.poly[i] = 1'(rnd64());
     c.poly[PRPG_W-1] = 1'b1;
 
     // Keep the stream region clear of the dump region
     for (int tries = 0; tries < 20 && stream_meets_dump(c); tries++) begin
-      c.stream_base = STORE_AW'(urange(0, STORE_WORDS - int'(c.stream_words)));
+      c.stream_base = STORE_AW'(rnd_between(0, STORE_WORDS - int'(c.stream_words)));
     end
     if (stream_meets_dump(c)) c.dump_enable = 1'b0;
     return c;
@@ -331,13 +324,13 @@ module tb_amb_seq
   // Break one check of a valid configuration
   function automatic void break_check(ref cfg_t c, input int check);
     case (check)
-      0:  c.length = (MAX_LEN < 8191 && chance(50)) ? LEN_W'(MAX_LEN + 1) : LEN_W'(urange(0, 15));
-      1:  c.hold = CHAIN_W'(urange(CHAINS / 2 + 1, imin(2047, CHAINS + 5)));
+      0:  c.length = (MAX_LEN < 8191 && chance(50)) ? LEN_W'(MAX_LEN + 1) : LEN_W'(rnd_between(0, 15));
+      1:  c.hold = CHAIN_W'(rnd_between(CHAINS / 2 + 1, imin(2047, CHAINS + 5)));
       2: begin
         if (c.hold == 0) c.hold = CHAIN_W'(1);
-        c.stride = chance(50) ? '0 : CHAIN_W'(urange(CHAINS, imin(2047, CHAINS + 10)));
+        c.stride = chance(50) ? '0 : CHAIN_W'(rnd_between(CHAINS, imin(2047, CHAINS + 10)));
       end
-      3:  c.k[urange(0, GROUPS-1)] = K_W'(urange(5, 7));
+      3:  c.k[rnd_between(0, GROUPS-1)] = K_W'(rnd_between(5, 7));
       4:  c.interval_length = '0;
       5:  c.intervals = (INTERVALS < 511 && chance(50)) ? COUNT_W'(INTERVALS + 1) : '0;
       6:  c.seed_count = (SEEDS < 511 && chance(50)) ? COUNT_W'(SEEDS + 1) : '0;
@@ -345,7 +338,7 @@ module tb_amb_seq
       8:  c.gold_base = past_end(int'(c.intervals) * MW, 1);
       9: begin
         c.dump_enable = 1'b1;
-        c.dump_base   = past_end(int'(c.intervals) * MW, urange(1, 3));
+        c.dump_base   = past_end(int'(c.intervals) * MW, rnd_between(1, 3));
       end
       10: begin
         c.static_mask_enable = 1'b1;
@@ -353,7 +346,7 @@ module tb_amb_seq
       end
       11: begin
         c.pattern_mask_enable = 1'b1;
-        c.pmask_count         = STORE_AW'(urange(1, 4));
+        c.pmask_count         = STORE_AW'(rnd_between(1, 4));
         c.pmask_base          = past_end(int'(c.pmask_count) * (CW + 1), 1);
       end
       12: c.settle = '0;
@@ -361,7 +354,7 @@ module tb_amb_seq
       14: c.poly[PRPG_W-1] = 1'b0;
       15: begin
         c.topup    = 1'b1;
-        c.channels = chance(50) ? '0 : CHANNEL_W'(urange(CHAN_MAX + 1, 31));
+        c.channels = chance(50) ? '0 : CHANNEL_W'(rnd_between(CHAN_MAX + 1, 31));
       end
       16: begin
         c.topup             = 1'b1;
@@ -369,7 +362,7 @@ module tb_amb_seq
         if (chance(50)) begin
           c.stream_words = '0;
         end else begin
-          c.stream_words = STORE_AW'(urange(2, 16));
+          c.stream_words = STORE_AW'(rnd_between(2, 16));
           c.stream_base  = past_end(int'(c.stream_words), 1);
         end
       end
@@ -386,10 +379,10 @@ module tb_amb_seq
         c.stream_from_store = 1'b1;
         c.dump_enable       = 1'b1;
         if (dump_bad || stream_bad) return;
-        c.dump_base = STORE_AW'(urange(0, STORE_WORDS - dump_words));
-        words = urange(1, 16);
+        c.dump_base = STORE_AW'(rnd_between(0, STORE_WORDS - dump_words));
+        words = rnd_between(1, 16);
         c.stream_words = STORE_AW'(words);
-        c.stream_base = STORE_AW'(urange(
+        c.stream_base = STORE_AW'(rnd_between(
             imax(
                 0, int'(c.dump_base) - words + 1
             ),
@@ -1341,8 +1334,8 @@ module tb_amb_seq
       end
       sig_report_i <= '0;
       if (tick_o.tick && tick_o.interval_end) begin
-        rep.arrive   = cyc + urange(2, 4);
-        rep.due      = rep.arrive + urange(1, 8);
+        rep.arrive   = cyc + rnd_between(2, 4);
+        rep.due      = rep.arrive + rnd_between(1, 8);
         rep.interval = int'(load_ctl_o.interval);
         rep.fail     = chance(misr_fail_percent);
         if (misr_queue.size() > 0) rep.due = imax(rep.due, misr_queue[$].due + 1);
@@ -1354,7 +1347,7 @@ module tb_amb_seq
         sr.fail     = misr_queue[0].fail;
         sig_report_i <= sr;
         void'(misr_queue.pop_front());
-        misr_busy_until = cyc + 1 + (s_cfg.dump_enable ? urange(1, 8) : 0);
+        misr_busy_until = cyc + 1 + (s_cfg.dump_enable ? rnd_between(1, 8) : 0);
       end
       misr_idle_i <= (misr_queue.size() == 0 || misr_queue[0].arrive > cyc + 1) &&
                      (misr_busy_until <= cyc + 1);
@@ -1375,8 +1368,8 @@ module tb_amb_seq
       // --------------------------------------------------------------------
       if (load_ctl_o.load_start || load_ctl_o.session_start) begin
         prpg_until = cyc + (chance(50) ? 0 : (chance(ready_long_percent) ?
-                                              urange(1, 4 * ready_max) : urange(1, ready_max)));
-        xmask_until = cyc + (chance(50) ? 0 : urange(1, ready_max));
+                                              rnd_between(1, 4 * ready_max) : rnd_between(1, ready_max)));
+        xmask_until = cyc + (chance(50) ? 0 : rnd_between(1, ready_max));
       end
       prpg_ready_i  <= (prpg_until == NEVER) || (cyc + 1 > prpg_until);
       xmask_ready_i <= (xmask_until == NEVER) || (cyc + 1 > xmask_until);
@@ -1402,7 +1395,7 @@ module tb_amb_seq
       for (int h = 0; h < 3; h++) begin
         if (hs_req[h] && !ack_port[h]) begin
           if (!(withhold[h] || (h == HS_PWR && withdrawn))) begin
-            if (hs_count[h] == 0) hs_rise_lat[h] = urange(rise_min[h], rise_max[h]);
+            if (hs_count[h] == 0) hs_rise_lat[h] = rnd_between(rise_min[h], rise_max[h]);
             if (hs_count[h] >= hs_rise_lat[h]) begin
               ack_port[h] <= 1'b1;
               hs_count[h] = 0;
@@ -1411,7 +1404,7 @@ module tb_amb_seq
             end
           end
         end else if (!hs_req[h] && ack_port[h]) begin
-          if (hs_count[h] == 0) hs_fall_lat[h] = urange(fall_min[h], fall_max[h]);
+          if (hs_count[h] == 0) hs_fall_lat[h] = rnd_between(fall_min[h], fall_max[h]);
           if (hs_count[h] >= hs_fall_lat[h]) begin
             ack_port[h] <= 1'b0;
             hs_count[h] = 0;
@@ -1507,25 +1500,25 @@ module tb_amb_seq
       while (!(hs_complete[0] && hs_complete[1] && hs_complete[2] && ack_port == '0)) begin
         @(negedge clk);
       end
-      cycles(urange(0, 40));
+      cycles(rnd_between(0, 40));
     end
   endtask
 
   task automatic default_knobs();
     for (int h = 0; h < 3; h++) begin
       rise_min[h] = 0;
-      rise_max[h] = (h == HS_RESET) ? 16 : urange(0, 20);
+      rise_max[h] = (h == HS_RESET) ? 16 : rnd_between(0, 20);
       fall_min[h] = 0;
-      fall_max[h] = urange(0, 40);
+      fall_max[h] = rnd_between(0, 40);
       withhold[h] = 1'b0;
     end
-    refuse_percent     = chance(40) ? urange(1, 5) : 0;
-    ready_max          = urange(1, 30);
+    refuse_percent     = chance(40) ? rnd_between(1, 5) : 0;
+    ready_max          = rnd_between(1, 30);
     ready_long_percent = chance(30) ? 30 : 0;
-    misr_fail_percent  = chance(30) ? urange(10, 50) : 0;
+    misr_fail_percent  = chance(30) ? rnd_between(10, 50) : 0;
     withdraw_tick      = NEVER;
     withdraw_len       = NEVER;
-    case (urange(
+    case (rnd_between(
         0, 4
     ))
       0, 1:    ready_percent = 100;
@@ -1533,7 +1526,7 @@ module tb_amb_seq
       3:       ready_percent = 60;
       default: ready_percent = 25;
     endcase
-    case (urange(
+    case (rnd_between(
         0, 2
     ))
       0:       room_percent = 100;
@@ -1591,7 +1584,7 @@ module tb_amb_seq
         int first = config_turn % 18;
         config_turn++;
         break_check(c, first);
-        repeat (urange(0, 2)) break_check(c, urange(first, 17));
+        repeat (rnd_between(0, 2)) break_check(c, rnd_between(first, 17));
         check = cfg_first_fail(c);
         if (check < 0) begin
           break_check(c, 12);
@@ -1604,18 +1597,18 @@ module tb_amb_seq
       end
       K_PWR_TO: begin
         withhold[HS_PWR] = 1'b1;
-        c.pwr_timeout    = TIMEOUT_W'(urange(1, 4));
+        c.pwr_timeout    = TIMEOUT_W'(rnd_between(1, 4));
         x.code = ERR_PWR_TIMEOUT;
         nx_errs.push_back(x);
       end
       K_QUIESCE_TO: begin
         withhold[HS_QUIESCE] = 1'b1;
-        c.quiesce_timeout    = TIMEOUT_W'(urange(1, 4));
+        c.quiesce_timeout    = TIMEOUT_W'(rnd_between(1, 4));
         x.code = ERR_QUIESCE_TIMEOUT;
         nx_errs.push_back(x);
       end
       K_HS_BUSY: begin
-        c.pwr_timeout = TIMEOUT_W'(urange(1, 3));
+        c.pwr_timeout = TIMEOUT_W'(rnd_between(1, 3));
         x.code = ERR_HANDSHAKE_BUSY;
         nx_errs.push_back(x);
       end
@@ -1627,7 +1620,7 @@ module tb_amb_seq
         nx_errs.push_back(x);
       end
       K_WD_LOOP: begin
-        c.watchdog = 32'(urange(1, 2));
+        c.watchdog = 32'(rnd_between(1, 2));
         while (loop_floor(
             c
         ) < 2560 * int'(c.watchdog)) begin
@@ -1638,22 +1631,22 @@ module tb_amb_seq
         nx_errs.push_back(x);
       end
       K_GRANT_PAUSE: begin
-        c.pwr_timeout = TIMEOUT_W'(urange(8, 16));
-        withdraw_tick = urange(1, 200);
-        withdraw_len  = urange(1, 16 * int'(c.pwr_timeout) - 40);
+        c.pwr_timeout = TIMEOUT_W'(rnd_between(8, 16));
+        withdraw_tick = rnd_between(1, 200);
+        withdraw_len  = rnd_between(1, 16 * int'(c.pwr_timeout) - 40);
       end
       K_GRANT_TO: begin
-        c.pwr_timeout = TIMEOUT_W'(urange(2, 4));
+        c.pwr_timeout = TIMEOUT_W'(rnd_between(2, 4));
         rise_max[HS_PWR] = 8;
         if (int'(c.interval_length) * int'(c.intervals) < 2) c.interval_length = 16'(2);
-        withdraw_tick = urange(1, int'(c.length));
+        withdraw_tick = rnd_between(1, int'(c.length));
         withdraw_len = NEVER;
         x.code = ERR_GRANT_TIMEOUT;
         nx_errs.push_back(x);
       end
       K_RESET_TO: begin
         withhold[HS_RESET] = 1'b1;
-        c.reset_timeout    = TIMEOUT_W'(urange(2, 3));
+        c.reset_timeout    = TIMEOUT_W'(rnd_between(2, 3));
         x.code = ERR_RESET_TIMEOUT;
         nx_errs.push_back(x);
       end
@@ -1677,19 +1670,19 @@ module tb_amb_seq
         abort_turn++;
         issue_start(src, 1'b0, SRC_NONE);
         case (mode)
-          0: cycles(urange(0, 12));
-          1: cycles(urange(0, session_estimate(c) + 50));
+          0: cycles(rnd_between(0, 12));
+          1: cycles(rnd_between(0, session_estimate(c) + 50));
           2: begin
-            target = urange(1, 3 * int'(c.length));
+            target = rnd_between(1, 3 * int'(c.length));
             while (s_ticks < target && !s_done) @(negedge clk);
           end
           3: begin
             while (!occ_start_o && !s_done && !s_tm_fell) @(negedge clk);
-            cycles(urange(0, capture_cycles_of(c) + 3));
+            cycles(rnd_between(0, capture_cycles_of(c) + 3));
           end
           4: begin
             while (!s_tm_fell && !s_done) @(negedge clk);
-            cycles(urange(0, 12));
+            cycles(rnd_between(0, 12));
           end
           5: begin
             while ((isolate_o || !s_iso_seen) && !s_done && !s_posted) @(negedge clk);
@@ -1697,15 +1690,15 @@ module tb_amb_seq
           6: begin
             // Final unload over, last interval still being compared
             while (!(lp_final_done && !scan_on_o) && !s_done) @(negedge clk);
-            cycles(urange(0, 2));
+            cycles(rnd_between(0, 2));
           end
           7: begin
             while (!s_done) @(negedge clk);
-            cycles(urange(0, 3));
+            cycles(rnd_between(0, 3));
           end
           default: begin
             while (!s_iso_seen && !s_done) @(negedge clk);
-            cycles(urange(0, 4));
+            cycles(rnd_between(0, 4));
           end
         endcase
         request_abort(rand_source());
@@ -1717,7 +1710,7 @@ module tb_amb_seq
         issue_start(src, 1'b0, SRC_NONE);
         while (!halted_o && !s_done) @(negedge clk);
         cov_halt_variant[variant]++;
-        cycles(urange(1, 60));
+        cycles(rnd_between(1, 60));
         if (chance(50)) request_abort(rand_source());
         case (variant)
           0: withhold[HS_RESET] = 1'b0;
@@ -1731,19 +1724,19 @@ module tb_amb_seq
             rq_clear = 1'b1;
             cycles(2);
             while (!halted_o && !s_done) @(negedge clk);
-            cycles(urange(1, 30));
+            cycles(rnd_between(1, 30));
             rq_clear = 1'b1;
-            cycles(urange(1, 10));
+            cycles(rnd_between(1, 10));
             withhold[HS_RESET] = 1'b0;
           end
         endcase
       end
       K_RST: begin
         issue_start(src, 1'b0, SRC_NONE);
-        cycles(urange(0, session_estimate(c)));
+        cycles(rnd_between(0, session_estimate(c)));
         if (!s_done) begin
           rst_ni = 1'b0;
-          cycles(urange(1, 4));
+          cycles(rnd_between(1, 4));
           check_reset_state();
           rst_ni = 1'b1;
           // Next session in the first cycle after reset
@@ -1770,7 +1763,7 @@ module tb_amb_seq
     wait_session_end(limit);
     if (kind inside {K_PWR_TO, K_QUIESCE_TO, K_WD_PRE}) begin
       // The withheld acknowledge arrives after the session
-      cycles(urange(0, 80));
+      cycles(rnd_between(0, 80));
       withhold[HS_PWR]     = 1'b0;
       withhold[HS_QUIESCE] = 1'b0;
     end
@@ -1808,7 +1801,7 @@ module tb_amb_seq
 
   // A session whose handshake completes slowly, then one that finds it busy
   task automatic run_hs_busy();
-    int h = urange(0, 2);
+    int h = rnd_between(0, 2);
     int slow;
     default_knobs();
     wait_idle(1'b0);
@@ -1833,7 +1826,7 @@ module tb_amb_seq
     cov_kind[kind]++;
     s_kind = kind;
     c = rand_cfg(1'b0);
-    c.pwr_timeout = TIMEOUT_W'(urange(1, 3));
+    c.pwr_timeout = TIMEOUT_W'(rnd_between(1, 3));
     prog = c;
     nx_errs.delete();
     x.code = ERR_HANDSHAKE_BUSY;
@@ -1848,7 +1841,7 @@ module tb_amb_seq
   function automatic kind_e pick_kind(int n);
     // Every kind early on, then weighted at random
     if (n < int'(K_KINDS)) return kind_e'(n);
-    case (urange(
+    case (rnd_between(
         0, 19
     ))
       0, 1, 2, 3, 4: return K_PASS;
@@ -1877,7 +1870,7 @@ module tb_amb_seq
     verbose = $test$plusargs("verbose");
     void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("trace_to=%d", trace_to));
-    void'($urandom(seed));
+    rnd_seed(64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) * 64'hD1B5_4A32_D192_ED03));
     $display("tb_amb_seq: seed %0d, CHAINS %0d, PRPG_W %0d, INTERVALS %0d", seed, CHAINS, PRPG_W,
              INTERVALS);
 
