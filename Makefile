@@ -36,6 +36,11 @@ test:
 mutants:
 	$(PYTHON) scripts/mutants.py run
 
+# Equivalence proofs of the surviving mutants, minutes each, so outside CI
+.PHONY: mutants-proofs
+mutants-proofs:
+	$(PYTHON) scripts/mutants.py prove
+
 ci:
 	bash scripts/ci.sh
 

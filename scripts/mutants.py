@@ -19,10 +19,12 @@ run    applies each row to a copy of the tree in $BUILD_DIR/mutants/<id> and
 import csv
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -34,7 +36,12 @@ HEADER = ("# Deliberate test bugs: one-line RTL faults that scripts/mutants.py a
           "to a copy of rtl/, never to the product\n")
 
 # Wall-clock limit of one row. Reaching it is a failure, never a kill.
-ROW_SECONDS = 420
+ROW_SECONDS = int(os.environ.get("MUTANT_ROW_SECONDS") or 420)
+PROOF_SECONDS = 1800
+
+# Proofs that close within seconds, re-run with every mutant run. The others
+# take minutes and are run by make mutants-proofs.
+CI_PROOFS = set()
 
 # ============================================================================
 # Files and their tests
@@ -220,7 +227,7 @@ def candidates(name):
 
 
 def shuf(lines, count, seed):
-    source = BUILD / f"seed-{seed}"
+    source = BUILD / "seeds" / f"seed-{seed}"
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes((seed * 4096).encode())
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
@@ -298,19 +305,50 @@ def proof_of(row):
     return match.group(1) if match else None
 
 
-def run_proof(row, work):
-    proof = proof_of(row)
-    log = work / "proof.log"
-    try:
-        result = subprocess.run(["bash", str(ROOT / "dv" / "mutants" / "prove.sh"), proof],
-                                cwd=ROOT, capture_output=True, text=True, timeout=ROW_SECONDS,
-                                env=dict(os.environ, BUILD_DIR=str(work / "build")))
-    except subprocess.TimeoutExpired:
-        return "FAIL", f"proof {proof} timed out"
-    log.write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and re.search(r"^PASS ", result.stdout, re.M):
-        return "PASS", f"proved equivalent by {proof}"
-    return "FAIL", f"proof {proof} did not close, see {log}"
+def prove(row, script):
+    """Runs the SymbiYosys miter script on the original and the mutated file."""
+    work = BUILD / "proofs" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    sby = ROOT / script
+    if not sby.exists():
+        return "FAIL", f"proof {script} not found"
+    text = sby.read_text()
+    files = re.search(r"^\[files\]\n(.*?)(^\[|\Z)", text, re.M | re.S).group(1).split()
+    for name in files:
+        for folder in (ROOT / "rtl", sby.parent):
+            if (folder / name).exists():
+                shutil.copy(folder / name, work / name)
+                break
+    lines = (ROOT / "rtl" / row["file"]).read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "FAIL", "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    module = row["file"][:-3]
+    mutant = re.sub(rf"^module {module}\b", f"module {module}_mutant", "\n".join(lines) + "\n",
+                    count=1, flags=re.M)
+    (work / "mutant.sv").write_text(mutant)
+    missing = [name for name in files if not (work / name).exists()]
+    if missing:
+        return "FAIL", f"proof files missing: {' '.join(missing)}"
+    shutil.copy(sby, work / sby.name)
+    env = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM") or "xterm")
+    log = work / "sby.log"
+    with log.open("w") as handle:
+        proof = subprocess.Popen(["sby", "-f", sby.name], cwd=work, env=env, stdout=handle,
+                                 stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            proof.wait(timeout=PROOF_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(proof.pid, signal.SIGKILL)
+            proof.wait()
+            return "FAIL", f"proof {script} timed out after {PROOF_SECONDS} s, undecided"
+    output = log.read_text(errors="replace")
+    if proof.returncode == 0 and "DONE (PASS" in output:
+        return "PASS", f"proved equivalent by {script}"
+    verdict = re.findall(r"DONE \((\w+)", output)
+    return "FAIL", f"proof {script} ended {verdict[-1] if verdict else 'without a verdict'}, see {log}"
 
 
 def run_one(row):
@@ -326,7 +364,9 @@ def run_one(row):
     if index >= len(lines) or lines[index].strip() != row["old"]:
         return "FAIL", "line gone"
     if proof_of(row):
-        return run_proof(row, work)
+        if proof_of(row) in CI_PROOFS:
+            return prove(row, proof_of(row))
+        return "KNOWN", f"{row['waiver']}, re-run outside CI by make mutants-proofs"
     lines[index] = lines[index].replace(row["old"], row["new"])
     path.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, BUILD_DIR=str(work / "build"))
@@ -361,17 +401,42 @@ def run(selected):
     if not rows:
         print("FAIL mutants (empty table)")
         return 1
-    jobs = int(os.environ.get("MUTANT_JOBS") or max(1, (os.cpu_count() or 2) // 2))
+    jobs = int(os.environ.get("MUTANT_JOBS") or os.cpu_count() or 1)
+    start = time.monotonic()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, (verdict, reason) in zip(rows, pool.map(run_one, rows)):
             print(f"{verdict} mutant-{row['id']} {row['file']}:{row['line']} {reason}", flush=True)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{len(rows)} mutants in {time.monotonic() - start:.0f} s with {jobs} jobs, "
+          f"{usage.ru_utime + usage.ru_stime:.0f} CPU seconds")
     return 0
 
 
+def prove_rows(arguments):
+    """prove [ID [SCRIPT]]: every proved row, or one row against any script."""
+    rows = read_table()
+    if len(arguments) == 2:
+        chosen = [(row, arguments[1]) for row in rows if row["id"] == arguments[0]]
+    else:
+        chosen = [(row, proof_of(row)) for row in rows
+                  if proof_of(row) and (not arguments or row["id"] in arguments)]
+    if not chosen:
+        print("FAIL mutant proofs (no proved rows)")
+        return 1
+    failed = 0
+    for row, script in chosen:
+        verdict, reason = prove(row, script)
+        failed += verdict != "PASS"
+        print(f"{verdict} mutant-{row['id']} {row['file']}:{row['line']} {reason}", flush=True)
+    return 1 if failed else 0
+
+
 if __name__ == "__main__":
-    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run"):
-        sys.exit("usage: mutants.py draw | run [ID ...]")
+    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "prove"):
+        sys.exit("usage: mutants.py draw | run [ID ...] | prove [ID [SCRIPT]]")
     if sys.argv[1] == "draw":
         draw()
+    elif sys.argv[1] == "prove":
+        sys.exit(prove_rows(sys.argv[2:]))
     else:
         sys.exit(run(sys.argv[2:]))

@@ -1,0 +1,82 @@
+// ============================================================================
+// miter_prpg.sv : original and mutated amb_prpg side by side
+// ============================================================================
+
+// Two seed words, so both fetch addresses are used
+module miter_prpg
+  import amb_pkg::*;
+#(
+  parameter int unsigned CHAINS   = 8,
+  parameter int unsigned PRPG_W   = 72,
+  parameter int unsigned CHANNELS = 1
+) (
+  input logic                clk_i,
+  input logic                rst_ni,
+  input cfg_t                cfg_i,
+  input load_ctl_t           load_ctl_i,
+  input tick_t               tick_i,
+  input logic [CHANNELS-1:0] inject_i,
+  input bank_rsp_t           seed_rsp_i
+);
+
+  bank_req_t           seed_req [2];
+  logic                ready    [2];
+  logic [CHAINS-1:0]   data     [2];
+  logic [CHAINS-1:0]   ctrl     [2];
+
+  amb_prpg #(
+    .CHAINS  (CHAINS),
+    .PRPG_W  (PRPG_W),
+    .CHANNELS(CHANNELS)
+  ) u_original (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .cfg_i     (cfg_i),
+    .load_ctl_i(load_ctl_i),
+    .tick_i    (tick_i),
+    .inject_i  (inject_i),
+    .seed_req_o(seed_req[0]),
+    .seed_rsp_i(seed_rsp_i),
+    .ready_o   (ready[0]),
+    .data_o    (data[0]),
+    .ctrl_o    (ctrl[0])
+  );
+
+  amb_prpg_mutant #(
+    .CHAINS  (CHAINS),
+    .PRPG_W  (PRPG_W),
+    .CHANNELS(CHANNELS)
+  ) u_mutant (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .cfg_i     (cfg_i),
+    .load_ctl_i(load_ctl_i),
+    .tick_i    (tick_i),
+    .inject_i  (inject_i),
+    .seed_req_o(seed_req[1]),
+    .seed_rsp_i(seed_rsp_i),
+    .ready_o   (ready[1]),
+    .data_o    (data[1]),
+    .ctrl_o    (ctrl[1])
+  );
+
+  // ==========================================================================
+  // Equal outputs from the first reset on
+  // ==========================================================================
+
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
+
+  always_comb begin
+    if (reset_seen) begin
+      assert (seed_req[0] == seed_req[1]);
+      assert (ready[0] == ready[1]);
+      assert (data[0] == data[1]);
+      assert (ctrl[0] == ctrl[1]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,94 @@
+// ============================================================================
+// miter_seq_loop.sv : original and mutated amb_seq_loop side by side
+// ============================================================================
+
+module miter_seq_loop
+  import amb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input cfg_t cfg_i,
+  input logic clear_i,
+  input logic begin_i,
+  input logic run_i,
+  input logic stop_i,
+  input logic prpg_ready_i,
+  input logic xmask_ready_i,
+  input logic word_ready_i,
+  input logic sig_room_i
+);
+
+  localparam int unsigned CHAINS = 8;
+  localparam int unsigned PRPG_W = 24;
+
+  load_ctl_t load_ctl [2];
+  tick_t     tick     [2];
+  logic      issued   [2];
+  logic      slot_end [2];
+  logic      held     [2];
+
+  amb_seq_loop #(
+    .CHAINS(CHAINS),
+    .PRPG_W(PRPG_W)
+  ) u_original (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .clear_i      (clear_i),
+    .begin_i      (begin_i),
+    .run_i        (run_i),
+    .stop_i       (stop_i),
+    .prpg_ready_i (prpg_ready_i),
+    .xmask_ready_i(xmask_ready_i),
+    .word_ready_i (word_ready_i),
+    .sig_room_i   (sig_room_i),
+    .load_ctl_o   (load_ctl[0]),
+    .tick_o       (tick[0]),
+    .issued_o     (issued[0]),
+    .slot_end_o   (slot_end[0]),
+    .held_o       (held[0])
+  );
+
+  amb_seq_loop_mutant #(
+    .CHAINS(CHAINS),
+    .PRPG_W(PRPG_W)
+  ) u_mutant (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .clear_i      (clear_i),
+    .begin_i      (begin_i),
+    .run_i        (run_i),
+    .stop_i       (stop_i),
+    .prpg_ready_i (prpg_ready_i),
+    .xmask_ready_i(xmask_ready_i),
+    .word_ready_i (word_ready_i),
+    .sig_room_i   (sig_room_i),
+    .load_ctl_o   (load_ctl[1]),
+    .tick_o       (tick[1]),
+    .issued_o     (issued[1]),
+    .slot_end_o   (slot_end[1]),
+    .held_o       (held[1])
+  );
+
+  // ==========================================================================
+  // Equal outputs from the first reset on
+  // ==========================================================================
+
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
+
+  always_comb begin
+    if (reset_seen) begin
+      assert (load_ctl[0] == load_ctl[1]);
+      assert (tick[0] == tick[1]);
+      assert (issued[0] == issued[1]);
+      assert (slot_end[0] == slot_end[1]);
+      assert (held[0] == held[1]);
+    end
+  end
+
+endmodule
