@@ -41,7 +41,7 @@ PROOF_SECONDS = 1800
 
 # Proofs that close within seconds, re-run with every mutant run. The others
 # take minutes and are run by make mutants-proofs.
-CI_PROOFS = set()
+CI_PROOFS = {"dv/mutants/miter_prpg.sby"}
 
 # ============================================================================
 # Files and their tests
