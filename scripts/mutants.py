@@ -5,16 +5,18 @@
 """One-line RTL faults, applied to a copy of rtl/ and run against a test.
 
 draw   adds rows to dv/mutants/mutants.tsv until every file of rtl/ holds its
-       share of TOTAL in proportion to its size, at least three. Lines are
-       drawn with shuf and each line's operator is drawn with shuf among the
-       operators of the fixed list that apply to it. Existing rows are never
-       redrawn.
+       share of DRAWN_TOTAL in proportion to its size, at least three. Lines
+       are drawn with shuf and each line's operator is drawn with shuf among
+       the operators of the fixed list that apply to it. Existing rows are
+       never redrawn.
 run    applies each row to a copy of the tree in $BUILD_DIR/mutants/<id> and
        runs the row's test there. A killed mutant prints PASS, a survivor
-       FAIL, a waived survivor KNOWN. A row whose waiver names a proof re-runs
-       the proof instead and prints PASS when it closes. A row that no longer
-       builds, whose line is gone or whose test times out prints FAIL,
-       because it was not killed by a test.
+       FAIL, a waived survivor KNOWN. A row proved equivalent re-runs its
+       proof when that takes seconds (PASS when it closes) and prints KNOWN
+       otherwise. A row that does not build, whose line is gone or whose
+       test times out prints FAIL, because no test killed it.
+prove  runs the miter proofs named in the waiver column, or one row against
+       a given miter script.
 """
 import csv
 import os
@@ -41,7 +43,8 @@ PROOF_SECONDS = 1800
 
 # Proofs that close within seconds, re-run with every mutant run. The others
 # take minutes and are run by make mutants-proofs.
-CI_PROOFS = {"dv/mutants/miter_prpg.sby"}
+CI_PROOFS = {"dv/mutants/miter_prpg.sby", "dv/mutants/miter_occ.sby",
+             "dv/mutants/miter_topup_channels.sby"}
 
 # ============================================================================
 # Files and their tests
@@ -326,7 +329,7 @@ def prove(row, script):
         return "FAIL", "line gone"
     lines[index] = lines[index].replace(row["old"], row["new"])
     module = row["file"][:-3]
-    mutant = re.sub(rf"^module {module}\b", f"module {module}_mutant", "\n".join(lines) + "\n",
+    mutant = re.sub(rf"^(module|package) {module}\b", rf"\1 {module}_mutant", "\n".join(lines) + "\n",
                     count=1, flags=re.M)
     (work / "mutant.sv").write_text(mutant)
     missing = [name for name in files if not (work / name).exists()]

@@ -75,6 +75,12 @@ if ! verilator "${flags[@]}" -j 2 -Irtl rtl/amb_pkg.sv $sources "dv/unit/$bench/
   exit 1
 fi
 
+# An elaboration $error is only a warning under -Wno-fatal, but it rejects the build
+if grep -q '^%Warning-USERERROR' "$dir/build.log"; then
+  echo "FAIL $name (build, elaboration check failed, see $dir/build.log)"
+  exit 1
+fi
+
 coverage=()
 [ -n "${AMB_COVERAGE_DIR:-}" ] && coverage=(+verilator+coverage+file+"$AMB_COVERAGE_DIR/$name.dat")
 "$dir/obj/tb" "${plusargs[@]}" "${coverage[@]}" >"$dir/run.log" 2>&1

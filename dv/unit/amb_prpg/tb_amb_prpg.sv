@@ -238,6 +238,33 @@ module tb_amb_prpg
     return rank;
   endfunction
 
+  // Tap count T and shape span m of every PRPG_W and CHAINS in range, because
+  // an edge of the rule (C(W-8, T-1) equal to 2*CHAINS) is met by no build
+  task automatic check_tap_rule_range();
+    int expect_t;
+    int expect_m;
+
+    for (int width = 24; width <= MAX_PRPG_W; width++) begin
+      for (int chains = 8; chains <= MAX_CHAINS; chains++) begin
+        expect_t = 0;
+        for (int t = 3; t <= 7; t += 2) begin
+          if (expect_t == 0 && choose(width - 8, t - 1) >= longint'(2 * chains)) expect_t = t;
+        end
+        expect_m = 0;
+        if (expect_t != 0) begin
+          expect_m = expect_t - 1;
+          while (choose(expect_m, expect_t - 1) < longint'(2 * chains)) expect_m++;
+        end
+        checks++;
+        if (ps_tap_count(width, chains) != expect_t || ps_shape_span(width, chains) != expect_m) begin
+          fail($sformatf("PRPG_W %0d, CHAINS %0d: T %0d and m %0d, expected %0d and %0d", width,
+                         chains, ps_tap_count(width, chains), ps_shape_span(width, chains),
+                         expect_t, expect_m));
+        end
+      end
+    end
+  endtask
+
   // Five distinct top cells and rank k + 1 for every shaper window
   task automatic check_windows();
     logic [4:0][MAX_PRPG_W-1:0] rows;
@@ -823,6 +850,7 @@ module tb_amb_prpg
     end
 
     build_taps();
+    check_tap_rule_range();
     check_windows();
     build_topup();
     reset_model();
