@@ -44,7 +44,7 @@ PROOF_SECONDS = 1800
 # Proofs that close within seconds, re-run with every mutant run. The others
 # take minutes and are run by make mutants-proofs.
 CI_PROOFS = {"dv/mutants/miter_prpg.sby", "dv/mutants/miter_occ.sby",
-             "dv/mutants/miter_topup_channels.sby"}
+             "dv/mutants/miter_topup_channels.sby", "dv/mutants/miter_hold.sby"}
 
 # ============================================================================
 # Files and their tests

@@ -1,0 +1,23 @@
+# ============================================================================
+# miter_regs.sby : unbounded equivalence of an amb_regs mutant
+# ============================================================================
+# mutant.sv holds the mutated copy, module amb_regs_mutant
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS amb_pkg.sv amb_regfile.sv amb_regs.sv mutant.sv miter_regs.sv --top miter_regs
+prep -top miter_regs
+
+[files]
+amb_pkg.sv
+amb_poly_table.svh
+amb_assert.svh
+amb_regs.sv
+amb_regfile.sv
+mutant.sv
+miter_regs.sv
