@@ -33,6 +33,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path(os.environ.get("BUILD_DIR") or ROOT / "build") / "mutants"
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+DROPPED = ROOT / "dv" / "mutants" / "dropped.tsv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 HEADER = ("# Deliberate test bugs: one-line RTL faults that scripts/mutants.py applies "
           "to a copy of rtl/, never to the product\n")
@@ -167,21 +168,33 @@ RESET_START = re.compile(r"^\s*if \(!rst_ni\)")
 # ============================================================================
 
 
-def read_table():
-    if not TABLE.exists():
+def read_table(path=TABLE):
+    if not path.exists():
         return []
-    with TABLE.open() as handle:
+    with path.open() as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
-def write_table(rows):
-    TABLE.parent.mkdir(parents=True, exist_ok=True)
-    with TABLE.open("w", newline="") as handle:
-        handle.write(HEADER)
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+def write_table(rows, path=TABLE, header=HEADER, fields=FIELDS):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("w", newline="") as handle:
+        handle.write(header)
+        writer = csv.DictWriter(handle, fields, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
+
+
+def drop(selected, reason):
+    """Moves rows that do not build, or whose line is gone, to the dropped list."""
+    rows = read_table()
+    dropped = read_table(DROPPED)
+    for row in rows:
+        if row["id"] in selected:
+            dropped.append(dict(row, reason=reason))
+    write_table([row for row in rows if row["id"] not in selected])
+    write_table(dropped, DROPPED, "# Mutants taken out of the table, never drawn again\n",
+                FIELDS + ["reason"])
 
 
 # ============================================================================
@@ -269,7 +282,7 @@ def quotas():
 
 def draw():
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = {(row["file"], row["line"]) for row in rows + read_table(DROPPED)}
     for name, quota in sorted(quotas().items()):
         have = sum(1 for row in rows if row["file"] == f"{name}.sv")
         if have >= quota:
@@ -288,7 +301,8 @@ def draw():
             elif kind is None:
                 kind = "control" if name in CONTROL else "data"
             test = package_test(lines, int(line)) if name == "amb_pkg" else TESTS[name]
-            next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+            next_id = max((int(row["id"][1:]) for row in rows + read_table(DROPPED)),
+                          default=0) + 1
             rows.append({
                 "id": f"M{next_id:02d}", "file": file_name, "line": line, "kind": kind,
                 "old": text.strip(), "new": new.strip(), "test": test, "waiver": "",
@@ -435,10 +449,12 @@ def prove_rows(arguments):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "prove"):
-        sys.exit("usage: mutants.py draw | run [ID ...] | prove [ID [SCRIPT]]")
+    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "prove", "drop"):
+        sys.exit("usage: mutants.py draw | run [ID ...] | prove [ID [SCRIPT]] | drop REASON ID ...")
     if sys.argv[1] == "draw":
         draw()
+    elif sys.argv[1] == "drop":
+        drop(sys.argv[3:], sys.argv[2])
     elif sys.argv[1] == "prove":
         sys.exit(prove_rows(sys.argv[2:]))
     else:

@@ -12,6 +12,11 @@ abc pdr
 [script]
 read_slang -D SYNTHESIS amb_pkg.sv amb_regfile.sv amb_regs.sv mutant.sv miter_regs.sv --top miter_regs
 prep -top miter_regs
+# Out-of-range selects give don't-care bits when mapped. Map them here and
+# give them the same value in both copies, as write_aiger refuses them.
+memory_map
+techmap
+setundef -zero
 
 [files]
 amb_pkg.sv
