@@ -144,7 +144,10 @@ module miter_regs
       assert (cmd[0] == cmd[1]);
       assert (irq_clear[0] == irq_clear[1]);
       assert (irq_enable[0] == irq_enable[1]);
-      assert (apb_store_req[0] == apb_store_req[1]);
+      assert (apb_store_req[0].valid == apb_store_req[1].valid);
+
+      // The store samples the rest of the request only with valid
+      if (apb_store_req[0].valid) assert (apb_store_req[0] == apb_store_req[1]);
     end
   end
 
