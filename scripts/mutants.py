@@ -418,7 +418,7 @@ def run(selected):
     if not rows:
         print("FAIL mutants (empty table)")
         return 1
-    jobs = int(os.environ.get("MUTANT_JOBS") or os.cpu_count() or 1)
+    jobs = int(os.environ.get("MUTANT_JOBS") or len(os.sched_getaffinity(0)))
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, (verdict, reason) in zip(rows, pool.map(run_one, rows)):
