@@ -45,7 +45,8 @@ PROOF_SECONDS = 1800
 # Proofs that close within seconds, re-run with every mutant run. The others
 # take minutes and are run by make mutants-proofs.
 CI_PROOFS = {"dv/mutants/miter_prpg.sby", "dv/mutants/miter_occ.sby",
-             "dv/mutants/miter_topup_channels.sby", "dv/mutants/miter_hold.sby"}
+             "dv/mutants/miter_topup_channels.sby", "dv/mutants/miter_hold.sby",
+             "dv/mutants/miter_xmask.sby"}
 
 # ============================================================================
 # Files and their tests
@@ -87,7 +88,7 @@ TESTS = {
     "amb_sram_sp": f"{UNIT} amb_mem_macro -GSTORE_WORDS=2048 +SEED=1",
     "amb_mask_fetch": XMASK,
     "amb_xmask": XMASK,
-    "amb_xor_tree": XMASK,
+    "amb_xor_tree": "bash dv/unit/amb_xor_tree/run.sh",
     "amb_prpg": PRPG,
     "amb_shape": PRPG,
     "amb_misr": MISR,

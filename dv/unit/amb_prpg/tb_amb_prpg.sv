@@ -261,6 +261,15 @@ module tb_amb_prpg
                          chains, ps_tap_count(width, chains), ps_shape_span(width, chains),
                          expect_t, expect_m));
         end
+
+        // Span M = m + 7 and separation W - 1 - M
+        if (expect_t != 0 && width > expect_m + 7 &&
+            (ps_span(width, chains) != expect_m + 7 ||
+             ps_separation(width, chains) != width - 1 - (expect_m + 7))) begin
+          fail($sformatf("PRPG_W %0d, CHAINS %0d: span %0d and separation %0d, expected %0d and %0d",
+                         width, chains, ps_span(width, chains), ps_separation(width, chains),
+                         expect_m + 7, width - 1 - (expect_m + 7)));
+        end
       end
     end
   endtask
@@ -354,6 +363,21 @@ module tb_amb_prpg
       end
     end
     if (upper_cells < 1) fail("no upper cell for the top-up data");
+  endtask
+
+  // Top-up data taps of the package against the rule of section 9.2
+  task automatic check_topup_vectors();
+    logic [MAX_PRPG_W-1:0] expected;
+    for (int c = 0; c < CHAINS; c++) begin
+      expected = tap_vector(2 * c) ^ tap_vector(2 * c + 1) ^ tap_vector(2 * ((c + 1) % CHAINS) + 1);
+      expected[top_span+1+c%upper_cells] ^= 1'b1;
+      expected[top_span+1+(c+stride)%upper_cells] ^= 1'b1;
+      checks++;
+      if (topup_vector(PRPG_W, CHAINS, c) != expected) begin
+        fail($sformatf("chain %0d: topup_vector %h, expected %h", c,
+                       topup_vector(PRPG_W, CHAINS, c), expected));
+      end
+    end
   endtask
 
   // ==========================================================================
@@ -853,6 +877,7 @@ module tb_amb_prpg
     check_tap_rule_range();
     check_windows();
     build_topup();
+    check_topup_vectors();
     reset_model();
     $display("%s: T=%0d M=%0d SEP=%0d, %0d groups, U=%0d V=%0d S=%0d", name, tap_count, top_span,
              PRPG_W - 1 - top_span, GROUPS, upper_cells, visible, stride);

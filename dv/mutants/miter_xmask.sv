@@ -1,0 +1,100 @@
+// ============================================================================
+// miter_xmask.sv : original and mutated amb_xmask side by side
+// ============================================================================
+
+module miter_xmask
+  import amb_pkg::*;
+#(
+  parameter int unsigned CHAINS   = 8,
+  parameter int unsigned MISR_W   = 16,
+  parameter int unsigned CHANNELS = 1
+) (
+  input logic              clk_i,
+  input logic              rst_ni,
+  input cfg_t              cfg_i,
+  input load_ctl_t         load_ctl_i,
+  input tick_t             tick_i,
+  input logic [CHAINS-1:0] scan_out_i,
+  input logic [CHAINS-1:0] chain_shift_en_i,
+  input bank_rsp_t         mask_rsp_i
+);
+
+  bank_req_t             mask_req          [2];
+  logic [  CHAINS-1:0]   unload_mask       [2];
+  logic                  ready             [2];
+  logic [  MISR_W-1:0]   comp              [2];
+  logic                  comp_valid        [2];
+  logic                  comp_interval_end [2];
+  logic [CHANNELS-1:0]   chan_comp         [2];
+  logic                  chan_comp_valid   [2];
+
+  amb_xmask #(
+    .CHAINS  (CHAINS),
+    .MISR_W  (MISR_W),
+    .CHANNELS(CHANNELS)
+  ) u_original (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cfg_i              (cfg_i),
+    .load_ctl_i         (load_ctl_i),
+    .tick_i             (tick_i),
+    .scan_out_i         (scan_out_i),
+    .chain_shift_en_i   (chain_shift_en_i),
+    .mask_req_o         (mask_req[0]),
+    .mask_rsp_i         (mask_rsp_i),
+    .unload_mask_o      (unload_mask[0]),
+    .ready_o            (ready[0]),
+    .comp_o             (comp[0]),
+    .comp_valid_o       (comp_valid[0]),
+    .comp_interval_end_o(comp_interval_end[0]),
+    .chan_comp_o        (chan_comp[0]),
+    .chan_comp_valid_o  (chan_comp_valid[0])
+  );
+
+  amb_xmask_mutant #(
+    .CHAINS  (CHAINS),
+    .MISR_W  (MISR_W),
+    .CHANNELS(CHANNELS)
+  ) u_mutant (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cfg_i              (cfg_i),
+    .load_ctl_i         (load_ctl_i),
+    .tick_i             (tick_i),
+    .scan_out_i         (scan_out_i),
+    .chain_shift_en_i   (chain_shift_en_i),
+    .mask_req_o         (mask_req[1]),
+    .mask_rsp_i         (mask_rsp_i),
+    .unload_mask_o      (unload_mask[1]),
+    .ready_o            (ready[1]),
+    .comp_o             (comp[1]),
+    .comp_valid_o       (comp_valid[1]),
+    .comp_interval_end_o(comp_interval_end[1]),
+    .chan_comp_o        (chan_comp[1]),
+    .chan_comp_valid_o  (chan_comp_valid[1])
+  );
+
+  // ==========================================================================
+  // Equal outputs from the first reset on
+  // ==========================================================================
+
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
+
+  always_comb begin
+    if (reset_seen) begin
+      assert (mask_req[0] == mask_req[1]);
+      assert (unload_mask[0] == unload_mask[1]);
+      assert (ready[0] == ready[1]);
+      assert (comp[0] == comp[1]);
+      assert (comp_valid[0] == comp_valid[1]);
+      assert (comp_interval_end[0] == comp_interval_end[1]);
+      assert (chan_comp[0] == chan_comp[1]);
+      assert (chan_comp_valid[0] == chan_comp_valid[1]);
+    end
+  end
+
+endmodule
