@@ -17,6 +17,8 @@ run    applies each row to a copy of the tree in $BUILD_DIR/mutants/<id> and
        test times out prints FAIL, because no test killed it.
 prove  runs the miter proofs named in the waiver column, or one row against
        a given miter script.
+drop   moves rows that do not build to dv/mutants/dropped.tsv, whose lines
+       are never drawn again.
 """
 import csv
 import os
