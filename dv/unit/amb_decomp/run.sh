@@ -25,7 +25,7 @@ run_build() {
   local dir="$out/$name"
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
-      -Irtl rtl/amb_pkg.sv rtl/amb_decomp.sv dv/unit/amb_decomp/tb_amb_decomp.sv \
+      -Irtl -Idv/unit rtl/amb_pkg.sv rtl/amb_decomp.sv dv/unit/amb_decomp/tb_amb_decomp.sv \
       --top-module tb_amb_decomp -GCHAINS="$chains" -GPRPG_W="$width" -GCHANNELS="$channels" \
       -GSESSIONS="$sessions" -GSEED="$seed" \
       ${AMB_UNIT_VFLAGS:-} --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then

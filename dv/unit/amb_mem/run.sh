@@ -26,7 +26,7 @@ for entry in "${builds[@]}"; do
     extra=(+define+SYNTHESIS "$root/dv/unit/amb_mem/fakeram7_256x32.sv")
   fi
   if ! verilator --binary --timing --assert -Wno-fatal -j 4 \
-      -I"$root/rtl" "$root/rtl/amb_pkg.sv" "${extra[@]}" "$root/rtl/amb_sram_sp.sv" \
+      -I"$root/rtl" -I"$root/dv/unit" "$root/rtl/amb_pkg.sv" "${extra[@]}" "$root/rtl/amb_sram_sp.sv" \
       "$root/rtl/amb_mem_arb.sv" "$root/rtl/amb_mem.sv" "$root/dv/unit/amb_mem/tb_amb_mem.sv" \
       --top-module tb_amb_mem -GSTORE_WORDS="$words" -GCYCLES="$cycles" \
       ${AMB_UNIT_VFLAGS:-} --Mdir "$build/$name" -o sim >"$build/$name.build.log" 2>&1; then

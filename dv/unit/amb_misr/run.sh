@@ -27,7 +27,7 @@ run_one() {
   local name="amb_misr_${misr}_${intervals}_${channels}"
   local dir="$out/$name"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -j 1 -Irtl \
+  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -j 1 -Irtl -Idv/unit \
       -GMISR_W="$misr" -GINTERVALS="$intervals" -GCHANNELS="$channels" -GSEED="$seed" \
       --top-module tb_amb_misr ${AMB_UNIT_VFLAGS:-} -Mdir "$dir/obj" \
       rtl/amb_pkg.sv rtl/amb_misr.sv dv/unit/amb_misr/tb_amb_misr.sv >"$dir/build.log" 2>&1; then

@@ -25,7 +25,7 @@ run_build() {
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
       --unroll-count 4 --unroll-stmts 8 \
-      -Irtl rtl/amb_pkg.sv rtl/amb_prpg.sv rtl/amb_shape.sv dv/unit/amb_prpg/tb_amb_prpg.sv \
+      -Irtl -Idv/unit rtl/amb_pkg.sv rtl/amb_prpg.sv rtl/amb_shape.sv dv/unit/amb_prpg/tb_amb_prpg.sv \
       --top-module tb_amb_prpg -GPRPG_W="$width" -GCHAINS="$chains" -GCHANNELS="$channels" \
       -GGROUPS="$groups" -GLAYOUT="$layout" -GSESSIONS="$sessions" -GSEED="$seed" \
       ${AMB_UNIT_VFLAGS:-} --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then

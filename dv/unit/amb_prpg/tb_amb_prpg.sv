@@ -108,23 +108,7 @@ module tb_amb_prpg
   // Random source
   // ==========================================================================
 
-  longint unsigned rng_state;
-
-  function automatic longint unsigned rnd64();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned rnd(int unsigned range);
-    if (range == 0) return 0;
-    return int'(rnd64() % longint'(range));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return rnd(100) < percent;
-  endfunction
+  `include "amb_unit_rand.svh"
 
   // ==========================================================================
   // Reference phase shifter (interface specification 5.2)
@@ -254,6 +238,42 @@ module tb_amb_prpg
     return rank;
   endfunction
 
+  // Tap count T and shape span m of every PRPG_W and CHAINS in range, because
+  // an edge of the rule (C(W-8, T-1) equal to 2*CHAINS) is met by no build
+  task automatic check_tap_rule_range();
+    int expect_t;
+    int expect_m;
+
+    for (int width = 24; width <= MAX_PRPG_W; width++) begin
+      for (int chains = 8; chains <= MAX_CHAINS; chains++) begin
+        expect_t = 0;
+        for (int t = 3; t <= 7; t += 2) begin
+          if (expect_t == 0 && choose(width - 8, t - 1) >= longint'(2 * chains)) expect_t = t;
+        end
+        expect_m = 0;
+        if (expect_t != 0) begin
+          expect_m = expect_t - 1;
+          while (choose(expect_m, expect_t - 1) < longint'(2 * chains)) expect_m++;
+        end
+        checks++;
+        if (ps_tap_count(width, chains) != expect_t || ps_shape_span(width, chains) != expect_m) begin
+          fail($sformatf("PRPG_W %0d, CHAINS %0d: T %0d and m %0d, expected %0d and %0d", width,
+                         chains, ps_tap_count(width, chains), ps_shape_span(width, chains),
+                         expect_t, expect_m));
+        end
+
+        // Span M = m + 7 and separation W - 1 - M
+        if (expect_t != 0 && width > expect_m + 7 &&
+            (ps_span(width, chains) != expect_m + 7 ||
+             ps_separation(width, chains) != width - 1 - (expect_m + 7))) begin
+          fail($sformatf("PRPG_W %0d, CHAINS %0d: span %0d and separation %0d, expected %0d and %0d",
+                         width, chains, ps_span(width, chains), ps_separation(width, chains),
+                         expect_m + 7, width - 1 - (expect_m + 7)));
+        end
+      end
+    end
+  endtask
+
   // Five distinct top cells and rank k + 1 for every shaper window
   task automatic check_windows();
     logic [4:0][MAX_PRPG_W-1:0] rows;
@@ -343,6 +363,21 @@ module tb_amb_prpg
       end
     end
     if (upper_cells < 1) fail("no upper cell for the top-up data");
+  endtask
+
+  // Top-up data taps of the package against the rule of section 9.2
+  task automatic check_topup_vectors();
+    logic [MAX_PRPG_W-1:0] expected;
+    for (int c = 0; c < CHAINS; c++) begin
+      expected = tap_vector(2 * c) ^ tap_vector(2 * c + 1) ^ tap_vector(2 * ((c + 1) % CHAINS) + 1);
+      expected[top_span+1+c%upper_cells] ^= 1'b1;
+      expected[top_span+1+(c+stride)%upper_cells] ^= 1'b1;
+      checks++;
+      if (topup_vector(PRPG_W, CHAINS, c) != expected) begin
+        fail($sformatf("chain %0d: topup_vector %h, expected %h", c,
+                       topup_vector(PRPG_W, CHAINS, c), expected));
+      end
+    end
   endtask
 
   // ==========================================================================
@@ -819,7 +854,7 @@ module tb_amb_prpg
 
   initial begin
     name         = $sformatf("amb_prpg_w%0d_c%0d", PRPG_W, CHAINS);
-    rng_state    = 64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED);
+    rnd_seed(64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED));
     errors       = 0;
     checks       = 0;
     cycle        = 0;
@@ -839,8 +874,10 @@ module tb_amb_prpg
     end
 
     build_taps();
+    check_tap_rule_range();
     check_windows();
     build_topup();
+    check_topup_vectors();
     reset_model();
     $display("%s: T=%0d M=%0d SEP=%0d, %0d groups, U=%0d V=%0d S=%0d", name, tap_count, top_span,
              PRPG_W - 1 - top_span, GROUPS, upper_cells, visible, stride);

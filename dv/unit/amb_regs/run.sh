@@ -24,7 +24,7 @@ for entry in "${builds[@]}"; do
   flags=()
   for param in "${params[@]}"; do flags+=("-G$param"); done
   if ! verilator --binary --timing --assert -Wno-fatal -j 4 \
-      -I"$root/rtl" "$root/rtl/amb_pkg.sv" "$root/rtl/amb_regfile.sv" "$root/rtl/amb_regs.sv" \
+      -I"$root/rtl" -I"$root/dv/unit" "$root/rtl/amb_pkg.sv" "$root/rtl/amb_regfile.sv" "$root/rtl/amb_regs.sv" \
       "$root/dv/unit/amb_regs/tb_amb_regs.sv" --top-module tb_amb_regs "${flags[@]}" ${AMB_UNIT_VFLAGS:-} \
       --Mdir "$build/$name" -o sim >"$build/$name.build.log" 2>&1; then
     echo "FAIL amb_regs.$name (build, see $build/$name.build.log)"

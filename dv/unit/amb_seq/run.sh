@@ -18,7 +18,7 @@ run_build() {
   local name=$1 seeds=$2
   shift 2
   local obj="$out/obj_$name"
-  if ! verilator --binary --timing --assert -j 4 -Irtl $rtl dv/unit/amb_seq/tb_amb_seq.sv \
+  if ! verilator --binary --timing --assert -j 4 -Irtl -Idv/unit $rtl dv/unit/amb_seq/tb_amb_seq.sv \
       --top-module tb_amb_seq -Mdir "$obj" "$@" ${AMB_UNIT_VFLAGS:-} >"$out/$name.build.log" 2>&1; then
     echo "FAIL amb_seq_$name (build, see $out/$name.build.log)"
     status=1

@@ -23,7 +23,7 @@ run_build() {
   local dir="$out/$name"
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert --timescale 1ps/1ps -Wno-fatal --no-sched-zero-delay -j 2 \
-      -Irtl rtl/amb_pkg.sv rtl/amb_sync.sv rtl/amb_tdr.sv dv/unit/amb_tdr/tb_amb_tdr.sv \
+      -Irtl -Idv/unit rtl/amb_pkg.sv rtl/amb_sync.sv rtl/amb_tdr.sv dv/unit/amb_tdr/tb_amb_tdr.sv \
       --top-module tb_amb_tdr -GTCK_DIV="$divider" -GSCANS="$scans" \
       ${AMB_UNIT_VFLAGS:-} --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
     echo "FAIL amb_tdr_$name (build, see $dir/build.log)"

@@ -24,7 +24,7 @@ run_one() {
   local name="amb_xmask_${chains}_${misr}_${channels}"
   local dir="$out/$name"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -j 4 -Irtl \
+  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -j 4 -Irtl -Idv/unit \
       -GCHAINS="$chains" -GMISR_W="$misr" -GCHANNELS="$channels" -GSEED="$seed" \
       --top-module tb_amb_xmask ${AMB_UNIT_VFLAGS:-} -Mdir "$dir/obj" \
       rtl/amb_pkg.sv rtl/amb_xor_tree.sv rtl/amb_mask_fetch.sv rtl/amb_xmask.sv \
