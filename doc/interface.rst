@@ -1025,7 +1025,7 @@ The register map is listed below.
    * - 0x014
      - STATUS
      - RO
-     - 0: busy, 1: done, 3:2 result (0 none, 1 pass, 2 fail, 3 incomplete), 5:4 source (0 none, 1 SM, 2 APB, 3 TDR), 6: halted, 7: paused, 8: error, 16:12 state
+     - 0: busy, 1: done, 3:2 result (0 none, 1 pass, 2 fail, 3 incomplete), 5:4 source (0 none, 1 SM, 2 APB, 3 TDR), 6: halted, 7: paused, 8: error, 16:12 state (section 11.3)
      - 0
    * - 0x018
      - FAIL_INTERVAL
@@ -1181,6 +1181,74 @@ several bits, clear acts first, then start, then abort. ``clear`` clears the
 posted result, ``sm_done_o``, the fail map, the first failing interval, the
 error log and STALLS while the sequencer is idle, and restarts the tile-reset
 wait while it is halted. Otherwise it has no effect.
+
+11.3 Sequencer state
+--------------------
+
+``STATUS.state`` reads the sequencer state with the codes listed below. A
+state that lasts one cycle can be missed by a polling read, so software
+must not wait for one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - IDLE
+     - no session
+   * - 1
+     - CHECK
+     - configuration check of an accepted start
+   * - 2
+     - HS_WAIT
+     - handshakes of the previous session still completing
+   * - 3
+     - PWR_WAIT
+     - ``pwr_req_o`` high, waiting for ``pwr_grant_i``
+   * - 4
+     - QUIESCE
+     - ``quiesce_req_o`` high, waiting for ``quiesce_ack_i``
+   * - 5
+     - ISOLATE
+     - the cycle in which ``isolate_o`` rises
+   * - 6
+     - INIT
+     - seeds loading, before ``scan_en_o`` rises
+   * - 7
+     - LOAD
+     - a load shifting
+   * - 8
+     - CAPTURE
+     - capture window, or the settle before load 0
+   * - 9
+     - BOUNDARY
+     - waiting for the store words of the next load
+   * - 10
+     - PAUSE
+     - grant withdrawn in mid-session
+   * - 11
+     - DRAIN
+     - last signatures being compared and dumped
+   * - 12
+     - TEST_OFF
+     - the cycle in which ``test_mode_o`` falls
+   * - 13
+     - RESET_WAIT
+     - ``tile_reset_req_o`` high, waiting for ``tile_reset_ack_i``
+   * - 14
+     - RESET_HALT
+     - halted after a tile-reset timeout
+   * - 15
+     - RELEASE
+     - the cycle in which ``isolate_o`` falls
+   * - 16
+     - POST
+     - result being posted
+   * - 17
+     - ABORT
+     - abort taken, for one cycle
 
 12 Test-data register
 =====================

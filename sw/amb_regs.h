@@ -133,6 +133,25 @@
 #define AMB_STATUS_STATE_SHIFT         12u
 #define AMB_STATUS_STATE_MASK          0x0001F000u
 
+#define AMB_STATE_IDLE         0u
+#define AMB_STATE_CHECK        1u
+#define AMB_STATE_HS_WAIT      2u
+#define AMB_STATE_PWR_WAIT     3u
+#define AMB_STATE_QUIESCE      4u
+#define AMB_STATE_ISOLATE      5u
+#define AMB_STATE_INIT         6u
+#define AMB_STATE_LOAD         7u
+#define AMB_STATE_CAPTURE      8u
+#define AMB_STATE_BOUNDARY     9u
+#define AMB_STATE_PAUSE        10u
+#define AMB_STATE_DRAIN        11u
+#define AMB_STATE_TEST_OFF     12u
+#define AMB_STATE_RESET_WAIT   13u
+#define AMB_STATE_RESET_HALT   14u
+#define AMB_STATE_RELEASE      15u
+#define AMB_STATE_POST         16u
+#define AMB_STATE_ABORT        17u
+
 #define AMB_RESULT_NONE                0u
 #define AMB_RESULT_PASS                1u
 #define AMB_RESULT_FAIL                2u
