@@ -1,0 +1,265 @@
+// ============================================================================
+// amb_hold_fv.sv : formal harness of the hold rotation
+// ============================================================================
+
+module amb_hold_fv
+  import amb_pkg::*;
+#(
+  parameter int unsigned CHAINS = 8
+) (
+  input logic              clk_i,
+  input logic [CHAIN_W-1:0] hold,
+  input logic [CHAIN_W-1:0] stride,
+  input logic              session_start_i,
+  input logic              load_start_i,
+  input logic              final_unload_i,
+  input logic              tick_i,
+  input logic              warmup_i,
+  input logic              inner_pass_i,
+  input logic              abort_i,
+  input logic [CHAINS-1:0] unload_mask_i
+);
+
+  localparam int unsigned POS_W = $clog2(CHAINS);
+  localparam int unsigned IDLE_W = $clog2(CHAINS + 1);
+  localparam int unsigned GAP_W = 2;
+
+  // ==========================================================================
+  // Reset and configuration
+  // ==========================================================================
+
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  // One arbitrary configuration per trace
+  logic [CHAIN_W-1:0] hold_q;
+  logic [CHAIN_W-1:0] stride_q;
+
+  always_ff @(posedge clk_i) begin
+    hold_q   <= hold;
+    stride_q <= stride;
+  end
+
+  always_comb begin
+    if (!init_q) assume (hold == hold_q && stride == stride_q);
+  end
+
+  cfg_t cfg;
+
+  always_comb begin
+    cfg        = '0;
+    cfg.hold   = hold;
+    cfg.stride = stride;
+  end
+
+  always_comb begin
+    assume (32'(hold) <= CHAINS / 2);
+`ifdef CHECK_ZERO_HOLD_ANY_STRIDE
+    assume (hold == '0);
+`else
+    assume (stride != '0 && 32'(stride) < CHAINS);
+`endif
+  end
+
+  // ==========================================================================
+  // Pattern loop as the sequencer drives it
+  // ==========================================================================
+
+  // A session starts with session_start, then load 0 with one or more cycles
+  // between load_start and the first tick. Every load has at least one tick,
+  // loads are at least four cycles apart (the shortest load is 16 ticks), and
+  // an abort or the final unload ends the loop until the next session.
+  logic                 live_q;
+  logic                 final_q;
+  logic                 ticked_q;
+  logic                 inner_ticked_q;
+  logic [    GAP_W-1:0] gap_q;
+  // Patterns 0, 1 and 2 or more, which is all that the unit tells apart
+  logic [          1:0] pattern_q;
+  load_ctl_t            load_ctl;
+  tick_t                tick;
+
+  always_comb begin
+    if (init_q) assume (!session_start_i && !load_start_i && !tick_i);
+    assume (!(session_start_i && (load_start_i || tick_i)));
+    if (load_start_i) assume (live_q && !final_q && gap_q == '1 && !tick_i);
+    if (load_start_i && pattern_q != '0) assume (ticked_q && (!load_ctl.split || inner_ticked_q));
+    if (inner_pass_i) assume (load_ctl.split);
+    if (final_unload_i) assume (load_start_i && pattern_q != '0);
+    if (tick_i) assume (live_q && pattern_q != '0 && gap_q != '0);
+    if (abort_i) assume (!session_start_i && !load_start_i && !tick_i);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      live_q    <= 1'b0;
+      final_q   <= 1'b0;
+      ticked_q  <= 1'b0;
+      inner_ticked_q <= 1'b0;
+      gap_q     <= '0;
+      pattern_q <= '0;
+      load_ctl  <= '0;
+    end else begin
+      load_ctl.session_start <= session_start_i;
+      load_ctl.load_start    <= load_start_i;
+      if (gap_q != '1) gap_q <= gap_q + GAP_W'(1);
+      if (tick_i && !warmup_i && !inner_pass_i) ticked_q <= 1'b1;
+      if (tick_i && !warmup_i && inner_pass_i) inner_ticked_q <= 1'b1;
+
+      if (session_start_i) begin
+        live_q    <= 1'b1;
+        final_q   <= 1'b0;
+        gap_q     <= '1;
+        pattern_q <= '0;
+        load_ctl  <= '0;
+        load_ctl.session_start <= 1'b1;
+      end else if (abort_i) begin
+        live_q <= 1'b0;
+      end else if (load_start_i) begin
+        final_q                <= final_unload_i;
+        ticked_q               <= 1'b0;
+        inner_ticked_q         <= 1'b0;
+        gap_q                  <= '0;
+        if (pattern_q != 2'd2) pattern_q <= pattern_q + 2'd1;
+        load_ctl.pattern       <= PATTERN_W'(pattern_q);
+        load_ctl.first_load    <= pattern_q == '0;
+        load_ctl.final_unload  <= final_unload_i;
+        load_ctl.split         <= hold != '0 && (pattern_q == '0 || final_unload_i);
+      end
+    end
+  end
+
+  // tick_i counts from the registered load_start, so pattern_q is the next load
+  assign tick.tick       = tick_i;
+  assign tick.warmup     = warmup_i;
+  assign tick.inner_pass = inner_pass_i;
+  assign tick.force_gate = 1'b0;
+  assign tick.last       = 1'b0;
+  assign tick.observe    = 1'b0;
+  assign tick.interval_end = 1'b0;
+
+  // ==========================================================================
+  // Unit
+  // ==========================================================================
+
+  logic [CHAINS-1:0] chain_shift_en;
+
+  amb_hold #(
+    .CHAINS(CHAINS)
+  ) u_hold (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg),
+    .load_ctl_i      (load_ctl),
+    .tick_i          (tick),
+    .abort_i         (abort_i),
+    .unload_mask_i   (unload_mask_i),
+    .chain_shift_en_o(chain_shift_en)
+  );
+
+  // ==========================================================================
+  // Reference CSR
+  // ==========================================================================
+
+  // csr(p) is the block of HOLD chains from ((p-1)*STRIDE) mod CHAINS
+  logic [POS_W-1:0]  start_q;
+  logic [POS_W:0]    start_sum;
+  logic [CHAINS-1:0] reference;
+
+  assign start_sum = (POS_W + 1)'(start_q) + (POS_W + 1)'(stride);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || session_start_i) begin
+      start_q <= '0;
+    end else if (load_start_i && pattern_q == 2'd2) begin
+      start_q <= POS_W'((start_sum >= (POS_W + 1)'(CHAINS)) ? start_sum - (POS_W + 1)'(CHAINS) : start_sum);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      int unsigned offset;
+      offset = (c >= 32'(start_q)) ? c - 32'(start_q) : c + CHAINS - 32'(start_q);
+      reference[c] = offset < 32'(hold);
+    end
+  end
+
+  // ==========================================================================
+  // Port tick
+  // ==========================================================================
+
+  // The enables of a tick appear one cycle later, built from that cycle's mask
+  logic              port_tick_q;
+  logic              hold_load_q;
+  logic [CHAINS-1:0] mask_q;
+  logic [CHAINS-1:0] reference_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      port_tick_q <= 1'b0;
+      hold_load_q <= 1'b0;
+      mask_q      <= '0;
+      reference_q <= '0;
+    end else begin
+      port_tick_q <= tick_i && !warmup_i && !abort_i;
+      hold_load_q <= !load_ctl.first_load && !load_ctl.final_unload;
+      mask_q      <= unload_mask_i;
+      reference_q <= reference;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // Loads 1 and up in which each chain has not shifted, counted at load_start
+  logic [CHAINS-1:0]              shifted_q;
+  logic [CHAINS-1:0][IDLE_W-1:0]  idle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || session_start_i) begin
+      shifted_q <= '0;
+      idle_q    <= '0;
+    end else if (load_start_i) begin
+      shifted_q <= '0;
+      if (pattern_q != '0) begin
+        for (int unsigned c = 0; c < CHAINS; c++) begin
+          idle_q[c] <= (shifted_q[c] || chain_shift_en[c]) ? '0 : idle_q[c] + IDLE_W'(1);
+        end
+      end
+    end else begin
+      shifted_q <= shifted_q | chain_shift_en;
+    end
+  end
+
+`ifdef CHECK_SHIFT_WITHIN_CHAINS
+  for (genvar c = 0; c < CHAINS; c++) begin : g_idle
+    shift_within_chains : assert property (@(posedge clk_i) !rst_n || 32'(idle_q[c]) < CHAINS);
+  end
+`endif
+
+  logic [IDLE_W-1:0] held_ones;
+  always_comb begin
+    held_ones = '0;
+    for (int unsigned c = 0; c < CHAINS; c++) held_ones += IDLE_W'(!chain_shift_en[c]);
+  end
+
+`ifdef CHECK_ZERO_HOLD_ANY_STRIDE
+  zero_hold_any_stride : assert property (@(posedge clk_i)
+      !(rst_n && port_tick_q && hold_load_q && mask_q == '0) || held_ones == '0);
+`endif
+
+`ifdef CHECK_HELD_COUNT
+  held_count : assert property (@(posedge clk_i)
+      !(rst_n && port_tick_q && hold_load_q && mask_q == '0) || 32'(held_ones) == 32'(hold));
+`endif
+
+`ifdef CHECK_HELD_DROPPED
+  held_dropped : assert property (@(posedge clk_i)
+      !(rst_n && port_tick_q && hold_load_q) || ((reference_q & ~mask_q & chain_shift_en) == '0));
+`endif
+
+endmodule

@@ -1,0 +1,24 @@
+[tasks]
+abort_to_idle
+req_held_until_ack
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+--pycode-begin--
+output("read_slang -DSYNTHESIS -DCHECK_%s amb_pkg.sv amb_hs4.sv amb_seq_loop.sv amb_seq.sv amb_seq_fv.sv --top amb_seq_fv" % task.upper())
+--pycode-end--
+prep -top amb_seq_fv
+
+[files]
+../../rtl/amb_assert.svh
+../../rtl/amb_pkg.sv
+../../rtl/amb_poly_table.svh
+../../rtl/amb_hs4.sv
+../../rtl/amb_seq_loop.sv
+../../rtl/amb_seq.sv
+amb_seq_fv.sv

@@ -1,0 +1,294 @@
+// ============================================================================
+// amb_seq_fv.sv : formal harness of the session sequencer
+// ============================================================================
+
+module amb_seq_fv
+  import amb_pkg::*;
+#(
+  parameter int unsigned CHAINS      = 8,
+  parameter int unsigned MAX_LEN     = 16,
+  parameter int unsigned PRPG_W      = 24,
+  parameter int unsigned MISR_W      = 16,
+  parameter int unsigned GROUPS      = 2,
+  parameter int unsigned CHANNELS    = 2,
+  parameter int unsigned SEEDS       = 1,
+  parameter int unsigned INTERVALS   = 1,
+  parameter int unsigned STORE_WORDS = 512
+) (
+  input logic                 clk_i,
+  input logic                 topup_i,
+  input logic [TIMEOUT_W-1:0] reset_timeout_i,
+  input logic                 start_i,
+  input logic                 abort_i,
+  input logic                 clear_i,
+  input logic                 pwr_grant_i,
+  input logic                 quiesce_ack_i,
+  input logic                 tile_reset_ack_i,
+  input logic                 occ_done_i,
+  input logic                 prpg_ready_i,
+  input logic                 xmask_ready_i,
+  input logic                 word_ready_i,
+  input logic                 sig_room_i,
+  input logic                 misr_idle_i,
+  input logic                 report_i,
+  input logic                 report_fail_i
+);
+
+  // The tile acknowledges a reset within 16 cycles at the pins, plus two
+  // synchronizer cycles. An abort command reaches the sequencer one cycle
+  // after the request, so the 64-cycle limit leaves 63 from the command.
+  localparam int unsigned ACK_BOUND = 18;
+  localparam int unsigned ABORT_BOUND = 63;
+  localparam int unsigned BOUND_W = 7;
+
+  // ==========================================================================
+  // Reset and configuration
+  // ==========================================================================
+
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  // A short legal session with every timeout but the tile reset fixed
+  cfg_t                 cfg;
+  logic                 topup_q;
+  logic [TIMEOUT_W-1:0] reset_timeout_q;
+
+  always_ff @(posedge clk_i) begin
+    topup_q         <= topup_i;
+    reset_timeout_q <= reset_timeout_i;
+  end
+
+  always_comb begin
+    cfg                 = '0;
+    cfg.topup           = topup_i;
+    cfg.length          = LEN_W'(16);
+    cfg.settle          = NIBBLE_W'(1);
+    cfg.group_enable    = MAX_GROUPS'(1);
+    cfg.stride          = CHAIN_W'(1);
+    cfg.interval_length = 16'd1;
+    cfg.intervals       = COUNT_W'(1);
+    cfg.seed_count      = COUNT_W'(1);
+    cfg.channels        = CHANNEL_W'(1);
+    cfg.pwr_timeout     = TIMEOUT_W'(1);
+    cfg.quiesce_timeout = TIMEOUT_W'(1);
+    cfg.reset_timeout   = reset_timeout_i;
+    cfg.poly[PRPG_W-1]  = 1'b1;
+    if (!init_q) assume (topup_i == topup_q && reset_timeout_i == reset_timeout_q);
+  end
+
+  cmd_t cmd;
+
+  always_comb begin
+    cmd              = '0;
+    cmd.start        = start_i;
+    cmd.start_source = start_i ? SRC_APB : SRC_NONE;
+    cmd.abort        = abort_i;
+    cmd.abort_source = abort_i ? SRC_APB : SRC_NONE;
+    cmd.clear        = clear_i;
+  end
+
+  sig_report_t sig_report;
+
+  always_comb begin
+    sig_report       = '0;
+    sig_report.valid = report_i;
+    sig_report.fail  = report_fail_i;
+  end
+
+  // ==========================================================================
+  // Unit
+  // ==========================================================================
+
+  logic                 pwr_req;
+  logic                 quiesce_req;
+  logic                 tile_reset_req;
+  logic                 isolate;
+  logic                 test_mode;
+  logic                 busy;
+  logic                 shadow_load;
+  load_ctl_t            load_ctl;
+  tick_t                tick;
+  logic                 abort;
+  logic                 scan_on;
+  logic                 loop_run;
+  logic                 occ_start;
+  logic                 start_accepted;
+  source_e              start_source;
+  logic                 refused;
+  logic                 refused_sm;
+  err_report_t          err_report;
+  result_post_t         result_post;
+  logic                 stall;
+  logic                 halted;
+  logic                 paused;
+  seq_state_e           state;
+  logic [PATTERN_W-1:0] pattern;
+  logic [  INDEX_W-1:0] interval;
+
+  amb_seq #(
+    .CHAINS     (CHAINS),
+    .MAX_LEN    (MAX_LEN),
+    .PRPG_W     (PRPG_W),
+    .MISR_W     (MISR_W),
+    .GROUPS     (GROUPS),
+    .CHANNELS   (CHANNELS),
+    .SEEDS      (SEEDS),
+    .INTERVALS  (INTERVALS),
+    .STORE_WORDS(STORE_WORDS)
+  ) u_seq (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg),
+    .cmd_i           (cmd),
+    .pwr_req_o       (pwr_req),
+    .pwr_grant_i     (pwr_grant_i),
+    .quiesce_req_o   (quiesce_req),
+    .quiesce_ack_i   (quiesce_ack_i),
+    .tile_reset_req_o(tile_reset_req),
+    .tile_reset_ack_i(tile_reset_ack_i),
+    .isolate_o       (isolate),
+    .test_mode_o     (test_mode),
+    .busy_o          (busy),
+    .shadow_load_o   (shadow_load),
+    .load_ctl_o      (load_ctl),
+    .tick_o          (tick),
+    .abort_o         (abort),
+    .scan_on_o       (scan_on),
+    .loop_run_o      (loop_run),
+    .occ_start_o     (occ_start),
+    .occ_done_i      (occ_done_i),
+    .prpg_ready_i    (prpg_ready_i),
+    .xmask_ready_i   (xmask_ready_i),
+    .word_ready_i    (word_ready_i),
+    .sig_room_i      (sig_room_i),
+    .misr_idle_i     (misr_idle_i),
+    .sig_report_i    (sig_report),
+    .start_accepted_o(start_accepted),
+    .start_source_o  (start_source),
+    .refused_o       (refused),
+    .refused_sm_o    (refused_sm),
+    .err_report_o    (err_report),
+    .result_post_o   (result_post),
+    .stall_o         (stall),
+    .halted_o        (halted),
+    .paused_o        (paused),
+    .state_o         (state),
+    .pattern_o       (pattern),
+    .interval_o      (interval)
+  );
+
+  // ==========================================================================
+  // Handshake partners
+  // ==========================================================================
+
+  // Four-phase partners: an acknowledge rises only while its request is high
+  // and falls only while it is low. The tile answers a reset request within
+  // ACK_BOUND cycles.
+  logic                pwr_req_q;
+  logic                quiesce_req_q;
+  logic                reset_req_q;
+  logic                pwr_grant_q;
+  logic                quiesce_ack_q;
+  logic                reset_ack_q;
+  logic [BOUND_W-1:0]  reset_wait_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      pwr_req_q     <= 1'b0;
+      quiesce_req_q <= 1'b0;
+      reset_req_q   <= 1'b0;
+      pwr_grant_q   <= 1'b0;
+      quiesce_ack_q <= 1'b0;
+      reset_ack_q   <= 1'b0;
+      reset_wait_q  <= '0;
+    end else begin
+      pwr_req_q     <= pwr_req;
+      quiesce_req_q <= quiesce_req;
+      reset_req_q   <= tile_reset_req;
+      pwr_grant_q   <= pwr_grant_i;
+      quiesce_ack_q <= quiesce_ack_i;
+      reset_ack_q   <= tile_reset_ack_i;
+      if (tile_reset_req && !tile_reset_ack_i) begin
+        if (reset_wait_q != '1) reset_wait_q <= reset_wait_q + BOUND_W'(1);
+      end else begin
+        reset_wait_q <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!pwr_grant_i && !quiesce_ack_i && !tile_reset_ack_i);
+    end else begin
+      if (!pwr_req_q) assume (!pwr_grant_i || pwr_grant_q);
+      if (pwr_req_q) assume (pwr_grant_i || !pwr_grant_q);
+      if (!quiesce_req_q) assume (!quiesce_ack_i || quiesce_ack_q);
+      if (quiesce_req_q) assume (quiesce_ack_i || !quiesce_ack_q);
+      if (!reset_req_q) assume (!tile_reset_ack_i || reset_ack_q);
+      if (reset_req_q) assume (tile_reset_ack_i || !reset_ack_q);
+      if (32'(reset_wait_q) >= ACK_BOUND) assume (tile_reset_ack_i);
+    end
+  end
+
+  // ==========================================================================
+  // Abort bound
+  // ==========================================================================
+
+  // Cycles since an abort command that found a session running
+  logic               session_live;
+  logic               aborting_q;
+  logic [BOUND_W-1:0] abort_age_q;
+
+  assign session_live = state inside {SEQ_CHECK, SEQ_HS_WAIT, SEQ_PWR_WAIT, SEQ_QUIESCE,
+                                      SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD, SEQ_CAPTURE,
+                                      SEQ_BOUNDARY, SEQ_PAUSE, SEQ_DRAIN};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      aborting_q  <= 1'b0;
+      abort_age_q <= '0;
+    end else if (aborting_q) begin
+      if (state == SEQ_IDLE) aborting_q <= 1'b0;
+      if (abort_age_q != '1) abort_age_q <= abort_age_q + BOUND_W'(1);
+    end else if (abort_i && session_live) begin
+      aborting_q  <= 1'b1;
+      abort_age_q <= BOUND_W'(1);
+    end
+  end
+
+`ifdef CHECK_ABORT_TO_IDLE
+  abort_to_idle : assert property (@(posedge clk_i)
+      !(rst_n && aborting_q && state != SEQ_IDLE) || 32'(abort_age_q) < ABORT_BOUND);
+`endif
+
+  // ==========================================================================
+  // Requests held until acknowledged
+  // ==========================================================================
+
+  logic [2:0] requests;
+  logic [2:0] acks;
+  logic [2:0] requests_q;
+  logic [2:0] seen_q;
+
+  assign requests = {pwr_req, quiesce_req, tile_reset_req};
+  assign acks     = {pwr_grant_i, quiesce_ack_i, tile_reset_ack_i};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      requests_q <= '0;
+      seen_q     <= '0;
+    end else begin
+      requests_q <= requests;
+      seen_q     <= requests & (seen_q | acks);
+    end
+  end
+
+`ifdef CHECK_REQ_HELD_UNTIL_ACK
+  req_held_until_ack : assert property (@(posedge clk_i)
+      !rst_n || ((requests_q & ~requests & ~seen_q) == '0));
+`endif
+
+endmodule

@@ -1,0 +1,52 @@
+# ============================================================================
+# formal.mk : SymbiYosys proofs of the unit properties
+# ============================================================================
+
+FORMAL_JOBS ?= 2
+
+# unit:property, one proof each
+FORMAL_PROOFS := \
+  amb_hold:shift_within_chains \
+  amb_hold:held_count \
+  amb_hold:held_dropped \
+  amb_hold:zero_hold_any_stride \
+  amb_occ:capture_after_settle \
+  amb_occ:abort_quiet \
+  amb_xmask:dropped_chain_unseen \
+  amb_decomp:no_overflow \
+  amb_decomp:no_underflow \
+  amb_decomp:word_order \
+  amb_misr:word_order \
+  amb_misr:no_extra_word \
+  amb_misr:no_lost_word \
+  amb_misr:slice_not_displaced \
+  amb_mem_arb:one_grant \
+  amb_mem_arb:apb_wait_bound \
+  amb_hs4:req_held_until_ack \
+  amb_seq:req_held_until_ack \
+  amb_seq:abort_to_idle
+
+FORMAL_CI_PROOFS ?= $(FORMAL_PROOFS)
+
+.PHONY: formal formal-ci formal-mutants
+
+# Every proof prints one PASS or FAIL line, and a missing line counts as a FAIL
+define run_formal
+	@mkdir -p $(BUILD_DIR)/formal
+	@printf '%s\n' $(1) | tr ':' ' ' | \
+	  xargs -P $(FORMAL_JOBS) -n 2 bash dv/formal/prove.sh | tee $(BUILD_DIR)/formal/$(2).txt
+	@expected=$(words $(1)); \
+	passed=$$(grep -c '^PASS formal-' $(BUILD_DIR)/formal/$(2).txt); \
+	echo "$(2): $$passed of $$expected proofs passed"; \
+	[ "$$passed" -eq "$$expected" ] && ! grep -q '^FAIL' $(BUILD_DIR)/formal/$(2).txt
+endef
+
+formal:
+	$(call run_formal,$(FORMAL_PROOFS),formal)
+
+formal-ci:
+	$(call run_formal,$(FORMAL_CI_PROOFS),formal-ci)
+
+# Each row of mutants.tsv breaks one RTL line in a copy and must fail its proof
+formal-mutants:
+	@bash dv/formal/mutate.sh dv/formal/mutants.tsv
