@@ -6,9 +6,13 @@ zero_hold_any_stride
 
 [options]
 mode prove
+shift_within_chains: depth 12
 
 [engines]
-abc pdr
+shift_within_chains: smtbmc yices
+held_count: abc pdr
+held_dropped: abc pdr
+zero_hold_any_stride: abc pdr
 
 [script]
 --pycode-begin--

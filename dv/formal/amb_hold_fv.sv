@@ -10,6 +10,7 @@ module amb_hold_fv
   input logic              clk_i,
   input logic [CHAIN_W-1:0] hold,
   input logic [CHAIN_W-1:0] stride,
+  input logic [$clog2(CHAINS)-1:0] watch,
   input logic              session_start_i,
   input logic              load_start_i,
   input logic              final_unload_i,
@@ -37,14 +38,17 @@ module amb_hold_fv
   // One arbitrary configuration per trace
   logic [CHAIN_W-1:0] hold_q;
   logic [CHAIN_W-1:0] stride_q;
+  logic [  POS_W-1:0] watch_q;
 
   always_ff @(posedge clk_i) begin
     hold_q   <= hold;
     stride_q <= stride;
+    watch_q  <= watch;
   end
 
   always_comb begin
-    if (!init_q) assume (hold == hold_q && stride == stride_q);
+    if (!init_q) assume (hold == hold_q && stride == stride_q && watch == watch_q);
+    assume (32'(watch) < CHAINS);
   end
 
   cfg_t cfg;
@@ -112,6 +116,8 @@ module amb_hold_fv
       if (session_start_i) begin
         live_q    <= 1'b1;
         final_q   <= 1'b0;
+        ticked_q  <= 1'b0;
+        inner_ticked_q <= 1'b0;
         gap_q     <= '1;
         pattern_q <= '0;
         load_ctl  <= '0;
@@ -194,6 +200,7 @@ module amb_hold_fv
   // The enables of a tick appear one cycle later, built from that cycle's mask
   logic              port_tick_q;
   logic              hold_load_q;
+  logic              inner_q;
   logic [CHAINS-1:0] mask_q;
   logic [CHAINS-1:0] reference_q;
 
@@ -201,11 +208,13 @@ module amb_hold_fv
     if (!rst_n) begin
       port_tick_q <= 1'b0;
       hold_load_q <= 1'b0;
+      inner_q     <= 1'b0;
       mask_q      <= '0;
       reference_q <= '0;
     end else begin
       port_tick_q <= tick_i && !warmup_i && !abort_i;
       hold_load_q <= !load_ctl.first_load && !load_ctl.final_unload;
+      inner_q     <= inner_pass_i;
       mask_q      <= unload_mask_i;
       reference_q <= reference;
     end
@@ -215,30 +224,110 @@ module amb_hold_fv
   // Properties
   // ==========================================================================
 
-  // Loads 1 and up in which each chain has not shifted, counted at load_start
-  logic [CHAINS-1:0]              shifted_q;
-  logic [CHAINS-1:0][IDLE_W-1:0]  idle_q;
+  // Loads from load 0 on in which one watched chain has not shifted, counted
+  // at load_start. The chain is any one, so the check covers every chain.
+  logic              watched_shift;
+  logic              shifted_q;
+  logic [IDLE_W-1:0] idle_q;
+
+  assign watched_shift = chain_shift_en[watch];
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || session_start_i) begin
-      shifted_q <= '0;
+      shifted_q <= 1'b0;
       idle_q    <= '0;
     end else if (load_start_i) begin
-      shifted_q <= '0;
-      if (pattern_q != '0) begin
-        for (int unsigned c = 0; c < CHAINS; c++) begin
-          idle_q[c] <= (shifted_q[c] || chain_shift_en[c]) ? '0 : idle_q[c] + IDLE_W'(1);
-        end
-      end
+      shifted_q <= 1'b0;
+      if (pattern_q != '0) idle_q <= (shifted_q || watched_shift) ? '0 : idle_q + IDLE_W'(1);
     end else begin
-      shifted_q <= shifted_q | chain_shift_en;
+      shifted_q <= shifted_q || watched_shift;
     end
   end
 
 `ifdef CHECK_SHIFT_WITHIN_CHAINS
-  for (genvar c = 0; c < CHAINS; c++) begin : g_idle
-    shift_within_chains : assert property (@(posedge clk_i) !rst_n || 32'(idle_q[c]) < CHAINS);
+  shift_within_chains : assert property (@(posedge clk_i) !rst_n || 32'(idle_q) < CHAINS);
+
+  // Steps that make the count provable by induction: the unit's CSR and its
+  // next block follow the reference, a tick of the current load has shifted
+  // the watched chain unless the chain is held, and the chain was inside the
+  // reference block in each of the idle_q loads before this one.
+  localparam int unsigned WIDE_W = CHAIN_W + 2;
+
+  logic [       1:0] moved_q;
+  logic              outer_seen_q;
+  logic              inner_seen_q;
+  logic              hold_seen_q;
+  logic              csr_settled;
+  logic [WIDE_W-1:0] rtl_start;
+  logic [WIDE_W-1:0] next_sum;
+  logic [WIDE_W-1:0] next_start;
+  logic [WIDE_W-1:0] end_sum;
+  logic              history_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      moved_q      <= '0;
+      outer_seen_q <= 1'b0;
+      inner_seen_q <= 1'b0;
+      hold_seen_q  <= 1'b0;
+    end else begin
+      if (load_ctl.load_start || load_ctl.session_start) moved_q <= '0;
+      else if (moved_q != 2'd3) moved_q <= moved_q + 2'd1;
+
+      if (load_start_i || session_start_i) begin
+        outer_seen_q <= 1'b0;
+        inner_seen_q <= 1'b0;
+        hold_seen_q  <= 1'b0;
+      end else if (port_tick_q) begin
+        if (hold_load_q) hold_seen_q <= 1'b1;
+        else if (inner_q) inner_seen_q <= 1'b1;
+        else outer_seen_q <= 1'b1;
+      end
+    end
   end
+
+  assign csr_settled = live_q && !load_ctl.load_start && !load_ctl.session_start;
+  assign rtl_start   = WIDE_W'(u_hold.start_q);
+  assign next_sum    = rtl_start + WIDE_W'(stride);
+  assign next_start  = (next_sum >= WIDE_W'(CHAINS)) ? next_sum - WIDE_W'(CHAINS) : next_sum;
+  assign end_sum     = WIDE_W'(u_hold.next_start_q) + WIDE_W'(hold);
+
+  always_comb begin
+    history_ok = 1'b1;
+    for (int unsigned i = 1; i < 16; i++) begin
+      int unsigned offset;
+      offset = (32'(watch) + i * 32'(stride) + CHAINS - 32'(start_q)) % CHAINS;
+      if (i <= 32'(idle_q) && offset >= 32'(hold)) history_ok = 1'b0;
+    end
+  end
+
+  step_csr : assert property (@(posedge clk_i)
+      !(rst_n && csr_settled) || (u_hold.csr_q == reference && rtl_start == WIDE_W'(start_q)));
+  step_next_start : assert property (@(posedge clk_i)
+      !(rst_n && csr_settled && moved_q >= 2'd1) || WIDE_W'(u_hold.next_start_q) == next_start);
+  step_next_end : assert property (@(posedge clk_i)
+      !(rst_n && csr_settled && moved_q >= 2'd2) ||
+      (u_hold.next_wrap_q == (end_sum > WIDE_W'(CHAINS)) &&
+       WIDE_W'(u_hold.next_end_q) == (u_hold.next_wrap_q ? end_sum - WIDE_W'(CHAINS) : end_sum)));
+  step_current_load : assert property (@(posedge clk_i)
+      !(rst_n && live_q) || shifted_q ||
+      !((hold_seen_q && !reference[watch]) ||
+        (outer_seen_q && !reference[watch]) || (inner_seen_q && reference[watch])));
+  step_load_kind : assert property (@(posedge clk_i)
+      !(rst_n && live_q && pattern_q != '0) ||
+      (load_ctl.first_load == (pattern_q == 2'd1) && load_ctl.final_unload == final_q &&
+       load_ctl.split == (hold != '0 && (load_ctl.first_load || final_q)) &&
+       (load_ctl.load_start ||
+        u_hold.load_sel_q == (load_ctl.split ? SHIFT_OUTER :
+                              (load_ctl.first_load || final_q) ? SHIFT_ALL : SHIFT_HOLD))));
+  step_ticks_seen : assert property (@(posedge clk_i)
+      !(rst_n && live_q) ||
+      ((!ticked_q || outer_seen_q || hold_seen_q || (port_tick_q && !inner_q)) &&
+       (!inner_ticked_q || inner_seen_q || (port_tick_q && inner_q)) &&
+       (pattern_q == 2'd2 || start_q == '0)));
+  step_history : assert property (@(posedge clk_i) !(rst_n && live_q) || history_ok);
+  step_early_loads : assert property (@(posedge clk_i)
+      !rst_n || (pattern_q != 2'd3 && (pattern_q == 2'd2 || idle_q == '0)));
 `endif
 
   logic [IDLE_W-1:0] held_ones;

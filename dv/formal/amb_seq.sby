@@ -4,9 +4,11 @@ req_held_until_ack
 
 [options]
 mode prove
+abort_to_idle: depth 8
 
 [engines]
-abc pdr
+abort_to_idle: smtbmc yices
+req_held_until_ack: abc pdr
 
 [script]
 --pycode-begin--

@@ -262,6 +262,36 @@ module amb_seq_fv
 `ifdef CHECK_ABORT_TO_IDLE
   abort_to_idle : assert property (@(posedge clk_i)
       !(rst_n && aborting_q && state != SEQ_IDLE) || 32'(abort_age_q) < ABORT_BOUND);
+
+  // Steps of the abort path, which make the bound provable by induction. The
+  // reset handshake is idle during a session and requesting while the
+  // sequencer waits for the acknowledge.
+  logic       isolated;
+  logic       reset_waiting;
+  logic [1:0] reset_hs_state;
+
+  assign isolated       = state inside {SEQ_PWR_WAIT, SEQ_QUIESCE, SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD,
+                                        SEQ_CAPTURE, SEQ_BOUNDARY, SEQ_PAUSE, SEQ_DRAIN, SEQ_ABORT,
+                                        SEQ_TEST_OFF};
+  assign reset_waiting  = state inside {SEQ_RESET_WAIT, SEQ_RESET_HALT};
+  assign reset_hs_state = u_seq.u_reset_hs.state_q;
+
+  abort_step_isolated : assert property (@(posedge clk_i)
+      !(rst_n && isolated) || (reset_hs_state == 2'd0 && !tile_reset_req && !reset_ack_q));
+  abort_step_reset_wait : assert property (@(posedge clk_i)
+      !(rst_n && reset_waiting) || (reset_hs_state == 2'd1 && tile_reset_req));
+  abort_step_ack_bound : assert property (@(posedge clk_i)
+      !rst_n || 32'(reset_wait_q) <= ACK_BOUND);
+  abort_step_left_session : assert property (@(posedge clk_i)
+      !(rst_n && aborting_q) || !session_live);
+  abort_step_age : assert property (@(posedge clk_i)
+      !(rst_n && aborting_q) ||
+      ((state != SEQ_ABORT || abort_age_q == BOUND_W'(1)) &&
+       (state != SEQ_TEST_OFF || abort_age_q == BOUND_W'(2)) &&
+       (!reset_waiting || abort_age_q == BOUND_W'(3) + reset_wait_q) &&
+       (state != SEQ_RELEASE || 32'(abort_age_q) <= ACK_BOUND + 4) &&
+       (state != SEQ_POST || 32'(abort_age_q) <= ACK_BOUND + 5) &&
+       (state != SEQ_IDLE || 32'(abort_age_q) <= ACK_BOUND + 6)));
 `endif
 
   // ==========================================================================

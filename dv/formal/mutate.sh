@@ -37,8 +37,10 @@ PY
   fi
 
   line=$(FORMAL_TAG=mutants/m$row bash "$root/dv/formal/prove.sh" "$unit" "$property" "$copy")
+  failed=$(grep -o 'failed assertion [^ ]*' "$base/m$row/$unit-$property.log" | head -1 | sed 's/.*\.//')
   case "$line" in
-    "FAIL formal-$unit-$property (counterexample"*) echo "PASS mutant-m$row $unit-$property (killed)" ;;
+    "FAIL formal-$unit-$property (counterexample"*)
+      echo "PASS mutant-m$row $unit-$property (killed by $failed)" ;;
     *) echo "FAIL mutant-m$row $unit-$property (not killed: $line)"; status=1 ;;
   esac
 done <"$table"
