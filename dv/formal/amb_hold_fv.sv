@@ -246,7 +246,10 @@ module amb_hold_fv
 
 `ifdef CHECK_SHIFT_WITHIN_CHAINS
   shift_within_chains : assert property (@(posedge clk_i) !rst_n || 32'(idle_q) < CHAINS);
+`endif
 
+`ifndef CHECK_ZERO_HOLD_ANY_STRIDE
+`ifndef FORMAL_NO_STEPS
   // Steps that make the count provable by induction: the unit's CSR and its
   // next block follow the reference, a tick of the current load has shifted
   // the watched chain unless the chain is held, and the chain was inside the
@@ -324,10 +327,11 @@ module amb_hold_fv
       !(rst_n && live_q) ||
       ((!ticked_q || outer_seen_q || hold_seen_q || (port_tick_q && !inner_q)) &&
        (!inner_ticked_q || inner_seen_q || (port_tick_q && inner_q)) &&
-       (pattern_q == 2'd2 || start_q == '0)));
+       (pattern_q == 2'd2 || start_q == '0) && 32'(start_q) < CHAINS));
   step_history : assert property (@(posedge clk_i) !(rst_n && live_q) || history_ok);
   step_early_loads : assert property (@(posedge clk_i)
       !rst_n || (pattern_q != 2'd3 && (pattern_q == 2'd2 || idle_q == '0)));
+`endif
 `endif
 
   logic [IDLE_W-1:0] held_ones;

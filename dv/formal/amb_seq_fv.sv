@@ -263,6 +263,7 @@ module amb_seq_fv
   abort_to_idle : assert property (@(posedge clk_i)
       !(rst_n && aborting_q && state != SEQ_IDLE) || 32'(abort_age_q) < ABORT_BOUND);
 
+`ifndef FORMAL_NO_STEPS
   // Steps of the abort path, which make the bound provable by induction. The
   // reset handshake is idle during a session and requesting while the
   // sequencer waits for the acknowledge.
@@ -292,6 +293,7 @@ module amb_seq_fv
        (state != SEQ_RELEASE || 32'(abort_age_q) <= ACK_BOUND + 4) &&
        (state != SEQ_POST || 32'(abort_age_q) <= ACK_BOUND + 5) &&
        (state != SEQ_IDLE || 32'(abort_age_q) <= ACK_BOUND + 6)));
+`endif
 `endif
 
   // ==========================================================================

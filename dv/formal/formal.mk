@@ -7,6 +7,7 @@ FORMAL_JOBS ?= 2
 # unit:property, one proof each
 FORMAL_PROOFS := \
   amb_hold:shift_within_chains \
+  amb_hold:shift_within_chains_c13 \
   amb_hold:held_count \
   amb_hold:held_dropped \
   amb_hold:zero_hold_any_stride \
@@ -26,7 +27,8 @@ FORMAL_PROOFS := \
   amb_seq:req_held_until_ack \
   amb_seq:abort_to_idle
 
-FORMAL_CI_PROOFS ?= $(FORMAL_PROOFS)
+# The slowest proofs (one to six minutes each) run in formal only
+FORMAL_CI_PROOFS ?= $(filter-out amb_hold:shift_within_chains_c13 amb_decomp:word_order amb_misr:word_order,$(FORMAL_PROOFS))
 
 .PHONY: formal formal-ci formal-mutants
 

@@ -2,7 +2,8 @@
 # ============================================================================
 # mutate.sh : each proof against a copy with one broken RTL line
 # ============================================================================
-# usage: mutate.sh <table>, rows: unit, property, file, occurrence, old, new
+# usage: mutate.sh <table>
+# rows: unit, property, file, occurrence, old text, new text, BMC depth
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$1
@@ -10,7 +11,7 @@ base=${BUILD_DIR:?BUILD_DIR is not set}/formal/mutants
 status=0
 row=0
 
-while IFS=$'\t' read -r unit property file occurrence old new; do
+while IFS=$'\t' read -r unit property file occurrence old new depth; do
   case "$unit" in '' | '#'*) continue ;; esac
   row=$((row + 1))
   copy=$base/m$row
@@ -34,6 +35,32 @@ PY
     echo "FAIL mutant-m$row $unit-$property (text not found in $file)"
     status=1
     continue
+  fi
+
+  # A proof by induction carries step assertions that a broken line trips
+  # first, so its row names a BMC depth at which the property alone fails
+  if [ -n "${depth:-}" ]; then
+    python3 - "$copy/dv/formal/$unit.sby" "$depth" <<'PY'
+import sys
+path, depth = sys.argv[1], sys.argv[2]
+section = ""
+lines = []
+for line in open(path).read().split("\n"):
+    if line.startswith("["):
+        section = line
+        lines.append(line)
+        if section == "[engines]":
+            lines.append("smtbmc yices")
+        continue
+    if section == "[engines]" and line.strip():
+        continue
+    if section == "[options]" and "depth" in line:
+        continue
+    if section == "[options]" and line.strip() == "mode prove":
+        line = "mode bmc\ndepth " + depth
+    lines.append(line.replace("-DSYNTHESIS", "-DSYNTHESIS -DFORMAL_NO_STEPS"))
+open(path, "w").write("\n".join(lines))
+PY
   fi
 
   line=$(FORMAL_TAG=mutants/m$row bash "$root/dv/formal/prove.sh" "$unit" "$property" "$copy")

@@ -1,0 +1,556 @@
+.. ===========================================================================
+.. formal.rst : formal verification notes
+.. ===========================================================================
+
+=====================================
+Amble-LBIST Formal Verification Notes
+=====================================
+
+1 Proofs
+========
+
+Ordering, exclusive ownership, loss or duplication of words and progress
+within a bound are proved with SymbiYosys on single units at small
+parameters, because simulation reaches their corner cases least easily. Each unit has a harness
+``dv/formal/<unit>_fv.sv`` that instantiates it, drives its inputs through
+assumptions that follow the specification, keeps the auxiliary state of the
+check (counters, tags and shadow copies) and asserts one property per proof
+task. The RTL is read through ``read_slang`` with ``SYNTHESIS`` defined, so
+the concurrent assertions of the RTL are left out of the proof models and
+the harness states each property as a clocked assertion of one expression.
+
+Every proof is complete. The engine is either ``abc pdr``, which ends with a
+counterexample or an inductive invariant, or k-induction with ``smtbmc`` and
+yices. A proof by k-induction carries step assertions in its harness, named
+``step_*`` or ``abort_step_*``, which state the invariants that the
+induction needs and are proved together with the property. ``rst_ni`` is low
+in the first cycle only. Because every flop of the units and of the
+harnesses returns to its reset value on ``rst_ni``, a later reset leads back
+to the initial state and adds no reachable state.
+
+The builds used are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+   * - amb_hold
+     - ``CHAINS = 8``, and 13 for ``shift_within_chains_c13``
+   * - amb_occ
+     - ``GROUPS = 2``
+   * - amb_xmask
+     - ``CHAINS = 8``, ``MISR_W = 16``, ``CHANNELS = 2``
+   * - amb_decomp
+     - ``CHAINS = 8``, ``PRPG_W = 24``, ``CHANNELS = 2``
+   * - amb_misr
+     - ``MISR_W = 16``, ``INTERVALS = 4``, ``CHANNELS = 2``
+   * - amb_mem_arb
+     - ``REQUESTERS = 5``, ``APB_WAIT = 3`` (the build of amb_mem)
+   * - amb_hs4
+     - none
+   * - amb_seq
+     - ``CHAINS = 8``, ``MAX_LEN = 16``, ``PRPG_W = 24``, ``MISR_W = 16``,
+       ``GROUPS = 2``, ``CHANNELS = 2``, ``SEEDS = 1``, ``INTERVALS = 1``,
+       ``STORE_WORDS = 512``
+
+2 Running
+=========
+
+``make formal`` runs every proof, two at a time, and prints one line per
+proof, ``PASS formal-<unit>-<property>`` or ``FAIL formal-<unit>-<property>``
+with the reason. A counterexample, a time-out (900 s per proof, set by
+``FORMAL_TIMEOUT``), a solver error or a missing status file is a FAIL, and
+the target exits non-zero on any FAIL or missing line. ``make formal-ci``
+runs the subset named in ``FORMAL_CI_PROOFS``. The work folders are placed
+in ``$BUILD_DIR/formal/<unit>-<property>``, with the trace of a failed proof
+in its ``engine_0`` folder.
+
+``make formal-mutants`` applies each row of ``dv/formal/mutants.tsv`` to a
+copy of the RTL in ``$BUILD_DIR/formal/mutants`` and runs the proof of that
+row, which must end with a counterexample. A proof by k-induction would
+usually fail first on one of its step assertions, so its row gives a BMC
+depth, and the copy is then checked by BMC to that depth with the step
+assertions left out, so that the property itself must fail.
+
+3 Properties
+============
+
+The properties are listed below with the concurrent assertion that carries
+the same check in simulation. Run times are wall-clock times of one
+``make formal`` with two jobs on a shared machine, and a proof by ``abc pdr``
+can take several times longer from one run to the next. The whole target
+took 5 min 51 s, and ``make formal-ci``, which leaves out
+``shift_within_chains_c13`` and the two ``word_order`` proofs, took 5 min 17 s
+under a load average of about 35 (the masking proof alone took 301 s there
+and 24 s in the full run).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Property
+     - RTL assertion
+     - Engine
+     - Depth or induction
+     - Result
+     - Time
+   * - amb_hold
+     - ``shift_within_chains``
+     - ``every_chain_shifted_within_chains_loads``
+     - smtbmc yices
+     - k-induction, k = 12
+     - proved
+     - 9 s
+   * - amb_hold
+     - ``shift_within_chains_c13``
+     - ``every_chain_shifted_within_chains_loads``
+     - smtbmc yices
+     - k-induction, k = 12
+     - proved
+     - 216 s
+   * - amb_hold
+     - ``held_count``
+     - ``held_count_equals_hold``
+     - smtbmc yices
+     - k-induction, k = 12
+     - proved
+     - 11 s
+   * - amb_hold
+     - ``held_dropped``
+     - ``held_chain_dropped``
+     - smtbmc yices
+     - k-induction, k = 12
+     - proved
+     - 8 s
+   * - amb_hold
+     - ``zero_hold_any_stride``
+     - ``held_count_equals_hold``
+     - abc pdr
+     - counterexample, 14 cycles
+     - fails (finding)
+     - -
+   * - amb_occ
+     - ``capture_after_settle``
+     - ``capture_only_after_settle``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 9 s
+   * - amb_occ
+     - ``abort_quiet``
+     - ``quiet_after_abort``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 2 s
+   * - amb_xmask
+     - ``dropped_chain_unseen``
+     - ``dropped_chains_never_sampled``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 24 s
+   * - amb_decomp
+     - ``no_overflow``
+     - ``buffer_no_overflow``, ``pins_ahead_in_range``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 14 s
+   * - amb_decomp
+     - ``no_underflow``
+     - ``buffer_no_underflow``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 8 s
+   * - amb_decomp
+     - ``word_order``
+     - ``buffer_pop_keeps_order``, ``buffer_push_at_tail``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 170 s
+   * - amb_misr
+     - ``word_order``
+     - ``take_writes_tail``, ``word_sent_from_head``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 133 s
+   * - amb_misr
+     - ``no_extra_word``
+     - ``no_word_from_empty_queue``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 40 s
+   * - amb_misr
+     - ``no_lost_word``
+     - ``queue_not_written_when_full``, ``interval_end_has_room``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 5 s
+   * - amb_misr
+     - ``slice_not_displaced``
+     - ``slice_and_word_apart``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 1 s
+   * - amb_mem_arb
+     - ``one_grant``
+     - ``one_grant``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 1 s
+   * - amb_mem_arb
+     - ``apb_wait_bound``
+     - ``apb_wait_bound``, ``apb_wait_served``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 1 s
+   * - amb_hs4
+     - ``req_held_until_ack``
+     - ``hs4_req_held_until_ack``, ``hs4_req_falls_after_ack``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 1 s
+   * - amb_seq
+     - ``req_held_until_ack``
+     - the amb_hs4 assertions
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 2 s
+   * - amb_seq
+     - ``abort_to_idle``
+     - none (top-level abort checker)
+     - smtbmc yices
+     - k-induction, k = 8
+     - proved
+     - 2 s
+
+4 Environments and abstractions
+===============================
+
+4.1 amb_hold
+------------
+
+HOLD and STRIDE are constant and pass the start check, and the harness
+drives the pattern loop as the sequencer does: a session start, then loads
+with at least one tick each (both passes for a split load), load starts at
+least four cycles apart (the shortest load has 16 ticks), and no load after
+the final unload or an abort until the next session start. The mask input
+is free in every cycle. The harness gives the unit the pattern numbers 0, 1
+and "2 or more", which is all that the unit decodes.
+
+The harness keeps a reference CSR built from section 7 of the
+specification, the block of HOLD chains at ``((p-1)*STRIDE) mod CHAINS``
+during load ``p``. ``held_count`` asserts that a tick of loads 1 to ``P-1``
+with no masked chain has exactly HOLD enables low. ``held_dropped`` asserts
+that in such a tick every chain of the reference block that is not masked
+has its enable low, which drops it at the compactors.
+``shift_within_chains`` watches one chain, chosen freely and held for the
+trace, counts the loads from load 0 on in which it had no enable in any
+tick, and asserts fewer than ``CHAINS``. Because the chain is any one, the
+proof covers every chain. Its step assertions state that the unit's CSR and
+next block follow the reference and that the watched chain was inside the
+reference block in each load it was counted idle, so the rotation
+arithmetic of section 7 closes the induction. Top-up sessions are not
+covered, because the unit shifts every chain in them.
+
+The start check allows any STRIDE when HOLD is 0, but the unit expects a
+stride below ``CHAINS``. The three proofs above therefore keep STRIDE between
+1 and ``CHAINS-1`` for HOLD = 0 as well, and ``zero_hold_any_stride``
+checks HOLD = 0 with any STRIDE (section 6).
+
+4.2 amb_occ
+-----------
+
+The configuration is constant and passes the start check (SETTLE at least 1,
+one existing group enabled). ``scan_on_i``, ``occ_start_i`` and ``abort_i``
+are free in every cycle, which covers more than the sequencer drives.
+``capture_after_settle`` asserts that a capture enable is high only while
+``scan_en_o`` is low and has been low for at least SETTLE cycles.
+``abort_quiet`` asserts that from the cycle after ``abort_i`` no capture
+enable is high until ``scan_on_i`` rises again. The bound at the ports, the
+second cycle after the request, also needs the one-cycle command path of
+the register file, which is not part of this proof.
+
+4.3 amb_xmask
+-------------
+
+Two copies of the unit share every input except ``scan_out_i``, and the
+scan outputs of the copies differ only on chains that are dropped in that
+cycle (no shift enable, or set in ``unload_mask_o``). The configuration, the
+load and tick controls and the store grants and data are free, and the store
+returns data ``MEM_LATENCY`` cycles after each grant. The proof asserts that
+the MISR and channel compactor outputs, their valid flags and the interval
+end flag are equal in both copies. The unobserved unload of load 0 is left
+out, because the copies may differ only on chains with no enable or a mask
+bit, not on every chain of load 0.
+
+4.4 amb_decomp
+--------------
+
+The configuration is a constant legal top-up configuration with ``C`` of 1
+or 2, ``L`` of 16 to 18, one or two loads per interval, one or two intervals
+and one to three stream words. Ticks are issued only in the cycle after
+``word_ready_o`` and never in or after a flush cycle, as the sequencer
+issues them. ``run_i`` and ``abort_i`` are free. The store grants a held
+request at any time and returns free data ``MEM_LATENCY`` cycles later.
+
+``no_overflow`` asserts that the buffer never holds more than 8 words and,
+for pin sessions, that the words requested and not yet consumed by ticks
+never exceed 8 (section 9.3). ``no_underflow`` asserts that every tick finds
+a word in the buffer and, for pin sessions, a landed word not yet consumed.
+``word_order`` picks one landing word of a pin session and asserts that the
+tick that consumes it, counted from the words ahead of it, injects exactly
+that word, so a word dropped, repeated or reordered fails it. The buffer
+count of the first two proofs is read inside the unit. Word order of a store
+stream session is left to the unit test, which checks the injected words of
+both sources.
+
+4.5 amb_misr
+------------
+
+The signature unload queue is proved with ``SIG_UNLOAD`` set. An
+interval-end tick is issued only while ``sig_room_o`` is high, and it reaches
+the unit as the last slice of the interval three cycles later (``CHAN_LAT``
+of a build up to 256 chains). Other slices, session starts and aborts are
+free, and the golden and dump ports are idle. The signature entering the
+queue is read from the unit's MISR, whose value is checked against the
+reference model in simulation.
+
+``word_order`` picks one word of one queued signature and asserts that the
+signature word that leaves in its place in the order of queuing equals it.
+``no_extra_word`` asserts that no signature word leaves when no queued word
+is due, so no word is repeated. ``no_lost_word`` asserts that in a BIST
+session a queued word leaves within two cycles, so none is dropped.
+``slice_not_displaced`` asserts that a slice of a top-up session leaves on
+``chan_out_o`` in the next cycle as a slice word, so a slice and a signature
+word never meet in one cycle. An abort or a session start empties the
+queue, as section 9.7 specifies.
+
+4.6 amb_mem_arb
+---------------
+
+The client and APB requests are free, but each is held until granted, as
+the store clients and the APB side hold them. ``one_grant`` asserts at most
+one grant per cycle (the unit serves one bank). ``apb_wait_bound`` asserts
+that APB waits at most three cycles (section 10). The APB wait states of a
+whole store access (1 to 7) are set by amb_mem around the arbiter and are
+not part of this proof.
+
+4.7 amb_seq and amb_hs4
+-----------------------
+
+amb_hs4 is proved alone with free ``need_i`` and ``ack_i``, and inside
+amb_seq for its three instances. ``req_held_until_ack`` asserts that a
+request falls only after its acknowledge has been seen high since it rose.
+
+The amb_seq proof uses a fixed legal configuration (16 ticks, one interval of
+one pattern, one seed, power and quiesce timeouts of one unit, watchdog off)
+with TOPUP and the tile-reset timeout free, and amb_seq_loop is included.
+The commands, ``occ_done_i``, the ready inputs, ``misr_idle_i`` and the
+signature reports are free. The three acknowledges follow the four-phase
+protocol, and the tile acknowledges a reset request within 18 cycles (16 at
+the pins plus the two synchronizer cycles). ``abort_to_idle`` asserts that
+an abort command that finds a session running, in any state from the
+configuration check up to the drain of the final unload, is followed by idle
+within 63 cycles. The command reaches the sequencer one cycle after the
+request at the pins, so this is the 64-cycle limit of section 3.6. The power
+and quiesce acknowledges do not delay the abort path, so the proof does not
+need them high. Its step assertions tie the abort age to the sequencer state
+and keep the tile-reset handshake idle during a session.
+
+The proof leaves out aborts started by the watchdog or a grant time-out,
+which take the same path after their first cycle, and every other
+configuration. The bound has no concurrent assertion in amb_seq, because it
+holds only when the tile answers in time. The top-level testbench measures
+it at the ports with its abort checker.
+
+5 Fault injection
+=================
+
+Every proof was run against a copy of the RTL with one line changed, and
+each of them failed with a counterexample of its own property. The changes
+are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
+``make formal-mutants`` (1 min 9 s). ``zero_hold_any_stride`` has no row,
+because it fails on the unchanged RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Property
+     - File
+     - Old text
+     - New text
+     - BMC depth
+     - Result
+   * - amb_hold
+     - ``shift_within_chains``
+     - amb_hold.sv
+     - ``assign next_start_d = (start_sum >= CHAIN_COUNT) ? start_sum - CHAIN_COUNT : start_sum;``
+     - ``assign next_start_d = start_q;``
+     - 60
+     - fails ``shift_within_chains``
+   * - amb_hold
+     - ``shift_within_chains_c13``
+     - amb_hold.sv
+     - ``assign next_start_d = (start_sum >= CHAIN_COUNT) ? start_sum - CHAIN_COUNT : start_sum;``
+     - ``assign next_start_d = start_q;``
+     - 70
+     - fails ``shift_within_chains``
+   * - amb_hold
+     - ``held_count``
+     - amb_hold.sv
+     - ``assign next_end_d   = next_wrap_d ? end_sum - CHAIN_COUNT : end_sum;``
+     - ``assign next_end_d   = next_wrap_d ? end_sum - CHAIN_COUNT : end_sum + 1'b1;``
+     - 30
+     - fails ``held_count``
+   * - amb_hold
+     - ``held_dropped``
+     - amb_hold.sv
+     - ``SHIFT_HOLD:  shift_en_d = ~csr_q | unload_mask_i;``
+     - ``SHIFT_HOLD:  shift_en_d = ~{csr_q[0], csr_q[CHAINS-1:1]} | unload_mask_i;``
+     - 30
+     - fails ``held_dropped``
+   * - amb_occ
+     - ``capture_after_settle``
+     - amb_occ.sv
+     - ``step_settle_off = '{state: OCC_SETTLE_OFF, count: cfg_i.settle - ONE};``
+     - ``step_settle_off = step_pulse;``
+     - -
+     - fails ``capture_after_settle``
+   * - amb_occ
+     - ``abort_quiet``
+     - amb_occ.sv
+     - ``if (abort_i || !scan_on_i) begin``
+     - ``if (!scan_on_i) begin``
+     - -
+     - fails ``abort_quiet``
+   * - amb_xmask
+     - ``dropped_chain_unseen``
+     - amb_xmask.sv
+     - ``if (sample) slice_q <= scan_out_i & chain_shift_en_i & ~unload_q;``
+     - ``if (sample) slice_q <= scan_out_i & chain_shift_en_i;``
+     - -
+     - fails ``dropped_chain_unseen``
+   * - amb_decomp
+     - ``no_overflow``
+     - amb_decomp.sv
+     - ``(ahead_q < COUNT_BITS'(DEPTH));``
+     - ``(ahead_q <= COUNT_BITS'(DEPTH));``
+     - -
+     - fails ``no_overflow``
+   * - amb_decomp
+     - ``no_underflow``
+     - amb_decomp.sv
+     - ``assign word_ready_o = (count_q + COUNT_BITS'(landing)) > COUNT_BITS'(pop);``
+     - ``assign word_ready_o = (count_q + COUNT_BITS'(landing)) >= COUNT_BITS'(pop);``
+     - -
+     - fails ``no_underflow``
+   * - amb_decomp
+     - ``word_order``
+     - amb_decomp.sv
+     - ``assign write_index = INDEX_BITS'(pop ? count_q - 1'b1 : count_q);``
+     - ``assign write_index = INDEX_BITS'(count_q);``
+     - -
+     - fails ``word_order``
+   * - amb_misr
+     - ``word_order``
+     - amb_misr.sv
+     - ``assign head          = UNLOAD_W'(entry_q[read_ptr_q]);``
+     - ``assign head          = UNLOAD_W'(entry_q[write_ptr_q]);``
+     - -
+     - fails ``word_order``
+   * - amb_misr
+     - ``no_extra_word``
+     - amb_misr.sv
+     - ``if (free) entry_valid_d[read_ptr_q] = 1'b0;``
+     - ``if (free && word_q == '0) entry_valid_d[read_ptr_q] = 1'b0;``
+     - -
+     - fails ``no_extra_word``
+   * - amb_misr
+     - ``no_lost_word``
+     - amb_misr.sv
+     - ``if (take) entry_valid_d[write_ptr_q] = 1'b1;``
+     - ``if (take && write_ptr_q) entry_valid_d[write_ptr_q] = 1'b1;``
+     - -
+     - fails ``no_lost_word``
+   * - amb_misr
+     - ``slice_not_displaced``
+     - amb_misr.sv
+     - ``assign send          = head_valid && !slice_present && !stopped``
+     - ``assign send          = head_valid && !stopped``
+     - -
+     - fails ``slice_not_displaced``
+   * - amb_mem_arb
+     - ``one_grant``
+     - amb_mem_arb.sv
+     - ``assign client_gnt_o = (apb_valid_i && apb_urgent) ? '0 : first_client;``
+     - ``assign client_gnt_o = first_client;``
+     - -
+     - fails ``one_grant``
+   * - amb_mem_arb
+     - ``apb_wait_bound``
+     - amb_mem_arb.sv
+     - ``assign apb_gnt_o    = apb_valid_i && (apb_urgent || client_valid_i == '0);``
+     - ``assign apb_gnt_o    = apb_valid_i && client_valid_i == '0;``
+     - -
+     - fails ``apb_wait_bound``
+   * - amb_hs4
+     - ``req_held_until_ack``
+     - amb_hs4.sv
+     - ``if (ack_i) begin``
+     - ``if (ack_i || !need_i) begin``
+     - -
+     - fails ``req_held_until_ack``
+   * - amb_seq
+     - ``req_held_until_ack``
+     - amb_hs4.sv
+     - ``if (ack_i) begin``
+     - ``if (ack_i || !need_i) begin``
+     - -
+     - fails ``req_held_until_ack``
+   * - amb_seq
+     - ``abort_to_idle``
+     - amb_seq.sv
+     - ``if (reset_acked) begin``
+     - ``if (reset_acked && wait_hit) begin``
+     - 90
+     - fails ``abort_to_idle``
+
+6 Findings
+==========
+
+The proofs found one fault, listed below with its counterexample. The RTL
+is unchanged, so ``zero_hold_any_stride`` fails in ``make formal`` until it
+is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Failing case
+     - Effect
+     - Possible fix
+   * - amb_hold
+     - HOLD = 0 with a STRIDE above ``CHAINS`` passes the start check
+       (check 2 limits STRIDE only when HOLD > 0). The next block start is
+       reduced by one subtraction of ``CHAINS``, so it grows until it leaves
+       the chain range. With ``CHAINS = 8`` and STRIDE = 39 it is 31 at
+       once, the block end wraps to 23, and the decode sets every CSR bit
+       from load 2 on.
+     - Once the start has left the range, chains are held in a session
+       that should hold none (every chain in the counterexample), so the
+       signatures are wrong.
+     - Hold the rotation when HOLD is 0, or apply check 2 for every HOLD.
