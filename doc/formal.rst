@@ -26,7 +26,8 @@ yices. A proof by k-induction carries step assertions in its harness, named
 induction needs and are proved together with the property. ``rst_ni`` is low
 in the first cycle only. Because every flop of the units and of the
 harnesses returns to its reset value on ``rst_ni``, a later reset leads back
-to the initial state and adds no reachable state.
+to the initial state and adds no reachable state. Section numbers cite the
+Amble-LBIST Interface Specification unless they say otherwise.
 
 The builds used are listed below.
 
@@ -78,12 +79,12 @@ assertions left out, so that the property itself must fail.
 
 The properties are listed below with the concurrent assertion that carries
 the same check in simulation. Run times are wall-clock times of one
-``make formal`` with two jobs on a shared machine, and a proof by ``abc pdr``
-can take several times longer from one run to the next. The whole target
-took 5 min 51 s, and ``make formal-ci``, which leaves out
-``shift_within_chains_c13`` and the two ``word_order`` proofs, took 5 min 17 s
-under a load average of about 35 (the masking proof alone took 301 s there
-and 24 s in the full run).
+``make formal`` with two jobs on a shared machine (load average about 35),
+and a proof by ``abc pdr`` can take several times longer from one run to the
+next (the masking proof took between 24 s and 301 s). The whole target took
+6 min 25 s. ``make formal-ci`` leaves out ``shift_within_chains_c13`` and the
+two ``word_order`` proofs and took 5 min 17 s in a run in which the masking
+proof alone took 301 s.
 
 .. list-table::
    :header-rows: 1
@@ -101,21 +102,21 @@ and 24 s in the full run).
      - smtbmc yices
      - k-induction, k = 12
      - proved
-     - 9 s
+     - 4 s
    * - amb_hold
      - ``shift_within_chains_c13``
      - ``every_chain_shifted_within_chains_loads``
      - smtbmc yices
      - k-induction, k = 12
      - proved
-     - 216 s
+     - 139 s
    * - amb_hold
      - ``held_count``
      - ``held_count_equals_hold``
      - smtbmc yices
      - k-induction, k = 12
      - proved
-     - 11 s
+     - 7 s
    * - amb_hold
      - ``held_dropped``
      - ``held_chain_dropped``
@@ -150,49 +151,49 @@ and 24 s in the full run).
      - abc pdr
      - inductive invariant
      - proved
-     - 24 s
+     - 265 s
    * - amb_decomp
      - ``no_overflow``
      - ``buffer_no_overflow``, ``pins_ahead_in_range``
      - abc pdr
      - inductive invariant
      - proved
-     - 14 s
+     - 6 s
    * - amb_decomp
      - ``no_underflow``
      - ``buffer_no_underflow``
      - abc pdr
      - inductive invariant
      - proved
-     - 8 s
+     - 3 s
    * - amb_decomp
      - ``word_order``
      - ``buffer_pop_keeps_order``, ``buffer_push_at_tail``
      - abc pdr
      - inductive invariant
      - proved
-     - 170 s
+     - 39 s
    * - amb_misr
      - ``word_order``
      - ``take_writes_tail``, ``word_sent_from_head``
      - abc pdr
      - inductive invariant
      - proved
-     - 133 s
+     - 197 s
    * - amb_misr
      - ``no_extra_word``
      - ``no_word_from_empty_queue``
      - abc pdr
      - inductive invariant
      - proved
-     - 40 s
+     - 33 s
    * - amb_misr
      - ``no_lost_word``
      - ``queue_not_written_when_full``, ``interval_end_has_room``
      - abc pdr
      - inductive invariant
      - proved
-     - 5 s
+     - 8 s
    * - amb_misr
      - ``slice_not_displaced``
      - ``slice_and_word_apart``
@@ -227,14 +228,14 @@ and 24 s in the full run).
      - abc pdr
      - inductive invariant
      - proved
-     - 2 s
+     - 3 s
    * - amb_seq
      - ``abort_to_idle``
      - none (top-level abort checker)
      - smtbmc yices
      - k-induction, k = 8
      - proved
-     - 2 s
+     - 3 s
 
 4 Environments and abstractions
 ===============================
@@ -268,7 +269,7 @@ covered, because the unit shifts every chain in them.
 The start check allows any STRIDE when HOLD is 0, but the unit expects a
 stride below ``CHAINS``. The three proofs above therefore keep STRIDE between
 1 and ``CHAINS-1`` for HOLD = 0 as well, and ``zero_hold_any_stride``
-checks HOLD = 0 with any STRIDE (section 6).
+checks HOLD = 0 with any STRIDE (section 6 of these notes).
 
 4.2 amb_occ
 -----------

@@ -308,10 +308,10 @@ module amb_hold
               (session_q && hold_valid && !cfg_i.topup && load_ctl_i.load_start) |-> ($countones
               (csr_q) == 32'(cfg_i.hold)))
   `AMB_ASSERT(held_count_equals_hold,
-              ($past(tick_live && tick_sel == SHIFT_HOLD && unload_mask_i == '0) && hold_valid &&
-               !cfg_i.topup) |-> ($countones(~chain_shift_en_o) == 32'(cfg_i.hold)))
-  `AMB_ASSERT(held_chain_dropped, $past(tick_live && tick_sel == SHIFT_HOLD) |-> (($past(csr_q
-              ) & ~$past(unload_mask_i) & chain_shift_en_o) == '0))
+              ($past(tick_live && tick_sel == SHIFT_HOLD && unload_mask_i == '0)
+              && hold_valid && !cfg_i.topup) |-> ($countones(~chain_shift_en_o) == 32'(cfg_i.hold)))
+  `AMB_ASSERT(held_chain_dropped, $past(tick_live && tick_sel == SHIFT_HOLD) |-> (($past(csr_q)
+                                  & ~$past(unload_mask_i) & chain_shift_en_o) == '0))
   `AMB_ASSERT_KNOWN(shift_en_known, chain_shift_en_o)
 
   `AMB_COVER(inner_pass_tick, port_tick_q && load_sel_q == SHIFT_OUTER && $past(tick_i.inner_pass))

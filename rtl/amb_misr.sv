@@ -488,8 +488,9 @@ module amb_misr
   `AMB_ASSERT(interval_end_has_room, tick_end |-> room_q)
   `AMB_ASSERT(no_word_from_empty_queue, chan_sig_o |-> $past(head_valid))
   `AMB_ASSERT(slice_and_word_apart, !(slice && send))
-  `AMB_ASSERT(word_sent_from_head, send |=> (chan_sig_o && chan_out_o == CHANNELS'(($past(
-              read_ptr_q) ? $past(entry_q[1]) : $past(entry_q[0])) >> (32'($past(word_q)) * CHANNELS))))
+  `AMB_ASSERT(word_sent_from_head, send |=> (chan_sig_o && chan_out_o == CHANNELS'(($past
+                                   (read_ptr_q) ? $past(entry_q[1]) : $past(entry_q[0])
+                                   ) >> (32'($past(word_q)) * CHANNELS))))
   `AMB_ASSERT(take_writes_tail, take |=> (entry_q[$past(write_ptr_q)] == $past(misr_next)))
   `AMB_ASSERT(room_never_negative, take |-> pending_q != '0)
   `AMB_ASSERT(room_bounded, (3'(entry_valid_q[0]) + 3'(entry_valid_q[1]) + 3'(pending_q)) <= 3'd2)

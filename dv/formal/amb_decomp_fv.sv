@@ -44,19 +44,19 @@ module amb_decomp_fv
   assign rst_n = !init_q;
 
   always_comb begin
-    cfg                   = '0;
-    cfg.topup             = 1'b1;
+    cfg       = '0;
+    cfg.topup = 1'b1;
 `ifdef CHECK_WORD_ORDER
     cfg.stream_from_store = 1'b0;
 `else
     cfg.stream_from_store = from_store_i;
 `endif
-    cfg.channels          = channels_i;
-    cfg.length            = length_i;
-    cfg.interval_length   = interval_length_i;
-    cfg.intervals         = intervals_i;
-    cfg.stream_base       = stream_base_i;
-    cfg.stream_words      = stream_words_i;
+    cfg.channels        = channels_i;
+    cfg.length          = length_i;
+    cfg.interval_length = interval_length_i;
+    cfg.intervals       = intervals_i;
+    cfg.stream_base     = stream_base_i;
+    cfg.stream_words    = stream_words_i;
   end
 
   // A legal top-up configuration, held for the whole trace. The session is
@@ -220,17 +220,20 @@ module amb_decomp_fv
   // ==========================================================================
 
 `ifdef CHECK_NO_OVERFLOW
-  no_overflow : assert property (@(posedge clk_i)
+  no_overflow :
+  assert property (@(posedge clk_i)
       !rst_n || (u_decomp.count_q <= 4'(DEPTH) && (from_store_i || 32'(requested_q) <= DEPTH)));
 `endif
 
 `ifdef CHECK_NO_UNDERFLOW
-  no_underflow : assert property (@(posedge clk_i)
+  no_underflow :
+  assert property (@(posedge clk_i)
       !(rst_n && tick_i) || (u_decomp.count_q != '0 && (from_store_i || landed_q != '0)));
 `endif
 
 `ifdef CHECK_WORD_ORDER
-  word_order : assert property (@(posedge clk_i)
+  word_order :
+  assert property (@(posedge clk_i)
       !(rst_n && tick_i && tag_q && tag_ahead_q == '0) || inject == tag_word_q);
 `endif
 

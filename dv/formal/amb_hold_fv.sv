@@ -7,18 +7,18 @@ module amb_hold_fv
 #(
   parameter int unsigned CHAINS = 8
 ) (
-  input logic              clk_i,
-  input logic [CHAIN_W-1:0] hold,
-  input logic [CHAIN_W-1:0] stride,
-  input logic [$clog2(CHAINS)-1:0] watch,
-  input logic              session_start_i,
-  input logic              load_start_i,
-  input logic              final_unload_i,
-  input logic              tick_i,
-  input logic              warmup_i,
-  input logic              inner_pass_i,
-  input logic              abort_i,
-  input logic [CHAINS-1:0] unload_mask_i
+  input logic                      clk_i,
+  input logic [       CHAIN_W-1:0] hold_i,
+  input logic [       CHAIN_W-1:0] stride_i,
+  input logic [$clog2(CHAINS)-1:0] watch_i,
+  input logic                      session_start_i,
+  input logic                      load_start_i,
+  input logic                      final_unload_i,
+  input logic                      tick_i,
+  input logic                      warmup_i,
+  input logic                      inner_pass_i,
+  input logic                      abort_i,
+  input logic [        CHAINS-1:0] unload_mask_i
 );
 
   localparam int unsigned POS_W = $clog2(CHAINS);
@@ -41,30 +41,30 @@ module amb_hold_fv
   logic [  POS_W-1:0] watch_q;
 
   always_ff @(posedge clk_i) begin
-    hold_q   <= hold;
-    stride_q <= stride;
-    watch_q  <= watch;
+    hold_q   <= hold_i;
+    stride_q <= stride_i;
+    watch_q  <= watch_i;
   end
 
   always_comb begin
-    if (!init_q) assume (hold == hold_q && stride == stride_q && watch == watch_q);
-    assume (32'(watch) < CHAINS);
+    if (!init_q) assume (hold_i == hold_q && stride_i == stride_q && watch_i == watch_q);
+    assume (32'(watch_i) < CHAINS);
   end
 
   cfg_t cfg;
 
   always_comb begin
     cfg        = '0;
-    cfg.hold   = hold;
-    cfg.stride = stride;
+    cfg.hold   = hold_i;
+    cfg.stride = stride_i;
   end
 
   always_comb begin
-    assume (32'(hold) <= CHAINS / 2);
+    assume (32'(hold_i) <= CHAINS / 2);
 `ifdef CHECK_ZERO_HOLD_ANY_STRIDE
-    assume (hold == '0);
+    assume (hold_i == '0);
 `else
-    assume (stride != '0 && 32'(stride) < CHAINS);
+    assume (stride_i != '0 && 32'(stride_i) < CHAINS);
 `endif
   end
 
@@ -76,15 +76,15 @@ module amb_hold_fv
   // between load_start and the first tick. Every load has at least one tick,
   // loads are at least four cycles apart (the shortest load is 16 ticks), and
   // an abort or the final unload ends the loop until the next session.
-  logic                 live_q;
-  logic                 final_q;
-  logic                 ticked_q;
-  logic                 inner_ticked_q;
-  logic [    GAP_W-1:0] gap_q;
+  logic                  live_q;
+  logic                  final_q;
+  logic                  ticked_q;
+  logic                  inner_ticked_q;
+  logic      [GAP_W-1:0] gap_q;
   // Patterns 0, 1 and 2 or more, which is all that the unit tells apart
-  logic [          1:0] pattern_q;
-  load_ctl_t            load_ctl;
-  tick_t                tick;
+  logic      [      1:0] pattern_q;
+  load_ctl_t             load_ctl;
+  tick_t                 tick;
 
   always_comb begin
     if (init_q) assume (!session_start_i && !load_start_i && !tick_i);
@@ -99,13 +99,13 @@ module amb_hold_fv
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      live_q    <= 1'b0;
-      final_q   <= 1'b0;
-      ticked_q  <= 1'b0;
+      live_q         <= 1'b0;
+      final_q        <= 1'b0;
+      ticked_q       <= 1'b0;
       inner_ticked_q <= 1'b0;
-      gap_q     <= '0;
-      pattern_q <= '0;
-      load_ctl  <= '0;
+      gap_q          <= '0;
+      pattern_q      <= '0;
+      load_ctl       <= '0;
     end else begin
       load_ctl.session_start <= session_start_i;
       load_ctl.load_start    <= load_start_i;
@@ -114,37 +114,37 @@ module amb_hold_fv
       if (tick_i && !warmup_i && inner_pass_i) inner_ticked_q <= 1'b1;
 
       if (session_start_i) begin
-        live_q    <= 1'b1;
-        final_q   <= 1'b0;
-        ticked_q  <= 1'b0;
-        inner_ticked_q <= 1'b0;
-        gap_q     <= '1;
-        pattern_q <= '0;
-        load_ctl  <= '0;
+        live_q                 <= 1'b1;
+        final_q                <= 1'b0;
+        ticked_q               <= 1'b0;
+        inner_ticked_q         <= 1'b0;
+        gap_q                  <= '1;
+        pattern_q              <= '0;
+        load_ctl               <= '0;
         load_ctl.session_start <= 1'b1;
       end else if (abort_i) begin
         live_q <= 1'b0;
       end else if (load_start_i) begin
-        final_q                <= final_unload_i;
-        ticked_q               <= 1'b0;
-        inner_ticked_q         <= 1'b0;
-        gap_q                  <= '0;
+        final_q        <= final_unload_i;
+        ticked_q       <= 1'b0;
+        inner_ticked_q <= 1'b0;
+        gap_q          <= '0;
         if (pattern_q != 2'd2) pattern_q <= pattern_q + 2'd1;
-        load_ctl.pattern       <= PATTERN_W'(pattern_q);
-        load_ctl.first_load    <= pattern_q == '0;
-        load_ctl.final_unload  <= final_unload_i;
-        load_ctl.split         <= hold != '0 && (pattern_q == '0 || final_unload_i);
+        load_ctl.pattern      <= PATTERN_W'(pattern_q);
+        load_ctl.first_load   <= pattern_q == '0;
+        load_ctl.final_unload <= final_unload_i;
+        load_ctl.split        <= hold_i != '0 && (pattern_q == '0 || final_unload_i);
       end
     end
   end
 
-  // tick_i counts from the registered load_start, so pattern_q is the next load
-  assign tick.tick       = tick_i;
-  assign tick.warmup     = warmup_i;
-  assign tick.inner_pass = inner_pass_i;
-  assign tick.force_gate = 1'b0;
-  assign tick.last       = 1'b0;
-  assign tick.observe    = 1'b0;
+  // Tick fields of a BIST load
+  assign tick.tick         = tick_i;
+  assign tick.warmup       = warmup_i;
+  assign tick.inner_pass   = inner_pass_i;
+  assign tick.force_gate   = 1'b0;
+  assign tick.last         = 1'b0;
+  assign tick.observe      = 1'b0;
   assign tick.interval_end = 1'b0;
 
   // ==========================================================================
@@ -171,11 +171,11 @@ module amb_hold_fv
   // ==========================================================================
 
   // csr(p) is the block of HOLD chains from ((p-1)*STRIDE) mod CHAINS
-  logic [POS_W-1:0]  start_q;
-  logic [POS_W:0]    start_sum;
+  logic [ POS_W-1:0] start_q;
+  logic [   POS_W:0] start_sum;
   logic [CHAINS-1:0] reference;
 
-  assign start_sum = (POS_W + 1)'(start_q) + (POS_W + 1)'(stride);
+  assign start_sum = (POS_W + 1)'(start_q) + (POS_W + 1)'(stride_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || session_start_i) begin
@@ -188,8 +188,8 @@ module amb_hold_fv
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
       int unsigned offset;
-      offset = (c >= 32'(start_q)) ? c - 32'(start_q) : c + CHAINS - 32'(start_q);
-      reference[c] = offset < 32'(hold);
+      offset       = (c >= 32'(start_q)) ? c - 32'(start_q) : c + CHAINS - 32'(start_q);
+      reference[c] = offset < 32'(hold_i);
     end
   end
 
@@ -230,7 +230,7 @@ module amb_hold_fv
   logic              shifted_q;
   logic [IDLE_W-1:0] idle_q;
 
-  assign watched_shift = chain_shift_en[watch];
+  assign watched_shift = chain_shift_en[watch_i];
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || session_start_i) begin
@@ -245,7 +245,8 @@ module amb_hold_fv
   end
 
 `ifdef CHECK_SHIFT_WITHIN_CHAINS
-  shift_within_chains : assert property (@(posedge clk_i) !rst_n || 32'(idle_q) < CHAINS);
+  shift_within_chains :
+  assert property (@(posedge clk_i) !rst_n || 32'(idle_q) < CHAINS);
 `endif
 
 `ifndef CHECK_ZERO_HOLD_ANY_STRIDE
@@ -291,45 +292,53 @@ module amb_hold_fv
 
   assign csr_settled = live_q && !load_ctl.load_start && !load_ctl.session_start;
   assign rtl_start   = WIDE_W'(u_hold.start_q);
-  assign next_sum    = rtl_start + WIDE_W'(stride);
+  assign next_sum    = rtl_start + WIDE_W'(stride_i);
   assign next_start  = (next_sum >= WIDE_W'(CHAINS)) ? next_sum - WIDE_W'(CHAINS) : next_sum;
-  assign end_sum     = WIDE_W'(u_hold.next_start_q) + WIDE_W'(hold);
+  assign end_sum     = WIDE_W'(u_hold.next_start_q) + WIDE_W'(hold_i);
 
   always_comb begin
     history_ok = 1'b1;
     for (int unsigned i = 1; i < 16; i++) begin
       int unsigned offset;
-      offset = (32'(watch) + i * 32'(stride) + CHAINS - 32'(start_q)) % CHAINS;
-      if (i <= 32'(idle_q) && offset >= 32'(hold)) history_ok = 1'b0;
+      offset = (32'(watch_i) + i * 32'(stride_i) + CHAINS - 32'(start_q)) % CHAINS;
+      if (i <= 32'(idle_q) && offset >= 32'(hold_i)) history_ok = 1'b0;
     end
   end
 
-  step_csr : assert property (@(posedge clk_i)
+  step_csr :
+  assert property (@(posedge clk_i)
       !(rst_n && csr_settled) || (u_hold.csr_q == reference && rtl_start == WIDE_W'(start_q)));
-  step_next_start : assert property (@(posedge clk_i)
+  step_next_start :
+  assert property (@(posedge clk_i)
       !(rst_n && csr_settled && moved_q >= 2'd1) || WIDE_W'(u_hold.next_start_q) == next_start);
-  step_next_end : assert property (@(posedge clk_i)
+  step_next_end :
+  assert property (@(posedge clk_i)
       !(rst_n && csr_settled && moved_q >= 2'd2) ||
       (u_hold.next_wrap_q == (end_sum > WIDE_W'(CHAINS)) &&
        WIDE_W'(u_hold.next_end_q) == (u_hold.next_wrap_q ? end_sum - WIDE_W'(CHAINS) : end_sum)));
-  step_current_load : assert property (@(posedge clk_i)
+  step_current_load :
+  assert property (@(posedge clk_i)
       !(rst_n && live_q) || shifted_q ||
-      !((hold_seen_q && !reference[watch]) ||
-        (outer_seen_q && !reference[watch]) || (inner_seen_q && reference[watch])));
-  step_load_kind : assert property (@(posedge clk_i)
+      !((hold_seen_q && !reference[watch_i]) ||
+        (outer_seen_q && !reference[watch_i]) || (inner_seen_q && reference[watch_i])));
+  step_load_kind :
+  assert property (@(posedge clk_i)
       !(rst_n && live_q && pattern_q != '0) ||
       (load_ctl.first_load == (pattern_q == 2'd1) && load_ctl.final_unload == final_q &&
-       load_ctl.split == (hold != '0 && (load_ctl.first_load || final_q)) &&
+       load_ctl.split == (hold_i != '0 && (load_ctl.first_load || final_q)) &&
        (load_ctl.load_start ||
         u_hold.load_sel_q == (load_ctl.split ? SHIFT_OUTER :
                               (load_ctl.first_load || final_q) ? SHIFT_ALL : SHIFT_HOLD))));
-  step_ticks_seen : assert property (@(posedge clk_i)
+  step_ticks_seen :
+  assert property (@(posedge clk_i)
       !(rst_n && live_q) ||
       ((!ticked_q || outer_seen_q || hold_seen_q || (port_tick_q && !inner_q)) &&
        (!inner_ticked_q || inner_seen_q || (port_tick_q && inner_q)) &&
        (pattern_q == 2'd2 || start_q == '0) && 32'(start_q) < CHAINS));
-  step_history : assert property (@(posedge clk_i) !(rst_n && live_q) || history_ok);
-  step_early_loads : assert property (@(posedge clk_i)
+  step_history :
+  assert property (@(posedge clk_i) !(rst_n && live_q) || history_ok);
+  step_early_loads :
+  assert property (@(posedge clk_i)
       !rst_n || (pattern_q != 2'd3 && (pattern_q == 2'd2 || idle_q == '0)));
 `endif
 `endif
@@ -341,17 +350,20 @@ module amb_hold_fv
   end
 
 `ifdef CHECK_ZERO_HOLD_ANY_STRIDE
-  zero_hold_any_stride : assert property (@(posedge clk_i)
+  zero_hold_any_stride :
+  assert property (@(posedge clk_i)
       !(rst_n && port_tick_q && hold_load_q && mask_q == '0) || held_ones == '0);
 `endif
 
 `ifdef CHECK_HELD_COUNT
-  held_count : assert property (@(posedge clk_i)
-      !(rst_n && port_tick_q && hold_load_q && mask_q == '0) || 32'(held_ones) == 32'(hold));
+  held_count :
+  assert property (@(posedge clk_i)
+      !(rst_n && port_tick_q && hold_load_q && mask_q == '0) || 32'(held_ones) == 32'(hold_i));
 `endif
 
 `ifdef CHECK_HELD_DROPPED
-  held_dropped : assert property (@(posedge clk_i)
+  held_dropped :
+  assert property (@(posedge clk_i)
       !(rst_n && port_tick_q && hold_load_q) || ((reference_q & ~mask_q & chain_shift_en) == '0));
 `endif
 

@@ -43,8 +43,8 @@ module amb_hs4_fv (
   end
 
 `ifdef CHECK_REQ_HELD_UNTIL_ACK
-  req_held_until_ack : assert property (@(posedge clk_i)
-      !(rst_n && req_q && !req) || seen_q);
+  req_held_until_ack :
+  assert property (@(posedge clk_i) !(rst_n && req_q && !req) || seen_q);
 `endif
 
 endmodule

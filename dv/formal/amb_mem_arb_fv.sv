@@ -78,13 +78,13 @@ module amb_mem_arb_fv
   assign grants = {client_gnt, apb_gnt};
 
 `ifdef CHECK_ONE_GRANT
-  one_grant : assert property (@(posedge clk_i)
-      !rst_n || (grants & (grants - (CLIENTS + 1)'(1))) == '0);
+  one_grant :
+  assert property (@(posedge clk_i) !rst_n || (grants & (grants - (CLIENTS + 1)'(1))) == '0);
 `endif
 
 `ifdef CHECK_APB_WAIT_BOUND
-  apb_wait_bound : assert property (@(posedge clk_i)
-      !rst_n || 32'(apb_waited_q) <= APB_WAIT);
+  apb_wait_bound :
+  assert property (@(posedge clk_i) !rst_n || 32'(apb_waited_q) <= APB_WAIT);
 `endif
 
 endmodule

@@ -30,12 +30,12 @@ module amb_misr_fv
   // Reset and configuration
   // ==========================================================================
 
-  logic init_q = 1'b1;
-  logic rst_n;
-  logic topup_q;
-  logic pick_word_q;
+  logic       init_q = 1'b1;
+  logic       rst_n;
+  logic       topup_q;
+  logic       pick_word_q;
   logic [3:0] word_index_q;
-  cfg_t cfg;
+  cfg_t       cfg;
 
   always_ff @(posedge clk_i) begin
     init_q       <= 1'b0;
@@ -59,12 +59,12 @@ module amb_misr_fv
   // An interval-end tick reaches the MISR as the last slice of the interval
   // LATENCY cycles later. Other slices arrive at will. A session start clears
   // the pipeline, an abort does not.
-  logic [LATENCY-1:0] end_pipe_q;
-  logic               room;
-  load_ctl_t          load_ctl;
-  tick_t              tick;
-  logic               comp_valid;
-  logic               comp_end;
+  logic      [LATENCY-1:0] end_pipe_q;
+  logic                    room;
+  load_ctl_t               load_ctl;
+  tick_t                   tick;
+  logic                    comp_valid;
+  logic                    comp_end;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || session_start_i) end_pipe_q <= '0;
@@ -88,13 +88,13 @@ module amb_misr_fv
   // Unit
   // ==========================================================================
 
-  bank_req_t           gold_req;
-  bank_req_t           dump_req;
-  sig_report_t         sig_report;
-  logic [CHANNELS-1:0] chan_out;
-  logic                chan_out_valid;
-  logic                chan_sig;
-  logic                idle;
+  bank_req_t                  gold_req;
+  bank_req_t                  dump_req;
+  sig_report_t                sig_report;
+  logic        [CHANNELS-1:0] chan_out;
+  logic                       chan_out_valid;
+  logic                       chan_sig;
+  logic                       idle;
 
   amb_misr #(
     .MISR_W   (MISR_W),
@@ -137,9 +137,9 @@ module amb_misr_fv
   logic [QUEUED_W-1:0] queued_q;
   logic [   PAD_W-1:0] signature;
 
-  assign queue_on  = !stopped_q && !abort_i && !session_start_i;
-  assign take      = queue_on && comp_valid && comp_end;
-  assign word_out  = chan_out_valid && chan_sig;
+  assign queue_on = !stopped_q && !abort_i && !session_start_i;
+  assign take     = queue_on && comp_valid && comp_end;
+  assign word_out = chan_out_valid && chan_sig;
   logic [CHANNELS-1:0] picked_word;
 
   assign signature = PAD_W'(u_misr.misr_next);
@@ -213,22 +213,24 @@ module amb_misr_fv
   // ==========================================================================
 
 `ifdef CHECK_WORD_ORDER
-  word_order : assert property (@(posedge clk_i)
+  word_order :
+  assert property (@(posedge clk_i)
       !(rst_n && word_out && tag_q && tag_ahead_q == '0) || chan_out == tag_word_q);
 `endif
 
 `ifdef CHECK_NO_EXTRA_WORD
-  no_extra_word : assert property (@(posedge clk_i)
-      !(rst_n && word_out) || queued_q != '0);
+  no_extra_word :
+  assert property (@(posedge clk_i) !(rst_n && word_out) || queued_q != '0);
 `endif
 
 `ifdef CHECK_NO_LOST_WORD
-  no_lost_word : assert property (@(posedge clk_i)
-      !(rst_n && !topup_i) || waiting_q <= 2'd1);
+  no_lost_word :
+  assert property (@(posedge clk_i) !(rst_n && !topup_i) || waiting_q <= 2'd1);
 `endif
 
 `ifdef CHECK_SLICE_NOT_DISPLACED
-  slice_not_displaced : assert property (@(posedge clk_i)
+  slice_not_displaced :
+  assert property (@(posedge clk_i)
       !(rst_n && slice_q) || (chan_out_valid && !chan_sig && chan_out == slice_word_q));
 `endif
 

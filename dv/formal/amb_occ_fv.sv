@@ -105,13 +105,14 @@ module amb_occ_fv
   // ==========================================================================
 
 `ifdef CHECK_CAPTURE_AFTER_SETTLE
-  capture_after_settle : assert property (@(posedge clk_i)
+  capture_after_settle :
+  assert property (@(posedge clk_i)
       !(rst_n && capture_en != '0) || (!scan_en && low_q >= LOW_W'(settle_i)));
 `endif
 
 `ifdef CHECK_ABORT_QUIET
-  abort_quiet : assert property (@(posedge clk_i)
-      !(rst_n && aborted_q) || capture_en == '0);
+  abort_quiet :
+  assert property (@(posedge clk_i) !(rst_n && aborted_q) || capture_en == '0);
 `endif
 
 endmodule

@@ -102,31 +102,31 @@ module amb_seq_fv
   // Unit
   // ==========================================================================
 
-  logic                 pwr_req;
-  logic                 quiesce_req;
-  logic                 tile_reset_req;
-  logic                 isolate;
-  logic                 test_mode;
-  logic                 busy;
-  logic                 shadow_load;
-  load_ctl_t            load_ctl;
-  tick_t                tick;
-  logic                 abort;
-  logic                 scan_on;
-  logic                 loop_run;
-  logic                 occ_start;
-  logic                 start_accepted;
-  source_e              start_source;
-  logic                 refused;
-  logic                 refused_sm;
-  err_report_t          err_report;
-  result_post_t         result_post;
-  logic                 stall;
-  logic                 halted;
-  logic                 paused;
-  seq_state_e           state;
-  logic [PATTERN_W-1:0] pattern;
-  logic [  INDEX_W-1:0] interval;
+  logic                         pwr_req;
+  logic                         quiesce_req;
+  logic                         tile_reset_req;
+  logic                         isolate;
+  logic                         test_mode;
+  logic                         busy;
+  logic                         shadow_load;
+  load_ctl_t                    load_ctl;
+  tick_t                        tick;
+  logic                         abort;
+  logic                         scan_on;
+  logic                         loop_run;
+  logic                         occ_start;
+  logic                         start_accepted;
+  source_e                      start_source;
+  logic                         refused;
+  logic                         refused_sm;
+  err_report_t                  err_report;
+  result_post_t                 result_post;
+  logic                         stall;
+  logic                         halted;
+  logic                         paused;
+  seq_state_e                   state;
+  logic         [PATTERN_W-1:0] pattern;
+  logic         [  INDEX_W-1:0] interval;
 
   amb_seq #(
     .CHAINS     (CHAINS),
@@ -187,13 +187,13 @@ module amb_seq_fv
   // Four-phase partners: an acknowledge rises only while its request is high
   // and falls only while it is low. The tile answers a reset request within
   // ACK_BOUND cycles.
-  logic                pwr_req_q;
-  logic                quiesce_req_q;
-  logic                reset_req_q;
-  logic                pwr_grant_q;
-  logic                quiesce_ack_q;
-  logic                reset_ack_q;
-  logic [BOUND_W-1:0]  reset_wait_q;
+  logic               pwr_req_q;
+  logic               quiesce_req_q;
+  logic               reset_req_q;
+  logic               pwr_grant_q;
+  logic               quiesce_ack_q;
+  logic               reset_ack_q;
+  logic [BOUND_W-1:0] reset_wait_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -260,7 +260,8 @@ module amb_seq_fv
   end
 
 `ifdef CHECK_ABORT_TO_IDLE
-  abort_to_idle : assert property (@(posedge clk_i)
+  abort_to_idle :
+  assert property (@(posedge clk_i)
       !(rst_n && aborting_q && state != SEQ_IDLE) || 32'(abort_age_q) < ABORT_BOUND);
 
 `ifndef FORMAL_NO_STEPS
@@ -274,18 +275,21 @@ module amb_seq_fv
   assign isolated       = state inside {SEQ_PWR_WAIT, SEQ_QUIESCE, SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD,
                                         SEQ_CAPTURE, SEQ_BOUNDARY, SEQ_PAUSE, SEQ_DRAIN, SEQ_ABORT,
                                         SEQ_TEST_OFF};
-  assign reset_waiting  = state inside {SEQ_RESET_WAIT, SEQ_RESET_HALT};
+  assign reset_waiting = state inside {SEQ_RESET_WAIT, SEQ_RESET_HALT};
   assign reset_hs_state = u_seq.u_reset_hs.state_q;
 
-  abort_step_isolated : assert property (@(posedge clk_i)
+  abort_step_isolated :
+  assert property (@(posedge clk_i)
       !(rst_n && isolated) || (reset_hs_state == 2'd0 && !tile_reset_req && !reset_ack_q));
-  abort_step_reset_wait : assert property (@(posedge clk_i)
+  abort_step_reset_wait :
+  assert property (@(posedge clk_i)
       !(rst_n && reset_waiting) || (reset_hs_state == 2'd1 && tile_reset_req));
-  abort_step_ack_bound : assert property (@(posedge clk_i)
-      !rst_n || 32'(reset_wait_q) <= ACK_BOUND);
-  abort_step_left_session : assert property (@(posedge clk_i)
-      !(rst_n && aborting_q) || !session_live);
-  abort_step_age : assert property (@(posedge clk_i)
+  abort_step_ack_bound :
+  assert property (@(posedge clk_i) !rst_n || 32'(reset_wait_q) <= ACK_BOUND);
+  abort_step_left_session :
+  assert property (@(posedge clk_i) !(rst_n && aborting_q) || !session_live);
+  abort_step_age :
+  assert property (@(posedge clk_i)
       !(rst_n && aborting_q) ||
       ((state != SEQ_ABORT || abort_age_q == BOUND_W'(1)) &&
        (state != SEQ_TEST_OFF || abort_age_q == BOUND_W'(2)) &&
@@ -319,8 +323,8 @@ module amb_seq_fv
   end
 
 `ifdef CHECK_REQ_HELD_UNTIL_ACK
-  req_held_until_ack : assert property (@(posedge clk_i)
-      !rst_n || ((requests_q & ~requests & ~seen_q) == '0));
+  req_held_until_ack :
+  assert property (@(posedge clk_i) !rst_n || ((requests_q & ~requests & ~seen_q) == '0));
 `endif
 
 endmodule

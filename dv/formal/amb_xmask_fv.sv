@@ -9,15 +9,15 @@ module amb_xmask_fv
   parameter int unsigned MISR_W   = 16,
   parameter int unsigned CHANNELS = 2
 ) (
-  input logic                clk_i,
-  input cfg_t                cfg_i,
-  input load_ctl_t           load_ctl_i,
-  input tick_t               tick_i,
-  input logic [  CHAINS-1:0] chain_shift_en_i,
-  input logic [  CHAINS-1:0] scan_out_a_i,
-  input logic [  CHAINS-1:0] scan_out_b_i,
-  input logic [   BANKS-1:0] gnt_i,
-  input logic [STORE_DW-1:0] rdata_i
+  input logic                     clk_i,
+  input cfg_t                     cfg_i,
+  input load_ctl_t                load_ctl_i,
+  input tick_t                    tick_i,
+  input logic      [  CHAINS-1:0] chain_shift_en_i,
+  input logic      [  CHAINS-1:0] scan_out_a_i,
+  input logic      [  CHAINS-1:0] scan_out_b_i,
+  input logic      [   BANKS-1:0] gnt_i,
+  input logic      [STORE_DW-1:0] rdata_i
 );
 
   // ==========================================================================
@@ -36,10 +36,10 @@ module amb_xmask_fv
 
   // Both copies see one store, which returns data MEM_LATENCY cycles after a
   // grant. Every other input is free and shared.
-  bank_req_t                         mask_req_a;
-  bank_req_t                         mask_req_b;
-  bank_rsp_t                         mask_rsp;
-  logic [BANKS-1:0][MEM_LATENCY-1:0] read_q;
+  bank_req_t                              mask_req_a;
+  bank_req_t                              mask_req_b;
+  bank_rsp_t                              mask_rsp;
+  logic      [BANKS-1:0][MEM_LATENCY-1:0] read_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -136,7 +136,8 @@ module amb_xmask_fv
   // ==========================================================================
 
 `ifdef CHECK_DROPPED_CHAIN_UNSEEN
-  dropped_chain_unseen : assert property (@(posedge clk_i)
+  dropped_chain_unseen :
+  assert property (@(posedge clk_i)
       !rst_n || (comp_a == comp_b && comp_valid_a == comp_valid_b && comp_end_a == comp_end_b &&
                  chan_comp_a == chan_comp_b && chan_valid_a == chan_valid_b));
 `endif
