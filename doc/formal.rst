@@ -79,12 +79,11 @@ assertions left out, so that the property itself must fail.
 
 The properties are listed below with the concurrent assertion that carries
 the same check in simulation. Run times are wall-clock times of one
-``make formal`` with two jobs on a shared machine (load average about 35),
-and a proof by ``abc pdr`` can take several times longer from one run to the
-next (the masking proof took between 24 s and 301 s). The whole target took
-6 min 25 s. ``make formal-ci`` leaves out ``shift_within_chains_c13`` and the
-two ``word_order`` proofs and took 5 min 17 s in a run in which the masking
-proof alone took 301 s.
+``make formal`` with two jobs on a shared machine, which took 2 min 29 s.
+A proof by ``abc pdr`` can take several times longer from one run to the
+next when the machine is loaded (the signature ``word_order`` proof took
+between 81 s and 344 s). ``make formal-ci`` leaves out that proof alone and
+took 1 min 17 s.
 
 .. list-table::
    :header-rows: 1
@@ -102,28 +101,28 @@ proof alone took 301 s.
      - smtbmc yices
      - k-induction, k = 12
      - proved
-     - 4 s
+     - 3 s
    * - amb_hold
      - ``shift_within_chains_c13``
      - ``every_chain_shifted_within_chains_loads``
      - smtbmc yices
      - k-induction, k = 12
      - proved
-     - 139 s
+     - 76 s
    * - amb_hold
      - ``held_count``
      - ``held_count_equals_hold``
      - smtbmc yices
      - k-induction, k = 12
      - proved
-     - 7 s
+     - 3 s
    * - amb_hold
      - ``held_dropped``
      - ``held_chain_dropped``
      - smtbmc yices
      - k-induction, k = 12
      - proved
-     - 8 s
+     - 2 s
    * - amb_hold
      - ``zero_hold_any_stride``
      - ``held_count_equals_hold``
@@ -137,28 +136,28 @@ proof alone took 301 s.
      - abc pdr
      - inductive invariant
      - proved
-     - 9 s
+     - 4 s
    * - amb_occ
      - ``abort_quiet``
      - ``quiet_after_abort``
      - abc pdr
      - inductive invariant
      - proved
-     - 2 s
+     - 1 s
    * - amb_xmask
      - ``dropped_chain_unseen``
      - ``dropped_chains_never_sampled``
-     - abc pdr
-     - inductive invariant
+     - smtbmc yices
+     - k-induction, k = 4
      - proved
-     - 265 s
+     - 2 s
    * - amb_decomp
      - ``no_overflow``
      - ``buffer_no_overflow``, ``pins_ahead_in_range``
      - abc pdr
      - inductive invariant
      - proved
-     - 6 s
+     - 5 s
    * - amb_decomp
      - ``no_underflow``
      - ``buffer_no_underflow``
@@ -172,28 +171,28 @@ proof alone took 301 s.
      - abc pdr
      - inductive invariant
      - proved
-     - 39 s
+     - 41 s
    * - amb_misr
      - ``word_order``
      - ``take_writes_tail``, ``word_sent_from_head``
      - abc pdr
      - inductive invariant
      - proved
-     - 197 s
+     - 81 s
    * - amb_misr
      - ``no_extra_word``
      - ``no_word_from_empty_queue``
      - abc pdr
      - inductive invariant
      - proved
-     - 33 s
+     - 32 s
    * - amb_misr
      - ``no_lost_word``
      - ``queue_not_written_when_full``, ``interval_end_has_room``
      - abc pdr
      - inductive invariant
      - proved
-     - 8 s
+     - 3 s
    * - amb_misr
      - ``slice_not_displaced``
      - ``slice_and_word_apart``
@@ -235,7 +234,7 @@ proof alone took 301 s.
      - smtbmc yices
      - k-induction, k = 8
      - proved
-     - 3 s
+     - 1 s
 
 4 Environments and abstractions
 ===============================
@@ -293,7 +292,8 @@ cycle (no shift enable, or set in ``unload_mask_o``). The configuration, the
 load and tick controls and the store grants and data are free, and the store
 returns data ``MEM_LATENCY`` cycles after each grant. The proof asserts that
 the MISR and channel compactor outputs, their valid flags and the interval
-end flag are equal in both copies. The unobserved unload of load 0 is left
+end flag are equal in both copies. Its step assertion states that every flop
+of the two copies agrees. The unobserved unload of load 0 is left
 out, because the copies may differ only on chains with no enable or a mask
 bit, not on every chain of load 0.
 
@@ -383,7 +383,7 @@ it at the ports with its abort checker.
 Every proof was run against a copy of the RTL with one line changed, and
 each of them failed with a counterexample of its own property. The changes
 are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
-``make formal-mutants`` (1 min 9 s). ``zero_hold_any_stride`` has no row,
+``make formal-mutants`` (1 min 11 s). ``zero_hold_any_stride`` has no row,
 because it fails on the unchanged RTL.
 
 .. list-table::
@@ -443,7 +443,7 @@ because it fails on the unchanged RTL.
      - amb_xmask.sv
      - ``if (sample) slice_q <= scan_out_i & chain_shift_en_i & ~unload_q;``
      - ``if (sample) slice_q <= scan_out_i & chain_shift_en_i;``
-     - -
+     - 20
      - fails ``dropped_chain_unseen``
    * - amb_decomp
      - ``no_overflow``

@@ -3,9 +3,10 @@ dropped_chain_unseen
 
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 --pycode-begin--

@@ -135,6 +135,48 @@ module amb_xmask_fv
   // Properties
   // ==========================================================================
 
+`ifndef FORMAL_NO_STEPS
+  // Every flop of the two copies agrees, which makes the proof inductive
+  logic same_state;
+
+  assign same_state =
+      u_xmask_a.tick_q == u_xmask_b.tick_q &&
+      u_xmask_a.observe_q == u_xmask_b.observe_q &&
+      u_xmask_a.end_tick_q == u_xmask_b.end_tick_q &&
+      u_xmask_a.slice_q == u_xmask_b.slice_q &&
+      u_xmask_a.slice_valid_q == u_xmask_b.slice_valid_q &&
+      u_xmask_a.slice_end_q == u_xmask_b.slice_end_q &&
+      u_xmask_a.g_compactor[0].valid_q == u_xmask_b.g_compactor[0].valid_q &&
+      u_xmask_a.g_compactor[0].part_q == u_xmask_b.g_compactor[0].part_q &&
+      u_xmask_a.g_compactor[0].g_misr.end_q == u_xmask_b.g_compactor[0].g_misr.end_q &&
+      u_xmask_a.g_compactor[1].valid_q == u_xmask_b.g_compactor[1].valid_q &&
+      u_xmask_a.g_compactor[1].part_q == u_xmask_b.g_compactor[1].part_q &&
+      u_xmask_a.active_q == u_xmask_b.active_q &&
+      u_xmask_a.entries_q == u_xmask_b.entries_q &&
+      u_xmask_a.entry_base_q == u_xmask_b.entry_base_q &&
+      u_xmask_a.fetching_q == u_xmask_b.fetching_q &&
+      u_xmask_a.hdr_equal_q == u_xmask_b.hdr_equal_q &&
+      u_xmask_a.hdr_less_q == u_xmask_b.hdr_less_q &&
+      u_xmask_a.hdr_q == u_xmask_b.hdr_q &&
+      u_xmask_a.hdr_valid_q == u_xmask_b.hdr_valid_q &&
+      u_xmask_a.kind_q == u_xmask_b.kind_q &&
+      u_xmask_a.list_addr_q == u_xmask_b.list_addr_q &&
+      u_xmask_a.stage_full_q == u_xmask_b.stage_full_q &&
+      u_xmask_a.stage_q == u_xmask_b.stage_q &&
+      u_xmask_a.static_q == u_xmask_b.static_q &&
+      u_xmask_a.static_wait_q == u_xmask_b.static_wait_q &&
+      u_xmask_a.unload_q == u_xmask_b.unload_q &&
+      u_xmask_a.u_fetch.addr_q == u_xmask_b.u_fetch.addr_q &&
+      u_xmask_a.u_fetch.discard_q == u_xmask_b.u_fetch.discard_q &&
+      u_xmask_a.u_fetch.inflight_q == u_xmask_b.u_fetch.inflight_q &&
+      u_xmask_a.u_fetch.keep_q == u_xmask_b.u_fetch.keep_q &&
+      u_xmask_a.u_fetch.left_q == u_xmask_b.u_fetch.left_q &&
+      u_xmask_a.u_fetch.offset_q == u_xmask_b.u_fetch.offset_q &&
+      u_xmask_a.u_fetch.tag_q == u_xmask_b.u_fetch.tag_q;
+
+  step_same_state : assert property (@(posedge clk_i) !rst_n || same_state);
+`endif
+
 `ifdef CHECK_DROPPED_CHAIN_UNSEEN
   dropped_chain_unseen :
   assert property (@(posedge clk_i)

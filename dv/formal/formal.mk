@@ -27,8 +27,8 @@ FORMAL_PROOFS := \
   amb_seq:req_held_until_ack \
   amb_seq:abort_to_idle
 
-# The slowest proofs (one to six minutes each) run in formal only
-FORMAL_CI_PROOFS ?= $(filter-out amb_hold:shift_within_chains_c13 amb_decomp:word_order amb_misr:word_order,$(FORMAL_PROOFS))
+# The signature word-order proof takes two to six minutes and runs in formal only
+FORMAL_CI_PROOFS ?= $(filter-out amb_misr:word_order,$(FORMAL_PROOFS))
 
 .PHONY: formal formal-ci formal-mutants
 
