@@ -114,6 +114,7 @@ poly-table:
 -include dv/fault/fault.mk
 -include dv/fault/diag.mk
 -include syn/syn.mk
+-include dv/formal/formal.mk
 
 # Coverage sample and diagnosis sample side by side, once the fault flow's
 # shared inputs are built
