@@ -411,7 +411,7 @@ and 0 disables it. The action for each event is listed below.
      - requests left to complete in the background, no tile reset, idle, incomplete
    * - abort or watchdog after ``isolate_o``
      - ``scan_en_o``, ``chain_shift_en_o`` and ``capture_en_o`` low from the second cycle after the request, also inside a double pulse, then steps 6 and 7, incomplete
-   * - abort during steps 6 and 7
+   * - abort or watchdog during steps 6 and 7
      - ignored, the sequence completes
    * - abort while idle or in the cycle the result is posted
      - ignored

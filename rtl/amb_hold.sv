@@ -66,16 +66,20 @@ module amb_hold
   // The CSR always holds one cyclic block of HOLD ones, so a rotation only moves
   // the block start. The next load's block is worked out in two register steps
   // after every swap, well inside the shortest load. One subtraction reduces the
-  // sum because the start check keeps the stride below CHAINS.
+  // sum because the start check keeps the stride below CHAINS when HOLD is above
+  // zero. Any stride passes the check when HOLD is zero, so the empty block then
+  // stays at chain 0 instead of drifting out of range.
   logic       [ POS_W-1:0] start_sum;
+  logic       [ POS_W-1:0] wrapped_start;
   logic       [ POS_W-1:0] end_sum;
 
-  assign start_sum    = start_q + POS_W'(cfg_i.stride);
-  assign next_start_d = (start_sum >= CHAIN_COUNT) ? start_sum - CHAIN_COUNT : start_sum;
+  assign start_sum     = start_q + POS_W'(cfg_i.stride);
+  assign wrapped_start = (start_sum >= CHAIN_COUNT) ? start_sum - CHAIN_COUNT : start_sum;
+  assign next_start_d  = (cfg_i.hold == '0) ? '0 : wrapped_start;
 
-  assign end_sum      = next_start_q + POS_W'(cfg_i.hold);
-  assign next_wrap_d  = end_sum > CHAIN_COUNT;
-  assign next_end_d   = next_wrap_d ? end_sum - CHAIN_COUNT : end_sum;
+  assign end_sum       = next_start_q + POS_W'(cfg_i.hold);
+  assign next_wrap_d   = end_sum > CHAIN_COUNT;
+  assign next_end_d    = next_wrap_d ? end_sum - CHAIN_COUNT : end_sum;
 
   // ==========================================================================
   // Block decode

@@ -390,9 +390,11 @@ module amb_seq
   // Session control
   // ==========================================================================
 
+  // The drain belongs to the closing steps, in which an abort or the watchdog
+  // is ignored, so a session whose last load has ended always posts its verdict
   assign pre_iso = state_q inside {SEQ_CHECK, SEQ_HS_WAIT, SEQ_PWR_WAIT, SEQ_QUIESCE};
   assign post_iso = state_q inside {SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD, SEQ_CAPTURE, SEQ_BOUNDARY,
-                                    SEQ_PAUSE, SEQ_DRAIN};
+                                    SEQ_PAUSE};
   assign live = pre_iso || post_iso;
 
   assign accept = cmd_i.start && (state_q == SEQ_IDLE);

@@ -181,7 +181,9 @@ module amb_hold_fv
     if (!rst_n || session_start_i) begin
       start_q <= '0;
     end else if (load_start_i && pattern_q == 2'd2) begin
-      start_q <= POS_W'((start_sum >= (POS_W + 1)'(CHAINS)) ? start_sum - (POS_W + 1)'(CHAINS) : start_sum);
+      // An empty block has no position, and the unit keeps it at chain 0
+      start_q <= (hold_i == '0) ? '0 :
+                 POS_W'((start_sum >= (POS_W + 1)'(CHAINS)) ? start_sum - (POS_W + 1)'(CHAINS) : start_sum);
     end
   end
 
@@ -293,7 +295,8 @@ module amb_hold_fv
   assign csr_settled = live_q && !load_ctl.load_start && !load_ctl.session_start;
   assign rtl_start   = WIDE_W'(u_hold.start_q);
   assign next_sum    = rtl_start + WIDE_W'(stride_i);
-  assign next_start  = (next_sum >= WIDE_W'(CHAINS)) ? next_sum - WIDE_W'(CHAINS) : next_sum;
+  assign next_start  = (hold_i == '0) ? '0 :
+                       (next_sum >= WIDE_W'(CHAINS)) ? next_sum - WIDE_W'(CHAINS) : next_sum;
   assign end_sum     = WIDE_W'(u_hold.next_start_q) + WIDE_W'(hold_i);
 
   always_comb begin
