@@ -2,8 +2,9 @@
 # model.mk : reference model build, self-test and galois checks
 # ============================================================================
 
-MODEL_DIR    := dv/model
-MODEL_BUILD  := build/model
+MODEL_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+MODEL_DIR    := $(MODEL_ROOT)/dv/model
+MODEL_BUILD  := $(or $(BUILD_DIR),$(MODEL_ROOT)/build)/model
 MODEL_CC     ?= gcc
 MODEL_CFLAGS := -O2 -std=gnu11 -Wall -Wextra -I$(MODEL_DIR) -I$(MODEL_BUILD)
 
@@ -25,7 +26,7 @@ SVDPI_DIR    := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/v
 # ----------------------------------------------------------------------------
 
 # The model reads the same default polynomials as the RTL.
-$(MODEL_POLY_H): rtl/amb_poly_table.svh
+$(MODEL_POLY_H): $(MODEL_ROOT)/rtl/amb_poly_table.svh
 	@mkdir -p $(MODEL_BUILD)
 	sed -n 's/^ *\([0-9][0-9]*\): return 128.h\([0-9a-fA-F]*\);.*/  {\1, "\2"},/p' $< > $@
 	@test -s $@ || { echo "no polynomial rows in $<"; rm -f $@; exit 1; }
@@ -35,9 +36,11 @@ $(MODEL_POLY_H): rtl/amb_poly_table.svh
 # ----------------------------------------------------------------------------
 
 $(MODEL_TEST): $(MODEL_SRCS) $(MODEL_DIR)/test_model.c $(MODEL_DIR)/amb_model.h $(MODEL_POLY_H)
+	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/test_model.c
 
 $(MODEL_LIB): $(MODEL_SRCS) $(MODEL_DIR)/amb_model.h $(MODEL_POLY_H)
+	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -fPIC -shared -o $@ $(MODEL_SRCS)
 
 # Verilator compiles the model and its DPI wrappers as C++
@@ -50,7 +53,7 @@ model-selftest: $(MODEL_TEST) $(MODEL_DPI_O)
 	$(MODEL_TEST)
 
 galois: $(MODEL_LIB)
-	python3 dv/scripts/check_galois.py --lib $(MODEL_LIB) --table rtl/amb_poly_table.svh
+	python3 $(MODEL_ROOT)/dv/scripts/check_galois.py --lib $(MODEL_LIB) --table $(MODEL_ROOT)/rtl/amb_poly_table.svh
 
 # ----------------------------------------------------------------------------
 # Phase-shifter separation of the tested builds
@@ -64,8 +67,8 @@ PS_DEFAULTS := PRPG_W=64 CHAINS=256
 PS_EXTRA    := PRPG_W=128 CHAINS=8
 
 ps-separation: $(MODEL_TEST)
-	@builds=$$( { grep -v '^#' syn/builds.txt | cut -d' ' -f2- ; \
-	              sed -n 's/^TB_PARAMS_[a-z]* *:=//p' dv/tb/tb.mk ; \
+	@builds=$$( { grep -v '^#' $(MODEL_ROOT)/syn/builds.txt | cut -d' ' -f2- ; \
+	              sed -n 's/^TB_PARAMS_[a-z]* *:=//p' $(MODEL_ROOT)/dv/tb/tb.mk ; \
 	              echo "$(PS_EXTRA)" ; } | \
 	            awk '{ line = "$(PS_DEFAULTS) " $$0; n = split(line, field, " "); \
 	                   for (i = 1; i <= n; i++) { split(field[i], kv, "="); value[kv[1]] = kv[2] } \
