@@ -183,6 +183,22 @@ int amb_injector_cell(int prpg_w, int chains, int channels, int channel) {
   return visible - 1 - (int)(((int64_t)rev * visible) >> b);
 }
 
+int amb_topup_vector(int prpg_w, int chains, int chain, uint32_t *vector) {
+  int span, upper, stride;
+  if (amb_topup_params(prpg_w, chains, &span, &upper, NULL, &stride) != 0) return -1;
+  if (chain < 0 || chain >= chains) return -1;
+  uint32_t part[AMB_WIDE_WORDS];
+  int      outputs[3] = {2 * chain, 2 * chain + 1, 2 * ((chain + 1) % chains) + 1};
+  vclear(vector, prpg_w);
+  for (int o = 0; o < 3; o++) {
+    amb_ps_vector(prpg_w, chains, outputs[o], part);
+    for (int w = 0; w < words_of(prpg_w); w++) vector[w] ^= part[w];
+  }
+  vflip(vector, span + 1 + chain % upper);
+  vflip(vector, span + 1 + (chain + stride) % upper);
+  return 0;
+}
+
 // Offsets o1 < ... < o(k) of colex rank `rank`, rank = sum C(o_i - 1, i).
 static void colex_unrank(uint64_t rank, int k, int *offsets) {
   for (int i = k; i >= 1; i--) {
@@ -267,6 +283,20 @@ static func_t func_of(const uint32_t *v) {
   f.lo = (uint64_t)v[0] | ((uint64_t)v[1] << 32);
   f.hi = (uint64_t)v[2] | ((uint64_t)v[3] << 32);
   return f;
+}
+
+static inline int func_parity(func_t a, func_t b) {
+  return __builtin_parityll((a.lo & b.lo) ^ (a.hi & b.hi));
+}
+
+static inline func_t func_xor(func_t a, func_t b) {
+  func_t r = {a.lo ^ b.lo, a.hi ^ b.hi};
+  return r;
+}
+
+static inline func_t func_cell(int i) {
+  func_t r = {i < 64 ? 1ull << i : 0, i >= 64 ? 1ull << (i - 64) : 0};
+  return r;
 }
 
 int amb_ps_min_separation(int prpg_w, int chains, const uint32_t *poly,
@@ -491,6 +521,8 @@ typedef struct {
   int      taps[2 * AMB_MAX_CHAINS][7];
   int      topup_span, topup_upper, topup_visible, topup_stride;
   int      inject_cell[AMB_MAX_CHANNELS];
+  func_t   inject_vec[AMB_MAX_CHANNELS];
+  func_t   topup_vec[AMB_MAX_CHAINS];
   column_t misr_col[AMB_MAX_CHAINS];
   uint32_t chan_col[AMB_MAX_CHAINS];
   uint32_t misr_poly[AMB_WIDE_WORDS];
@@ -550,9 +582,16 @@ typedef struct {
   care_t *cube;
   int     cube_count, cube_size;
   uint32_t *cube_words;
+  struct space *kept;
+  int           kept_size;
 } model_t;
 
 static model_t *models[AMB_MAX_MODELS];
+
+// Top-up warm-up ticks for C active channels
+static int topup_warmup(const model_t *m, int channels) {
+  return (m->topup_visible + channels - 1) / channels;
+}
 
 static model_t *get(int handle) {
   if (handle < 0 || handle >= AMB_MAX_MODELS) return NULL;
@@ -640,8 +679,15 @@ int amb_model_new(int chains, int max_len, int prpg_w, int misr_w, int groups,
     ok = amb_ps_taps(prpg_w, chains, j, m->taps[j]) == m->ps_taps;
   ok = ok && amb_topup_params(prpg_w, chains, &m->topup_span, &m->topup_upper,
                               &m->topup_visible, &m->topup_stride) == 0;
-  for (int ch = 0; ch < AMB_MAX_CHANNELS; ch++)
+  for (int ch = 0; ch < AMB_MAX_CHANNELS; ch++) {
     m->inject_cell[ch] = ch < channels ? amb_injector_cell(prpg_w, chains, channels, ch) : -1;
+    if (m->inject_cell[ch] >= 0) m->inject_vec[ch] = func_cell(m->inject_cell[ch]);
+  }
+  for (int c = 0; ok && c < chains; c++) {
+    uint32_t vector[AMB_WIDE_WORDS] = {0};
+    ok = amb_topup_vector(prpg_w, chains, c, vector) == 0;
+    m->topup_vec[c] = func_of(vector);
+  }
   ok = ok && column_table(misr_w, chains, m->misr_col) == 0;
   column_t *chan = (column_t *)calloc((size_t)chains, sizeof(column_t));
   ok = ok && chan && column_table(channels, chains, chan) == 0;
@@ -654,7 +700,7 @@ int amb_model_new(int chains, int max_len, int prpg_w, int misr_w, int groups,
   m->queue      = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)m->queue_size);
   m->cube_size  = 256;
   m->cube       = (care_t *)malloc(sizeof(care_t) * (size_t)m->cube_size);
-  m->cube_words = (uint32_t *)calloc((size_t)(AMB_MAX_LEN + AMB_MAX_PRPG_W), sizeof(uint32_t));
+  m->cube_words = (uint32_t *)calloc((size_t)AMB_MAX_WORDS, sizeof(uint32_t));
   if (!ok || !m->queue || !m->cube || !m->cube_words) {
     free(m->queue);
     free(m->cube);
@@ -683,6 +729,7 @@ void amb_model_free(int handle) {
   free(m->queue);
   free(m->cube);
   free(m->cube_words);
+  free(m->kept);
   free(m);
   models[handle] = NULL;
 }
@@ -889,9 +936,14 @@ int amb_model_inject_cell(int handle, int channel) {
 }
 
 static void injection(const model_t *m, uint32_t word, uint32_t *inject) {
-  vclear(inject, m->prpg_w);
+  func_t sum = {0, 0};
   for (int ch = 0; ch < m->active_channels; ch++)
-    if ((word >> ch) & 1u) vflip(inject, m->inject_cell[ch]);
+    if ((word >> ch) & 1u) sum = func_xor(sum, m->inject_vec[ch]);
+  vclear(inject, AMB_MAX_PRPG_W);
+  inject[0] = (uint32_t)sum.lo;
+  inject[1] = (uint32_t)(sum.lo >> 32);
+  inject[2] = (uint32_t)sum.hi;
+  inject[3] = (uint32_t)(sum.hi >> 32);
 }
 
 // ----------------------------------------------------------------------------
@@ -919,7 +971,7 @@ int amb_model_session_start(int handle) {
   m->hold            = m->topup ? 0 : (int)field(m->reg[R_HOLD], 10, 0);
   m->stride          = (int)field(m->reg[R_HOLD], 26, 16);
   m->active_channels = (int)field(m->reg[R_TOPUP], 4, 0);
-  m->warmup          = m->topup ? (m->topup_visible + m->active_channels - 1) / m->active_channels : 0;
+  m->warmup          = m->topup ? topup_warmup(m, m->active_channels) : 0;
   for (int w = 0; w < AMB_WIDE_WORDS; w++) m->poly[w] = m->reg[R_POLY0 + w];
 
   for (int c = 0; c < m->chains; c++) {
@@ -990,6 +1042,7 @@ static void begin_load(model_t *m) {
   m->seed_loaded = -1;
   if (m->topup) {
     vclear(m->ring, m->prpg_w);
+    memset(m->si, 0, sizeof(m->si));
   } else if (p == 0) {
     load_seed(m, 0);
     m->seed_loaded = 0;
@@ -1026,20 +1079,6 @@ static int ps_output(const model_t *m, int j) {
   return value;
 }
 
-// Top-up data bit of a chain: data, two control outputs and two upper cells.
-static void topup_cells(const model_t *m, int chain, int *first, int *second) {
-  *first  = m->topup_span + 1 + chain % m->topup_upper;
-  *second = m->topup_span + 1 + (chain + m->topup_stride) % m->topup_upper;
-}
-
-static int topup_data(const model_t *m, int chain) {
-  int first, second;
-  topup_cells(m, chain, &first, &second);
-  return ps_output(m, 2 * chain) ^ ps_output(m, 2 * chain + 1) ^
-         ps_output(m, 2 * ((chain + 1) % m->chains) + 1) ^ vget(m->ring, first) ^
-         vget(m->ring, second);
-}
-
 int amb_model_next_tick(int handle, uint32_t *scan_in, uint32_t *shift_en,
                         int *info) {
   model_t *m = get(handle);
@@ -1069,15 +1108,22 @@ int amb_model_next_tick(int handle, uint32_t *scan_in, uint32_t *shift_en,
   int last  = m->pass == m->passes - 1 && m->tick == m->length - 1;
 
   // shaper
+  func_t  ring = func_of(m->ring);
   uint8_t ctrl[AMB_MAX_CHAINS];
-  for (int c = 0; c < m->chains; c++) ctrl[c] = (uint8_t)ps_output(m, 2 * c + 1);
+  for (int c = 0; c < m->chains && !m->topup; c++) ctrl[c] = (uint8_t)ps_output(m, 2 * c + 1);
   for (int c = 0; c < m->chains; c++) {
     int gate = m->topup || m->plain || m->force || m->k_of[c] == 0;
     if (!gate) {
       gate = 1;
       for (int i = 0; i < m->k_of[c]; i++) gate &= ctrl[(c + i) % m->chains];
     }
-    if (gate) m->si[c] = (uint8_t)(m->topup ? topup_data(m, c) : ps_output(m, 2 * c));
+    if (!gate) continue;
+    if (!m->topup)
+      m->si[c] = (uint8_t)ps_output(m, 2 * c);
+    else if (c & 1)
+      m->si[c] ^= (uint8_t)func_parity(ring, m->topup_vec[c]);
+    else
+      m->si[c] = (uint8_t)func_parity(ring, m->topup_vec[c]);
   }
   m->force = 0;
 
@@ -1274,14 +1320,14 @@ int amb_model_words_per_load(int handle) {
   int length   = (int)field(m->reg[R_LENGTH], 12, 0);
   int channels = (int)field(m->reg[R_TOPUP], 4, 0);
   if (channels < 1) return -1;
-  return (m->topup_visible + channels - 1) / channels + length;
+  return topup_warmup(m, channels) + length;
 }
 
 int amb_model_warmup(int handle) {
   model_t *m = get(handle);
   if (!m) return -1;
   int channels = (int)field(m->reg[R_TOPUP], 4, 0);
-  return channels < 1 ? -1 : (m->topup_visible + channels - 1) / channels;
+  return channels < 1 ? -1 : topup_warmup(m, channels);
 }
 
 void amb_model_cube_clear(int handle) {
@@ -1312,119 +1358,207 @@ static int care_order(const void *a, const void *b) {
   return (x->tick != y->tick) ? x->tick - y->tick : x->chain - y->chain;
 }
 
-// Solver work space: every ring cell as a linear combination of the injected
-// bits (variable v = word * C + channel, plus a value bit), and the pivot
-// rows of the equations reduced so far.
+// The solver follows the set of states that agree with the care bits seen
+// so far, an affine space p + span(basis), so its cost grows with L and not
+// with L squared. A state holds the accumulator (cells 0 to 127, the value
+// the scan-in registers integrate) below the ring (cells 128 to 255). Every
+// basis vector has its own highest cell, its top. Ranking the ring above the
+// accumulator keeps the tops distinct through both the integration and the
+// ring step, so reduction stays a walk from the top down. The space after
+// each word's equations is kept for the backward pass that picks the words.
+#define STATE_CELLS 256
+#define RING_BASE   128
+
 typedef struct {
-  int        width, channels, words, variables, row_words, rhs_bit;
-  size_t     row_bytes;
-  uint64_t  *cells, *spare, *eq, *rows;
-  uint64_t **cell;
-  int       *pivot;
-  int        nrows;
-} solver_t;
+  uint64_t w[4];
+} state_t;
 
-static void solver_free(solver_t *s) {
-  free(s->cells);
-  free(s->spare);
-  free(s->eq);
-  free(s->rows);
-  free(s->cell);
-  free(s->pivot);
+typedef struct space {
+  state_t  point;
+  uint64_t present[4];
+  state_t  slot[STATE_CELLS];
+} space_t;
+
+static inline int state_top(const state_t *a) {
+  for (int w = 3; w >= 0; w--)
+    if (a->w[w]) return 64 * w + 63 - __builtin_clzll(a->w[w]);
+  return -1;
 }
 
-static int solver_alloc(solver_t *s, int width, int channels, int words,
-                        int equations) {
-  memset(s, 0, sizeof(*s));
-  s->width     = width;
-  s->channels  = channels;
-  s->words     = words;
-  s->variables = words * channels;
-  s->rhs_bit   = s->variables;
-  s->row_words = (s->variables + 1 + 63) / 64;
-  s->row_bytes = sizeof(uint64_t) * (size_t)s->row_words;
+static inline int state_bit(const state_t *a, int i) { return (int)((a->w[i >> 6] >> (i & 63)) & 1u); }
 
-  int limit = equations < s->variables ? equations : s->variables;
-  s->cells  = (uint64_t *)calloc((size_t)width * (size_t)s->row_words, sizeof(uint64_t));
-  s->spare  = (uint64_t *)calloc((size_t)s->row_words, sizeof(uint64_t));
-  s->eq     = (uint64_t *)calloc((size_t)s->row_words, sizeof(uint64_t));
-  s->rows   = (uint64_t *)malloc(s->row_bytes * (size_t)(limit > 0 ? limit : 1));
-  s->cell   = (uint64_t **)malloc(sizeof(uint64_t *) * (size_t)width);
-  s->pivot  = (int *)malloc(sizeof(int) * (size_t)s->variables);
-  if (!s->cells || !s->spare || !s->eq || !s->rows || !s->cell || !s->pivot) {
-    solver_free(s);
-    return -1;
+static inline void state_xor(state_t *a, const state_t *b) {
+  for (int w = 0; w < 4; w++) a->w[w] ^= b->w[w];
+}
+
+static inline int state_zero(const state_t *a) { return (a->w[0] | a->w[1] | a->w[2] | a->w[3]) == 0; }
+
+static inline int state_parity(const state_t *a, const state_t *h) {
+  return __builtin_parityll((a->w[0] & h->w[0]) ^ (a->w[1] & h->w[1]) ^ (a->w[2] & h->w[2]) ^
+                            (a->w[3] & h->w[3]));
+}
+
+static state_t state_of_ring(func_t ring) {
+  state_t s = {{0, 0, ring.lo, ring.hi}};
+  return s;
+}
+
+static state_t state_of_sum(func_t sum) {
+  state_t s = {{sum.lo, sum.hi, 0, 0}};
+  return s;
+}
+
+// One ring step and its inverse. The accumulator is left alone.
+static void state_forward(state_t *s, func_t poly) {
+  int feedback = (int)(s->w[2] & 1u);
+  s->w[2]      = (s->w[2] >> 1) | (s->w[3] << 63);
+  s->w[3] >>= 1;
+  if (feedback) {
+    s->w[2] ^= poly.lo;
+    s->w[3] ^= poly.hi;
   }
-  for (int i = 0; i < width; i++) s->cell[i] = s->cells + (size_t)i * s->row_words;
-  for (int v = 0; v < s->variables; v++) s->pivot[v] = -1;
-  return 0;
 }
 
-static uint64_t variable_bits(const solver_t *s, int w) {
-  uint64_t bits = s->eq[w];
-  if (w == s->rhs_bit / 64) bits &= (1ull << (s->rhs_bit % 64)) - 1ull;
-  return bits;
+static void state_backward(state_t *s, func_t poly, int width) {
+  int feedback = state_bit(s, RING_BASE + width - 1);
+  if (feedback) {
+    s->w[2] ^= poly.lo;
+    s->w[3] ^= poly.hi;
+  }
+  s->w[3] = (s->w[3] << 1) | (s->w[2] >> 63);
+  s->w[2] = (s->w[2] << 1) | (uint64_t)feedback;
 }
 
-// Reduces s->eq, lowest variable first. Returns 1 when it adds a pivot, 0
-// when it is implied, -1 when it contradicts the earlier equations.
-static int solver_add(solver_t *s) {
-  for (int w = 0; w < s->row_words; w++) {
-    uint64_t bits = variable_bits(s, w);
-    while (bits) {
-      int v = 64 * w + __builtin_ctzll(bits);
-      if (s->pivot[v] < 0) {
-        memcpy(s->rows + (size_t)s->nrows * s->row_words, s->eq, s->row_bytes);
-        s->pivot[v] = s->nrows++;
-        return 1;
+// The scan-in registers add the ring to the accumulator
+static void state_integrate(state_t *s) {
+  s->w[0] ^= s->w[2];
+  s->w[1] ^= s->w[3];
+}
+
+static void state_unintegrate(state_t *s) { state_integrate(s); }
+
+static void space_reduce(const space_t *space, state_t *v) {
+  for (int w = 3; w >= 0; w--)
+    for (uint64_t bits; (bits = v->w[w] & space->present[w]) != 0;)
+      state_xor(v, &space->slot[64 * w + 63 - __builtin_clzll(bits)]);
+}
+
+static void space_insert(space_t *space, const state_t *v) {
+  int top                    = state_top(v);
+  space->slot[top]           = *v;
+  space->present[top >> 6] |= 1ull << (top & 63);
+}
+
+// Restricts the space to states with parity(h & state) = value. Returns 0
+// when no state is left.
+static int space_restrict(space_t *space, const state_t *h, int value) {
+  int pivot = -1;
+  for (int w = 0; w < 4; w++)
+    for (uint64_t bits = space->present[w]; bits; bits &= bits - 1) {
+      int i = 64 * w + __builtin_ctzll(bits);
+      if (!state_parity(&space->slot[i], h)) continue;
+      if (pivot < 0)
+        pivot = i;
+      else
+        state_xor(&space->slot[i], &space->slot[pivot]);
+    }
+  if (pivot < 0) return state_parity(&space->point, h) == value;
+
+  // the pivot has the lowest top, so the others keep theirs
+  if (state_parity(&space->point, h) != value) state_xor(&space->point, &space->slot[pivot]);
+  space->present[pivot >> 6] &= ~(1ull << (pivot & 63));
+  return 1;
+}
+
+static void space_integrate(space_t *space) {
+  for (int w = 2; w < 4; w++)
+    for (uint64_t bits = space->present[w]; bits; bits &= bits - 1)
+      state_integrate(&space->slot[64 * w + __builtin_ctzll(bits)]);
+  state_integrate(&space->point);
+}
+
+// Advances the ring of every state by one tick and adds the injected
+// directions. Before the step only the vector with the lowest top keeps ring
+// cell 0, and it then takes ring cell W-1 as its top. Every other ring top
+// moves down by one.
+static void space_advance(space_t *space, func_t poly, int width, const state_t *inject,
+                          int channels) {
+  int low = -1;
+  for (int w = 2; w < 4; w++)
+    for (uint64_t bits = space->present[w]; bits; bits &= bits - 1) {
+      int i = 64 * w + __builtin_ctzll(bits);
+      if (!(space->slot[i].w[2] & 1u)) continue;
+      if (low < 0)
+        low = i;
+      else
+        state_xor(&space->slot[i], &space->slot[low]);
+    }
+
+  state_t wrapped = {{0, 0, 0, 0}};
+  if (low >= 0) {
+    wrapped = space->slot[low];
+    state_forward(&wrapped, poly);
+    space->present[low >> 6] &= ~(1ull << (low & 63));
+  }
+  uint64_t ring[2] = {space->present[2], space->present[3]};
+  space->present[2] = (ring[0] >> 1) | (ring[1] << 63);
+  space->present[3] = ring[1] >> 1;
+  for (int i = RING_BASE + 1; i < RING_BASE + width; i++)
+    if ((ring[(i - RING_BASE) >> 6] >> ((i - RING_BASE) & 63)) & 1u) {
+      space->slot[i - 1] = space->slot[i];
+      state_forward(&space->slot[i - 1], poly);
+    }
+  if (low >= 0) space_insert(space, &wrapped);
+  state_forward(&space->point, poly);
+
+  for (int ch = 0; ch < channels; ch++) {
+    state_t v = inject[ch];
+    space_reduce(space, &v);
+    if (!state_zero(&v)) space_insert(space, &v);
+  }
+}
+
+// One step back: picks the word u with A*x + B*u = next for some x in the
+// kept space, and returns x in *next.
+static void space_step_back(const space_t *space, state_t *next, func_t poly, int width,
+                            const state_t *inject, int channels, uint32_t *word) {
+  state_t target = *next;
+  state_backward(&target, poly, width);
+  state_xor(&target, &space->point);
+  space_reduce(space, &target);
+
+  // elimination over the channels' reduced directions, tagged by channel
+  state_t  column[AMB_MAX_CHANNELS];
+  uint32_t tag[AMB_MAX_CHANNELS];
+  int      rows = 0;
+  for (int ch = 0; ch < channels; ch++) {
+    state_t v = inject[ch];
+    state_backward(&v, poly, width);
+    space_reduce(space, &v);
+    uint32_t t = 1u << ch;
+    for (int r = 0; r < rows; r++)
+      if (state_bit(&v, state_top(&column[r]))) {
+        state_xor(&v, &column[r]);
+        t ^= tag[r];
       }
-      const uint64_t *row = s->rows + (size_t)s->pivot[v] * s->row_words;
-      for (int x = w; x < s->row_words; x++) s->eq[x] ^= row[x];
-      bits = variable_bits(s, w);
-    }
+    if (state_zero(&v)) continue;
+    int top = state_top(&v);
+    for (int r = 0; r < rows; r++)
+      if (state_bit(&column[r], top)) {
+        state_xor(&column[r], &v);
+        tag[r] ^= t;
+      }
+    column[rows] = v;
+    tag[rows++]  = t;
   }
-  return ((s->eq[s->rhs_bit / 64] >> (s->rhs_bit % 64)) & 1u) ? -1 : 0;
-}
+  uint32_t used = 0;
+  for (int r = 0; r < rows; r++)
+    if (state_bit(&target, state_top(&column[r]))) used ^= tag[r];
 
-static void solver_advance(solver_t *s, const uint32_t *poly, const int *inject_cell,
-                           int word) {
-  int       width    = s->width;
-  uint64_t *feedback = s->cell[0];
-
-  memcpy(s->spare, feedback, s->row_bytes);
-  for (int i = 0; i + 1 < width; i++) s->cell[i] = s->cell[i + 1];
-  s->cell[width - 1] = feedback;
-  if (!vget(poly, width - 1)) memset(feedback, 0, s->row_bytes);
-  for (int i = 0; i + 1 < width; i++)
-    if (vget(poly, i))
-      for (int w = 0; w < s->row_words; w++) s->cell[i][w] ^= s->spare[w];
-  for (int ch = 0; ch < s->channels; ch++) {
-    int v = word * s->channels + ch;
-    s->cell[inject_cell[ch]][v / 64] ^= 1ull << (v % 64);
-  }
-}
-
-// Back substitution with the free variables at 0.
-static int solver_words(solver_t *s, uint32_t *out) {
-  uint64_t *value = (uint64_t *)calloc((size_t)s->row_words, sizeof(uint64_t));
-  if (!value) return -1;
-  for (int v = s->variables - 1; v >= 0; v--) {
-    if (s->pivot[v] < 0) continue;
-    const uint64_t *row = s->rows + (size_t)s->pivot[v] * s->row_words;
-    int             bit = (int)((row[s->rhs_bit / 64] >> (s->rhs_bit % 64)) & 1u);
-    for (int w = v / 64; w < s->row_words; w++) bit ^= __builtin_parityll(row[w] & value[w]);
-    if (bit) value[v / 64] |= 1ull << (v % 64);
-  }
-  for (int word = 0; word < s->words; word++) {
-    uint32_t bits = 0;
-    for (int ch = 0; ch < s->channels; ch++) {
-      int v = word * s->channels + ch;
-      if ((value[v / 64] >> (v % 64)) & 1u) bits |= 1u << ch;
-    }
-    out[word] = bits;
-  }
-  free(value);
-  return 0;
+  for (int ch = 0; ch < channels; ch++)
+    if ((used >> ch) & 1u) state_xor(next, &inject[ch]);
+  state_backward(next, poly, width);
+  *word = used;
 }
 
 int amb_model_cube_solve(int handle) {
@@ -1433,55 +1567,65 @@ int amb_model_cube_solve(int handle) {
 
   int length   = (int)field(m->reg[R_LENGTH], 12, 0);
   int channels = (int)field(m->reg[R_TOPUP], 4, 0);
-  int width    = m->prpg_w;
   int limit    = m->channels < m->prpg_w - 16 ? m->channels : m->prpg_w - 16;
   if (channels < 1 || channels > limit || length < 1 || length > AMB_MAX_LEN) return -1;
   for (int i = 0; i < m->cube_count; i++)
     if (m->cube[i].tick >= length) return -1;
 
-  uint32_t poly[AMB_WIDE_WORDS];
-  for (int w = 0; w < AMB_WIDE_WORDS; w++) poly[w] = m->reg[R_POLY0 + w];
+  uint32_t mask[AMB_WIDE_WORDS] = {0};
+  for (int w = 0; w < words_of(m->prpg_w); w++) mask[w] = m->reg[R_POLY0 + w];
+  vtrim(mask, m->prpg_w);
+  func_t poly = func_of(mask);
 
-  int      warmup = (m->topup_visible + channels - 1) / channels;
-  solver_t s;
-  if (solver_alloc(&s, width, channels, warmup + length, m->cube_count) != 0) return -1;
+  state_t inject[AMB_MAX_CHANNELS];
+  for (int ch = 0; ch < channels; ch++) inject[ch] = state_of_ring(m->inject_vec[ch]);
+
+  int      warmup = topup_warmup(m, channels);
+  int      words  = warmup + length;
+  if (m->kept_size < words) {
+    free(m->kept);
+    m->kept      = (space_t *)malloc(sizeof(space_t) * (size_t)words);
+    m->kept_size = m->kept ? words : 0;
+    if (!m->kept) return -1;
+  }
+  space_t *kept = m->kept;
 
   qsort(m->cube, (size_t)m->cube_count, sizeof(care_t), care_order);
 
+  // forward: the states left after each word's equations
+  space_t space;
+  memset(&space, 0, sizeof(space));
   int result = 1;
   int next   = 0;
-  for (int word = 0; word < s.words && result == 1; word++) {
+  for (int word = 0; word < words && result; word++) {
     int tick = word - warmup;
-
-    // equations of this tick, on the ring before its advance
-    while (tick >= 0 && next < m->cube_count && m->cube[next].tick == tick && result == 1) {
+    if (tick >= 0) space_integrate(&space);
+    while (tick >= 0 && next < m->cube_count && m->cube[next].tick == tick && result) {
       const care_t *care = &m->cube[next++];
-      int outputs[3] = {2 * care->chain, 2 * care->chain + 1,
-                        2 * ((care->chain + 1) % m->chains) + 1};
-      int upper[2];
-      topup_cells(m, care->chain, &upper[0], &upper[1]);
-      memset(s.eq, 0, s.row_bytes);
-      for (int o = 0; o < 3; o++)
-        for (int i = 0; i < m->ps_taps; i++) {
-          const uint64_t *src = s.cell[m->taps[outputs[o]][i]];
-          for (int w = 0; w < s.row_words; w++) s.eq[w] ^= src[w];
-        }
-      for (int o = 0; o < 2; o++)
-        for (int w = 0; w < s.row_words; w++) s.eq[w] ^= s.cell[upper[o]][w];
-      if (care->value) s.eq[s.rhs_bit / 64] ^= 1ull << (s.rhs_bit % 64);
-      if (solver_add(&s) < 0) result = 0;
+      // odd chains see the running sum
+      state_t       h    = (care->chain & 1) ? state_of_sum(m->topup_vec[care->chain])
+                                           : state_of_ring(m->topup_vec[care->chain]);
+      result = space_restrict(&space, &h, care->value);
     }
-
-    solver_advance(&s, poly, m->inject_cell, word);
+    kept[word] = space;
+    space_advance(&space, poly, m->prpg_w, inject, channels);
   }
 
-  if (result == 1 && solver_words(&s, m->cube_words) != 0) result = -1;
-  solver_free(&s);
+  // backward: a state in every kept space, linked by the channel words
+  if (result) {
+    state_t state            = kept[words - 1].point;
+    m->cube_words[words - 1] = 0;
+    for (int word = words - 2; word >= 0; word--) {
+      if (word + 1 >= warmup) state_unintegrate(&state);
+      space_step_back(&kept[word], &state, poly, m->prpg_w, inject, channels, &m->cube_words[word]);
+    }
+    if (!state_zero(&state)) result = -1;
+  }
   return result;
 }
 
 uint32_t amb_model_cube_word(int handle, int index) {
   model_t *m = get(handle);
-  if (!m || index < 0 || index >= AMB_MAX_LEN + AMB_MAX_PRPG_W) return 0;
+  if (!m || index < 0 || index >= AMB_MAX_WORDS) return 0;
   return m->cube_words[index];
 }

@@ -29,6 +29,7 @@ extern "C" {
 #define AMB_MAX_INTERVALS  256
 #define AMB_MAX_STORE      4096
 #define AMB_MAX_MODELS     16
+#define AMB_MAX_WORDS      (AMB_MAX_LEN + 2 * AMB_MAX_PRPG_W)
 
 #define AMB_CHAIN_WORDS    (AMB_MAX_CHAINS / 32)
 #define AMB_WIDE_WORDS     (AMB_MAX_PRPG_W / 32)
@@ -211,8 +212,9 @@ int amb_model_chan_consumed(int handle);
 
 // GF(2) cube solver. A cube holds required scan_in values per (tick, chain)
 // of one top-up load, tick 0 to L-1. Solving uses the current registers and
-// gives WARMUP + L channel words with free bits set to 0. Returns 1 when the
-// cube is encoded, 0 when it is not, -1 on error.
+// gives WARMUP + L channel words, the last one 0. Free bits take whatever
+// value the solver picks, so two models may give different words for one
+// cube. Returns 1 when the cube is encoded, 0 when it is not, -1 on error.
 void     amb_model_cube_clear(int handle);
 int      amb_model_cube_set(int handle, int tick, int chain, int value);
 int      amb_model_cube_solve(int handle);
@@ -242,6 +244,8 @@ int  amb_topup_params(int prpg_w, int chains, int *span, int *upper,
                       int *visible, int *stride);
 // Ring cell injected by channel ch of a build, or -1 when ch cannot be active.
 int  amb_injector_cell(int prpg_w, int chains, int channels, int channel);
+// Top-up data bit of a chain as a vector of ring cells. Returns 0, or -1.
+int  amb_topup_vector(int prpg_w, int chains, int chain, uint32_t *vector);
 // Taps of output j (ascending ring cells). Returns T, or -1.
 int  amb_ps_taps(int prpg_w, int chains, int output, int *cells);
 int  amb_ps_vector(int prpg_w, int chains, int output, uint32_t *vector);

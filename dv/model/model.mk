@@ -15,11 +15,12 @@ MODEL_DPI    := $(MODEL_DIR)/amb_model_dpi.c
 MODEL_POLY_H := $(MODEL_BUILD)/amb_poly_table.h
 MODEL_LIB    := $(MODEL_BUILD)/libamb_model.so
 MODEL_TEST   := $(MODEL_BUILD)/test_model
+MODEL_SWEEP  := $(MODEL_BUILD)/topup_sweep
 MODEL_DPI_O  := $(MODEL_BUILD)/amb_model_dpi.o
 MODEL_CXX    ?= g++
 SVDPI_DIR    := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 
-.PHONY: model-selftest galois ps-separation
+.PHONY: model-selftest galois ps-separation topup-sweep topup-sweep-ci
 
 # ----------------------------------------------------------------------------
 # Polynomial table
@@ -76,3 +77,23 @@ ps-separation: $(MODEL_TEST)
 	            sort -u -t: -k1,1n -k2,2n ); \
 	test -n "$$builds" || { echo "no builds found"; exit 1; }; \
 	$(MODEL_TEST) --separation $(PS_WINDOW) $$builds
+
+# ----------------------------------------------------------------------------
+# Top-up encoding sweep
+# ----------------------------------------------------------------------------
+
+# Rows run in parallel, one process each. TOPUP_JOBS can be lowered on a
+# shared machine.
+TOPUP_JOBS     ?= $(shell nproc 2>/dev/null || echo 1)
+TOPUP_CUBES    ?= 200
+TOPUP_CI_CUBES ?= 100
+
+$(MODEL_SWEEP): $(MODEL_SRCS) $(MODEL_DIR)/topup_sweep.c $(MODEL_DIR)/amb_model.h $(MODEL_POLY_H)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/topup_sweep.c
+
+topup-sweep: $(MODEL_SWEEP)
+	bash $(MODEL_DIR)/topup_sweep.sh full $(MODEL_SWEEP) $(TOPUP_CUBES) $(TOPUP_JOBS) $(MODEL_BUILD)/topup
+
+topup-sweep-ci: $(MODEL_SWEEP)
+	bash $(MODEL_DIR)/topup_sweep.sh ci $(MODEL_SWEEP) $(TOPUP_CI_CUBES) $(TOPUP_JOBS) $(MODEL_BUILD)/topup

@@ -888,9 +888,8 @@ static int cube_trials(int h, int chains, int length, int words, int care, int c
 
 // Encodability by elimination on the scan-in matrix of the simulated load,
 // one column per injected bit, against the solver.
-static void topup_matrix_check(void) {
-  int chains = 32, w = 64, channels = 8, length = 64;
-  int h      = topup_model(chains, w, channels, channels, length);
+static void topup_matrix_check(int chains, int w, int channels, int length) {
+  int h = topup_model(chains, w, channels, channels, length);
   int words  = amb_model_words_per_load(h);
   int vars   = words * channels, cells = chains * length;
   uint8_t *matrix = calloc((size_t)cells * (size_t)vars, 1);
@@ -915,7 +914,7 @@ static void topup_matrix_check(void) {
   uint8_t *used  = malloc((size_t)cells);
   for (int n = 0; n < cubes; n++) {
     // half the cubes below the rank, half near or above it
-    int care = (n % 2) ? 40 + (n % 8) * 20 : 500 + (n % 8) * 10;
+    int care = (n % 2) ? vars / 10 + (n % 8) * vars / 20 : 9 * vars / 10 + (n % 8) * vars / 40;
     memset(used, 0, (size_t)cells);
     amb_model_cube_clear(h);
     for (int i = 0; i < care; i++) {
@@ -981,6 +980,84 @@ static void topup_matrix_check(void) {
   amb_model_free(h);
 }
 
+// Top-up scan-in recomputed from the specification's rule: the ring is
+// simulated from the channel words, even chains load the top-up data bit and
+// odd chains its running XOR since the start of the load.
+static int topup_data_bit(int w, int chains, const uint32_t *ring, int c) {
+  int span, upper, stride, cells[7], value = 0;
+  amb_topup_params(w, chains, &span, &upper, NULL, &stride);
+  int outputs[3] = {2 * c, 2 * c + 1, 2 * ((c + 1) % chains) + 1};
+  for (int o = 0; o < 3; o++) {
+    int t = amb_ps_taps(w, chains, outputs[o], cells);
+    for (int i = 0; i < t; i++) value ^= bit(ring, cells[i]);
+  }
+  return value ^ bit(ring, span + 1 + c % upper) ^ bit(ring, span + 1 + (c + stride) % upper);
+}
+
+static void test_topup_scan_in(void) {
+  static const int builds[][5] = {
+      // chains, PRPG_W, CHANNELS, active C, L
+      {25, 40, 4, 3, 20},
+      {24, 24, 8, 8, 16},
+  };
+  for (int b = 0; b < 2; b++) {
+    int chains = builds[b][0], w = builds[b][1], channels = builds[b][2], active = builds[b][3];
+    int length = builds[b][4], loads = 3;
+    int h      = topup_model(chains, w, channels, active, length);
+    amb_model_reg_write(h, AMB_REG_PATTERNS, (1u << 16) | (uint32_t)(loads - 1));
+    amb_model_session_start(h);
+
+    int      warmup = amb_model_warmup(h), words = (loads - 1) * (warmup + length) + length;
+    uint32_t poly[AMB_WIDE_WORDS] = {0};
+    amb_default_poly(w, poly);
+    uint32_t *stream = malloc(sizeof(uint32_t) * (size_t)words);
+    for (int i = 0; i < words; i++) {
+      stream[i] = (uint32_t)rng() & ((1u << active) - 1u);
+      amb_model_chan_push(h, stream[i]);
+    }
+
+    uint32_t ring[AMB_WIDE_WORDS], inject[AMB_WIDE_WORDS], scan_in[AMB_CHAIN_WORDS];
+    uint32_t shift_en[AMB_CHAIN_WORDS], out[AMB_CHAIN_WORDS] = {0};
+    uint8_t  si[AMB_MAX_CHAINS];
+    int      info[AMB_INFO_FIELDS], next = 0, ok = 1, ticks = 0, odd_changes = 0;
+    while (amb_model_next_tick(h, scan_in, shift_en, info) == AMB_OK) {
+      if (info[AMB_INFO_FIRST]) {
+        memset(ring, 0, sizeof(ring));
+        memset(si, 0, sizeof(si));
+        for (int i = 0; i < info[AMB_INFO_WARMUP]; i++) {
+          memset(inject, 0, sizeof(inject));
+          for (int ch = 0; ch < active; ch++)
+            if ((stream[next] >> ch) & 1u) put(inject, amb_model_inject_cell(h, ch), 1);
+          amb_ring_step(w, poly, ring, inject);
+          next++;
+        }
+      }
+      for (int c = 0; c < chains; c++) {
+        int data = topup_data_bit(w, chains, ring, c);
+        if (c & 1) {
+          odd_changes += data;
+          si[c] ^= (uint8_t)data;
+        } else {
+          si[c] = (uint8_t)data;
+        }
+        ok = ok && bit(scan_in, c) == si[c];
+      }
+      memset(inject, 0, sizeof(inject));
+      for (int ch = 0; ch < active; ch++)
+        if ((stream[next] >> ch) & 1u) put(inject, amb_model_inject_cell(h, ch), 1);
+      amb_ring_step(w, poly, ring, inject);
+      next++;
+      if (info[AMB_INFO_OBSERVE]) amb_model_observe(h, out, NULL);
+      ticks++;
+    }
+    check(ok && next == words && odd_changes > 0,
+          "top-up scan-in rule at CHAINS=%d PRPG_W=%d C=%d over %d loads (%d ticks, %d words)",
+          chains, w, active, loads, ticks, next);
+    free(stream);
+    amb_model_free(h);
+  }
+}
+
 static void test_topup(void) {
   static const int cases[][5] = {
       // chains, PRPG_W, CHANNELS, active C, L
@@ -1009,7 +1086,9 @@ static void test_topup(void) {
           loaded, encoded, care10);
     amb_model_free(h);
   }
-  topup_matrix_check();
+  topup_matrix_check(32, 64, 8, 64);
+  topup_matrix_check(8, 128, 1, 16);
+  test_topup_scan_in();
 
   // a contradictory cube never encodes
   int h = topup_model(32, 64, 8, 8, 64);
