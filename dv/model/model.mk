@@ -84,16 +84,20 @@ ps-separation: $(MODEL_TEST)
 
 # Rows run in parallel, one process each. TOPUP_JOBS can be lowered on a
 # shared machine.
-TOPUP_JOBS     ?= $(shell nproc 2>/dev/null || echo 1)
-TOPUP_CUBES    ?= 200
-TOPUP_CI_CUBES ?= 100
+TOPUP_JOBS        ?= $(shell nproc 2>/dev/null || echo 1)
+TOPUP_CUBES       ?= 1000
+TOPUP_LONG_CUBES  ?= 200
+TOPUP_CI_CUBES    ?= 1000
+TOPUP_CI_LONG     ?= 100
 
 $(MODEL_SWEEP): $(MODEL_SRCS) $(MODEL_DIR)/topup_sweep.c $(MODEL_DIR)/amb_model.h $(MODEL_POLY_H)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/topup_sweep.c
 
 topup-sweep: $(MODEL_SWEEP)
-	bash $(MODEL_DIR)/topup_sweep.sh full $(MODEL_SWEEP) $(TOPUP_CUBES) $(TOPUP_JOBS) $(MODEL_BUILD)/topup
+	bash $(MODEL_DIR)/topup_sweep.sh full $(MODEL_SWEEP) $(TOPUP_CUBES) $(TOPUP_LONG_CUBES) \
+	  $(TOPUP_JOBS) $(MODEL_BUILD)/topup
 
 topup-sweep-ci: $(MODEL_SWEEP)
-	bash $(MODEL_DIR)/topup_sweep.sh ci $(MODEL_SWEEP) $(TOPUP_CI_CUBES) $(TOPUP_JOBS) $(MODEL_BUILD)/topup
+	bash $(MODEL_DIR)/topup_sweep.sh ci $(MODEL_SWEEP) $(TOPUP_CI_CUBES) $(TOPUP_CI_LONG) \
+	  $(TOPUP_JOBS) $(MODEL_BUILD)/topup

@@ -889,7 +889,7 @@ static int cube_trials(int h, int chains, int length, int words, int care, int c
 // Encodability by elimination on the scan-in matrix of the simulated load,
 // one column per injected bit, against the solver.
 static void topup_matrix_check(int chains, int w, int channels, int length) {
-  int h = topup_model(chains, w, channels, channels, length);
+  int h      = topup_model(chains, w, channels, channels, length);
   int words  = amb_model_words_per_load(h);
   int vars   = words * channels, cells = chains * length;
   uint8_t *matrix = calloc((size_t)cells * (size_t)vars, 1);
@@ -980,9 +980,9 @@ static void topup_matrix_check(int chains, int w, int channels, int length) {
   amb_model_free(h);
 }
 
-// Top-up scan-in recomputed from the specification's rule: the ring is
-// simulated from the channel words, even chains load the top-up data bit and
-// odd chains its running XOR since the start of the load.
+// Top-up scan-in against a separate ring simulation from the channel words.
+// Even chains load the top-up data bit, odd chains its running XOR since the
+// start of the load.
 static int topup_data_bit(int w, int chains, const uint32_t *ring, int c) {
   int span, upper, stride, cells[7], value = 0;
   amb_topup_params(w, chains, &span, &upper, NULL, &stride);

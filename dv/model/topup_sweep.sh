@@ -2,14 +2,15 @@
 # ============================================================================
 # topup_sweep.sh : top-up encoding rate over the parameter range
 # ============================================================================
-# usage: topup_sweep.sh full|ci SWEEP_BINARY CUBES JOBS OUT_DIR
+# usage: topup_sweep.sh full|ci SWEEP_BINARY SHORT_CUBES LONG_CUBES JOBS OUT_DIR
 set -u
 
 set_name=$1
 binary=$2
-cubes=$3
-jobs=$4
-out=$5
+short_cubes=$3
+long_cubes=$4
+jobs=$5
+out=$6
 
 [ -x "$binary" ] || { echo "FAIL top-up sweep: $binary not built"; exit 1; }
 mkdir -p "$out"
@@ -26,7 +27,7 @@ results=$out/results_$set_name.txt
 # run on a build with exactly C channels and on the build with the most,
 # because fewer active channels than injectors use a prefix of the cells.
 add_rows() {
-  local chains=$1 width=$2 length=$3 limit active build
+  local chains=$1 width=$2 length=$3 limit active
   limit=$(( width - 16 < 16 ? width - 16 : 16 ))
   for active in 1 4 8 16; do
     (( active > limit )) && continue
@@ -59,8 +60,8 @@ EOF
     done
     ;;
   ci)
-    # the formerly failing builds, the corners at L = 16 and 4,096, and the
-    # default build
+    # the builds that missed the target before odd chains integrated, the
+    # corners at L = 16 and 4,096, and the default build
     cat >> "$rows" <<'EOF'
 1024:24:8:8:4096
 1024:32:16:16:4096
@@ -87,16 +88,17 @@ esac
 # Run
 # ----------------------------------------------------------------------------
 
+# Rows up to L = 64 are cheap, so they draw more cubes
 start=$(date +%s)
-# A row that crashes or times out leaves no result line and fails below
-xargs -P "$jobs" -I{} sh -c "timeout 1200 '$binary' {} $cubes >> '$results' 2>&1 || true" < "$rows"
+awk -F: -v short="$short_cubes" -v long="$long_cubes" '{ print $0, ($5 <= 64 ? short : long) }' "$rows" |
+  xargs -P "$jobs" -L 1 sh -c "timeout 1200 '$binary' \"\$0\" \"\$1\" >> '$results' 2>&1 || true"
 elapsed=$(( $(date +%s) - start ))
 
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
 
-awk -v rows="$rows" -v elapsed="$elapsed" -v jobs="$jobs" -v cubes="$cubes" '
+awk -v rows="$rows" -v elapsed="$elapsed" -v jobs="$jobs" -v short="$short_cubes" -v long="$long_cubes" '
   function key(line,   f) {
     split(line, f, /[ =]/)
     return f[3] ":" f[5] ":" f[7] ":" f[9] ":" f[11]
@@ -114,7 +116,7 @@ awk -v rows="$rows" -v elapsed="$elapsed" -v jobs="$jobs" -v cubes="$cubes" '
       if (worst == "" || value < low) { low = value; worst = line[row] }
     }
     printf "worst row: %s\n", worst
-    printf "%d rows, %d cubes each, %d failed, %d missing or unparsed, %d s with %d jobs\n",
-           total, cubes, failed, bad, elapsed, jobs
+    printf "%d rows (%d cubes up to L = 64, %d above), %d failed, %d missing or unparsed, %d s with %d jobs\n",
+           total, short, long, failed, bad, elapsed, jobs
     exit (total == 0 || failed > 0 || bad > 0) ? 1 : 0
   }' "$results"
