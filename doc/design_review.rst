@@ -165,8 +165,8 @@ the plan as written, and the design was changed where it held.
 The top-up decompressor, its injectors and the signature unload changed
 the architecture after the first landing, so their design was reviewed
 again before their RTL, by a reviewer who had no part in it and was given
-the requirements, the specification and the design note. The first row
-comes from the reference model's encoding runs, the others from the review.
+the requirements, the specification and the design note. Rows R11 and R12
+come from the reference model's encoding runs, the others from the review.
 
 .. list-table::
    :header-rows: 1
@@ -253,6 +253,21 @@ comes from the reference model's encoding runs, the others from the review.
      - The read completes and its data is dropped. No new read is
        requested.
      - ``amb_decomp`` unit test, top-level test ``topup_abort``
+   * - R12
+     - With every scan input loading the top-up data bit, the scan inputs of
+       one tick see at most ``PRPG_W`` ring bits, and a bit that leaves cells
+       0 to ``V-1`` is lost to the load. Cubes at 80% fill encoded at 10.5%
+       (1,024 chains, ``PRPG_W`` 24, ``C = 8``, ``L = 4,096``), 14% (1,024
+       chains, ``PRPG_W`` 32, ``C = 16``, ``L = 4,096``), 76% at the same
+       build with ``L = 512`` and 87% (64 chains, ``PRPG_W`` 128, ``C = 8``,
+       ``L = 16``).
+     - high
+     - Odd chains load the running XOR of their top-up data bits since the
+       start of the load, and every ``si`` is cleared with the ring at each
+       top-up load (sections 9.1 and 9.2). Taps, injectors, warm-up and the
+       BIST path are unchanged.
+     - ``make topup-sweep`` (section 9.8), ``make topup-sweep-ci``, model
+       self-test scan-in rule and solver cross-checks
 
 The review also listed readings of the specification that two engineers
 could implement differently. Each was settled in the specification: the
@@ -263,3 +278,6 @@ late cycle counts once in STALLS (section 9.4), signature words use all
 (section 9.3), the configuration checks apply in both kinds of session
 (section 9.1), and signatures in the pipeline at an abort are compared and
 dumped but not sent (section 9.7).
+
+The fix of row R12 changes the top-up architecture again and has not yet
+been through the review of this section.

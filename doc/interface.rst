@@ -462,7 +462,8 @@ tick is the cycle in which ``chain_shift_en_o`` has its bits set for that
 tick. Every bit of ``chain_shift_en_o`` is low outside ticks. In a tick the
 chains that shift have their bit high, ``scan_in_o`` holds the bit they take,
 and ``scan_out_i`` is sampled at the clock edge that ends the tick. Between
-ticks ``scan_in_o`` is stable.
+ticks ``scan_in_o`` is stable, except that it is cleared at the start of a
+top-up load (section 9.1).
 
 In a BIST session with ``HOLD > 0``, load 0 and the final unload are split loads of two passes
 of ``L`` ticks each, so that no load shifts more than ``CHAINS - HOLD``
@@ -680,10 +681,11 @@ every tick of a BIST session, for every chain (shifting or not):
 ``gate[c] = force OR (k = 0) OR AND(ctrl[c], ..., ctrl[c+k-1])``, with chain
 indices mod ``CHAINS`` and ``k`` the value of the group of chain ``c``.
 
-``force`` is high on the first tick of the session only. In plain mode and in
-a top-up session every gate is 1. A shifting scan input therefore toggles
-with probability ``0.5 * 2^-k``. ``si`` is cleared by ``rst_ni`` and holds its
-value between sessions.
+``force`` is high on the first tick of the session only. In plain mode every
+gate is 1. A shifting scan input therefore toggles with probability
+``0.5 * 2^-k``. A top-up session replaces this rule with the one of section
+9.2. ``si`` is cleared by ``rst_ni`` and at the start of every top-up load,
+and otherwise holds its value, also between sessions.
 
 7 Hold rotation
 ===============
@@ -789,10 +791,11 @@ same format. The session continues after a mismatch.
 ---------
 
 A top-up session uses ``C`` active channels (the TOPUP ``CHANNELS`` field,
-at most ``min(CHANNELS, PRPG_W-16)``). The shaper is in plain mode, no chain
-is held, the ring is never reseeded and no seed is read. The ring is cleared
-at the start of every load, the final unload included, in a cycle that is
-not a tick. Loads 0 to ``P-1`` begin with ``WARMUP = ceil(V/C)`` warm-up
+at most ``min(CHANNELS, PRPG_W-16)``). The scan-in registers follow the
+rule of section 9.2, no chain is held, the ring is never reseeded and no
+seed is read. The ring and every scan-in register ``si`` are cleared at the
+start of every load, the final unload included, in a cycle that is not a
+tick. Loads 0 to ``P-1`` begin with ``WARMUP = ceil(V/C)`` warm-up
 ticks (``V`` is given in section 9.2), ``d`` cycles apart, which advance the
 ring with injection while every chain is stopped (no shift enable, no
 sample, no shaper update). The ``L`` ticks of the load follow with no gap
@@ -826,14 +829,29 @@ top-up session takes its scan-in data from a wider set of taps. With
 
 the top-up data bit of chain ``c`` is
 
-``data[c] XOR ctrl[c] XOR ctrl[c+1] XOR r[M+1+(c mod U)] XOR r[M+1+((c+S) mod U)]``
+``tdata[c] = data[c] XOR ctrl[c] XOR ctrl[c+1] XOR r[M+1+(c mod U)] XOR r[M+1+((c+S) mod U)]``
 
 with chain indices mod ``CHAINS`` and the ring taken before the tick's
-advance, as for the phase shifter. In a top-up session this bit replaces
-``data[c]`` at the shaper, whose gate is always 1. The three phase-shifter
-terms are independent by the rank property of section 5.2, and the two
-upper cells spread the rest of the ring over the chains with no short cycle
-of repeated pairs.
+advance, as for the phase shifter. The three phase-shifter terms are
+independent by the rank property of section 5.2, and the two upper cells
+spread the rest of the ring over the chains with no short cycle of repeated
+pairs.
+
+At every tick of a top-up load, warm-up ticks excluded, every chain updates
+its scan-in register as follows:
+
+- ``si[c] <= tdata[c]`` for even ``c``,
+- ``si[c] <= si[c] XOR tdata[c]`` for odd ``c``.
+
+Because ``si`` is cleared at the start of the load (section 9.1), an odd
+chain loads the XOR of its top-up data bits over every tick of the load so
+far. That sum depends on every ring state of the load, not only on the
+current one, and it keeps an injected bit visible after the bit has left
+cells 0 to ``V-1``. The scan inputs of one tick therefore span up to
+``2*V`` dimensions instead of ``V``, which lets a load absorb the ticks on
+which a cube has more care bits than the ring can hold. The rule adds no
+flop, only one XOR per odd chain and a clear term per chain ahead of the
+scan-in registers.
 
 Channel ``ch`` injects into ring cell
 ``V - 1 - floor(rev(ch) * V / 2^b)``, where ``N = min(CHANNELS, PRPG_W-16)``
@@ -932,11 +950,65 @@ sent. ``rst_ni`` clears the buffer, the signature queue and every request.
 9.8 Encoding rate
 -----------------
 
-The reference model solves random test cubes whose care bits fill 80% of
-the injected bits ``C*(WARMUP+L)``, placed uniformly over the ``CHAINS*L``
-scan cells with random values. Its measured rates per build, ``C`` and
-``L`` are listed in the README with the make target that measures them.
-The requirement is 95% of such cubes encoded.
+A test cube of a build, ``C`` and ``L`` holds random values on
+``floor(0.8*C*(WARMUP+L))`` scan cells of one load, drawn uniformly from its
+``CHAINS*L`` cells, or on every cell when the load has fewer. At least 95%
+of such cubes must encode, and every encoded cube must load with all its
+care bits correct. A cube with fewer care bits is a random subset of one at
+80%, so the rate at 80% also bounds every lower fill.
+
+The reference model solves each cube over GF(2) and loads every encoded one
+through its own session. ``make topup-sweep`` runs the rows below, one
+process per row and ``TOPUP_JOBS`` processes at a time (``nproc`` by
+default). Each ``C`` of 1, 4, 8 and 16 up to ``min(16, PRPG_W-16)`` is run
+on a build with exactly ``C`` channels and, when ``C`` is smaller, on a
+build with 16 channels, because fewer active channels use a prefix of the
+injectors. Rows with ``L`` up to 64 draw 1,000 cubes and longer rows 200.
+The measured rates are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``L``
+     - ``CHAINS``
+     - ``PRPG_W``
+     - Rows
+     - Lowest rate
+     - Lowest row
+   * - 16
+     - 8, 64, 256, 1,024
+     - 24, 32, 64, 128
+     - 104
+     - 97.3% (973 of 1,000)
+     - CHAINS 8, PRPG_W 128, CHANNELS 16, C = 1
+   * - 64
+     - 8, 64, 256, 1,024
+     - 24, 32, 64, 128
+     - 104
+     - 99.6% (996 of 1,000)
+     - CHAINS 8, PRPG_W 64, CHANNELS 16, C = 4
+   * - 512
+     - 8, 64, 256, 1,024
+     - 24, 32, 64, 128
+     - 104
+     - 98.5% (197 of 200)
+     - CHAINS 8, PRPG_W 32, CHANNELS 4, C = 4
+   * - 4,096
+     - 8, 256, 1,024
+     - 24, 32, 64, 128
+     - 12
+     - 97.0% (194 of 200)
+     - CHAINS 8, PRPG_W 128, CHANNELS 16, C = 1
+
+No row misses the target, and every encoded cube loaded with all its care
+bits correct. The worst row is 8 chains, ``PRPG_W = 128``, 16 channels,
+``C = 1`` and ``L = 4,096`` at 97.0%. The lowest rows are all loads with one
+channel on 8 chains, whose cubes leave the fewest spare bits (31 care bits
+on 39 injected bits at ``L = 16``). The sweep took 13.6 minutes (9.7 minutes
+of processor time) with three processes on a shared machine.
+``make topup-sweep-ci`` runs 13 of the rows with 1,000 and 100 cubes, among
+them every build that missed the target before the rule of section 9.2, in
+about one minute with three processes.
 
 10 Store
 ========
