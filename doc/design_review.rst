@@ -188,7 +188,8 @@ come from the reference model's encoding runs, the others from the review.
      - In a top-up session the scan-in bit is the top-up data bit of
        section 9.2 (data, two control outputs and two upper cells), the
        injectors are spread over the visible span by bit reversal, and
-       ``WARMUP = ceil(V/C)``. The BIST taps are unchanged.
+       ``WARMUP = ceil(V/C)``. The BIST taps are unchanged. Row F1 later
+       replaced the bit-reversed injectors.
      - model self-test encoding runs (section 9.8 builds), top-level test ``topup_cubes``
    * - T1
      - A top-up session with ``HOLD > 0`` was a split load at load 0 and
@@ -263,11 +264,66 @@ come from the reference model's encoding runs, the others from the review.
        ``L = 16``).
      - high
      - Odd chains load the running XOR of their top-up data bits since the
-       start of the load, and every ``si`` is cleared with the ring at each
-       top-up load (sections 9.1 and 9.2). Taps, injectors, warm-up and the
-       BIST path are unchanged.
+       start of the load, and every ``si`` is cleared at each top-up load
+       (section 9.2). Taps, warm-up and the BIST path are unchanged. The
+       change was reviewed, and rows F1, F2, A1 and A2 hold the findings.
      - ``make topup-sweep`` (section 9.8), ``make topup-sweep-ci``, model
        self-test scan-in rule and solver cross-checks
+   * - F1
+     - With ``C`` not a power of two, the bit-reversed injectors covered the
+       visible span unevenly. At 128 chains, ``PRPG_W`` 64, ``C = 3`` and
+       ``L = 16`` they sat at cells 63, 31 and 47 with ``WARMUP = 22``, so
+       cells 26 to 31 and 42 to 47 took two warm-up bits and cells 0 to 9
+       none. The scan-in rank was 98 of 114 injected bits and 31.9% of
+       cubes encoded. Other builds (chains, ``PRPG_W``, ``CHANNELS``,
+       ``C``, ``L``) gave 31.8% (256, 128, 3, 3, 16), 48.4% (64, 128, 16, 3,
+       16), 74.5% (128, 128, 16, 3, 32), 94.3% (256, 128, 5, 5, 16), 94.9%
+       (256, 128, 6, 6, 16) and 93.5% (256, 128, 16, 5, 16).
+     - high
+     - Channel ``ch`` injects at cell ``V - 1 - floor(ch*V/C)`` for the
+       programmed ``C`` (section 9.2). ``amb_pkg`` computes the cells for
+       every ``C`` at elaboration and ``amb_prpg`` selects them from a
+       register decoded from the shadowed ``C``. The first case now has
+       rank 109 of 114 and encodes every cube.
+     - ``make topup-sweep`` (every ``C`` at ``L = 16`` and 32 on nine
+       builds, and the rows of this case), ``make topup-sweep-ci``, model
+       self-test injector check, ``amb_prpg`` unit test, top-level test
+       ``topup_cubes`` on build ``chan3``
+   * - F2
+     - With ``SEP = 0`` (``U = 0``, for example 128 chains at ``PRPG_W``
+       32, 768 at 64 and 240 at 40) the upper terms of the top-up data bit
+       were ``r[M+1+(c mod 0)]``, undefined, and the model refused the
+       build. With ``SEP = 1`` (48 chains at ``PRPG_W`` 24) both upper
+       terms were the same cell and cancelled.
+     - medium
+     - The top-up data bit has no upper term when ``U = 0`` and one term,
+       ``r[M+1]``, when ``U = 1`` (section 9.2). The model accepts these
+       builds and ``amb_prpg`` elaborates them.
+     - ``make topup-sweep`` (every ``C`` on three ``SEP = 0`` builds and
+       one ``SEP = 1`` build), ``make topup-sweep-ci``, model self-test,
+       ``make lint`` on a ``SEP = 0`` build
+   * - A1
+     - The specification did not say when a scan-in register is written
+       relative to its tick, so a design could write it at the edge that
+       ends the tick and a stall could shift the running sum by one tick.
+     - high
+     - The update of tick ``t`` is on ``scan_in_o`` during tick ``t``. The
+       register is written at the edge that begins an issued tick, from the
+       ring state that the tick reads, never in a held-back cycle, and the
+       rule is the same in both kinds of session (section 6). The BIST
+       path already did this.
+     - top-level tests ``topup_starve`` and ``topup_throughput`` (held
+       ticks, every scan-in bit checked), assertions in ``amb_shape``
+   * - A2
+     - The cycle of the scan-in clear was not stated. A clear in a cycle of
+       its own would also change ``scan_in_o`` twice between two ticks.
+     - low
+     - The clear is part of the write of the first non-warm-up tick of
+       every top-up load, the final unload included, so an odd chain's
+       first bit is its top-up data bit and ``scan_in_o`` changes only at
+       ticks (section 9.2).
+     - ``amb_prpg`` unit test, top-level tests ``topup`` and
+       ``topup_cubes``, assertion ``topup_first_tick_clears``
 
 The review also listed readings of the specification that two engineers
 could implement differently. Each was settled in the specification: the
@@ -279,5 +335,7 @@ late cycle counts once in STALLS (section 9.4), signature words use all
 (section 9.1), and signatures in the pipeline at an abort are compared and
 dumped but not sent (section 9.7).
 
-The fix of row R12 changes the top-up architecture again and has not yet
-been through the review of this section.
+The fix of row R12 changed the top-up architecture again, so it was
+reviewed in the same way before its RTL. Rows F1 and F2 are the faults
+that review showed with failing cases, and rows A1 and A2 the readings of
+the specification it found ambiguous.

@@ -461,9 +461,9 @@ except where a top-up word or the signature queue holds a tick back
 tick is the cycle in which ``chain_shift_en_o`` has its bits set for that
 tick. Every bit of ``chain_shift_en_o`` is low outside ticks. In a tick the
 chains that shift have their bit high, ``scan_in_o`` holds the bit they take,
-and ``scan_out_i`` is sampled at the clock edge that ends the tick. Between
-ticks ``scan_in_o`` is stable, except that it is cleared at the start of a
-top-up load (section 9.1).
+and ``scan_out_i`` is sampled at the clock edge that ends the tick.
+``scan_in_o`` changes only at the clock edge that begins a tick (section 6)
+and is stable between ticks, in both kinds of session.
 
 In a BIST session with ``HOLD > 0``, load 0 and the final unload are split loads of two passes
 of ``L`` ticks each, so that no load shifts more than ``CHAINS - HOLD``
@@ -684,8 +684,15 @@ indices mod ``CHAINS`` and ``k`` the value of the group of chain ``c``.
 ``force`` is high on the first tick of the session only. In plain mode every
 gate is 1. A shifting scan input therefore toggles with probability
 ``0.5 * 2^-k``. A top-up session replaces this rule with the one of section
-9.2. ``si`` is cleared by ``rst_ni`` and at the start of every top-up load,
-and otherwise holds its value, also between sessions.
+9.2.
+
+The update of tick ``t`` is on ``scan_in_o`` during tick ``t``. ``si`` is
+written at the clock edge that begins an issued tick, from the ring state
+that the tick reads (before the tick's advance), and never in a cycle in
+which a tick is held back (sections 9.4 and 9.6). Warm-up ticks do not
+write it. The same rule holds in both kinds of session. ``si`` is cleared by
+``rst_ni`` and in the write of the first non-warm-up tick of every top-up
+load (section 9.2), and otherwise holds its value, also between sessions.
 
 7 Hold rotation
 ===============
@@ -793,9 +800,8 @@ same format. The session continues after a mismatch.
 A top-up session uses ``C`` active channels (the TOPUP ``CHANNELS`` field,
 at most ``min(CHANNELS, PRPG_W-16)``). The scan-in registers follow the
 rule of section 9.2, no chain is held, the ring is never reseeded and no
-seed is read. The ring and every scan-in register ``si`` are cleared at the
-start of every load, the final unload included, in a cycle that is not a
-tick. Loads 0 to ``P-1`` begin with ``WARMUP = ceil(V/C)`` warm-up
+seed is read. The ring is cleared at the start of every load, the final
+unload included, in a cycle that is not a tick. Loads 0 to ``P-1`` begin with ``WARMUP = ceil(V/C)`` warm-up
 ticks (``V`` is given in section 9.2), ``d`` cycles apart, which advance the
 ring with injection while every chain is stopped (no shift enable, no
 sample, no shaper update). The ``L`` ticks of the load follow with no gap
@@ -829,39 +835,63 @@ top-up session takes its scan-in data from a wider set of taps. With
 
 the top-up data bit of chain ``c`` is
 
-``tdata[c] = data[c] XOR ctrl[c] XOR ctrl[c+1] XOR r[M+1+(c mod U)] XOR r[M+1+((c+S) mod U)]``
+``tdata[c] = data[c] XOR ctrl[c] XOR ctrl[c+1] XOR up[c]``
 
 with chain indices mod ``CHAINS`` and the ring taken before the tick's
-advance, as for the phase shifter. The three phase-shifter terms are
-independent by the rank property of section 5.2, and the two upper cells
-spread the rest of the ring over the chains with no short cycle of repeated
-pairs.
+advance, as for the phase shifter. The upper term ``up[c]`` depends on
+``U`` as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``U``
+     - ``up[c]``
+   * - 0 (``SEP = 0``)
+     - 0
+   * - 1 (``SEP = 1``)
+     - ``r[M+1]``
+   * - 2 or more
+     - ``r[M+1+(c mod U)] XOR r[M+1+((c+S) mod U)]``
+
+The three phase-shifter terms are independent by the rank property of
+section 5.2. The two upper cells spread the rest of the ring over the
+chains with no short cycle of repeated pairs. With ``U = 1`` they would be
+the same cell and cancel, so that cell is taken once. With ``U = 0`` the
+phase shifter already reads every ring cell (``V = PRPG_W``).
 
 At every tick of a top-up load, warm-up ticks excluded, every chain updates
 its scan-in register as follows:
 
 - ``si[c] <= tdata[c]`` for even ``c``,
-- ``si[c] <= si[c] XOR tdata[c]`` for odd ``c``.
+- ``si[c] <= si[c] XOR tdata[c]`` for odd ``c``, except at the first such
+  tick of the load, where ``si[c] <= tdata[c]``.
 
-Because ``si`` is cleared at the start of the load (section 9.1), an odd
-chain loads the XOR of its top-up data bits over every tick of the load so
-far. That sum depends on every ring state of the load, not only on the
-current one, and it keeps an injected bit visible after the bit has left
-cells 0 to ``V-1``. The scan inputs of one tick therefore span up to
+This is the same as clearing every ``si`` at the clock edge that begins the
+first non-warm-up tick of each load, the final unload included, in the same
+write as that tick's update. The clear is folded into that write because a
+clear in a cycle of its own would change ``scan_in_o`` twice between two
+ticks. ``scan_in_o`` therefore holds the last bit of the previous load
+through the capture window and the warm-up, and an odd chain loads the XOR
+of its top-up data bits over every tick of the load so far.
+
+That sum depends on every ring state of the load, not only on the current
+one, and it keeps an injected bit visible after the bit has left cells 0 to
+``V-1``. The scan inputs of one tick therefore span up to
 ``2*V`` dimensions instead of ``V``, which lets a load absorb the ticks on
-which a cube has more care bits than the ring can hold. The rule adds no
-flop, only one XOR per odd chain and a clear term per chain ahead of the
-scan-in registers.
+which a cube has more care bits than the ring can hold. The rule adds one
+XOR per odd chain ahead of the scan-in registers and one flag that marks
+the first tick of a load.
 
-Channel ``ch`` injects into ring cell
-``V - 1 - floor(rev(ch) * V / 2^b)``, where ``N = min(CHANNELS, PRPG_W-16)``
-is the number of channels that can be active, ``b = ceil(log2 N)`` and
-``rev`` reverses the ``b`` low bits of ``ch``. Channels at or above ``N``
-have no injector. The cells are distinct, lie inside the visible span, and
-every prefix of channels is spread over it, so a session with fewer active
-channels than the build still fills the span during its warm-up.
-``amb_pkg::injector_cell`` and ``amb_pkg::topup_span`` compute these values
-at elaboration. The encoding rates that the reference model measures with
+With ``C`` active channels, channel ``ch < C`` injects into ring cell
+``V - 1 - floor(ch * V / C)``, and channels at or above ``C`` do not inject.
+``V`` is at least 23 and ``C`` at most 16, so the cells are distinct and lie
+inside the visible span. Neighbouring injectors are ``floor(V/C)`` or
+``ceil(V/C)`` cells apart, so the ``WARMUP = ceil(V/C)`` warm-up ticks fill
+every visible cell from one channel, or from two where the gap is short.
+``amb_pkg::injector_table`` computes the cells for every ``C`` up to
+``min(CHANNELS, PRPG_W-16)`` at elaboration, and the block selects the row
+of the programmed ``C`` from a register decoded at the start of the
+session. The encoding rates that the reference model measures with
 this rule are given in section 9.8.
 
 9.3 Channel sources
@@ -962,9 +992,12 @@ through its own session. ``make topup-sweep`` runs the rows below, one
 process per row and ``TOPUP_JOBS`` processes at a time (``nproc`` by
 default). Each ``C`` of 1, 4, 8 and 16 up to ``min(16, PRPG_W-16)`` is run
 on a build with exactly ``C`` channels and, when ``C`` is smaller, on a
-build with 16 channels, because fewer active channels use a prefix of the
-injectors. Rows with ``L`` up to 64 draw 1,000 cubes and longer rows 200.
-The measured rates are listed below.
+build with 16 channels. Every ``C`` from 1 to the channel limit is run at
+``L = 16`` and 32 on nine builds, three of them with ``SEP = 0`` (128
+chains at ``PRPG_W`` 32, 240 at 40 and 768 at 64) and one with ``SEP = 1``
+(48 chains at 24). Seven rows with 3, 5 or 6 active channels complete the
+set. Rows with ``L`` up to 64 draw 1,000 cubes and longer rows 200. The
+measured rates are listed below.
 
 .. list-table::
    :header-rows: 1

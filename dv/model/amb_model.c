@@ -156,7 +156,7 @@ int amb_topup_params(int prpg_w, int chains, int *span, int *upper, int *visible
   int u = prpg_w - 1 - big_m;
   if (u > chains) u = chains;
   if (u > big_m + 1) u = big_m + 1;
-  if (u < 1) return -1;
+  if (u < 0) return -1;
   int s = 1;
   for (int q = u / 2; q >= 1; q--)
     if (gcd(q, u) == 1) {
@@ -170,17 +170,12 @@ int amb_topup_params(int prpg_w, int chains, int *span, int *upper, int *visible
   return 0;
 }
 
-int amb_injector_cell(int prpg_w, int chains, int channels, int channel) {
+int amb_injector_cell(int prpg_w, int chains, int active, int channel) {
   int visible;
   if (amb_topup_params(prpg_w, chains, NULL, NULL, &visible, NULL) != 0) return -1;
-  int n = channels < prpg_w - 16 ? channels : prpg_w - 16;
-  if (channel < 0 || channel >= n) return -1;
-  int b = 0;
-  while ((1 << b) < n) b++;
-  int rev = 0;
-  for (int i = 0; i < b; i++)
-    if ((channel >> i) & 1) rev |= 1 << (b - 1 - i);
-  return visible - 1 - (int)(((int64_t)rev * visible) >> b);
+  if (active < 1 || active > prpg_w - 16 || active > AMB_MAX_CHANNELS) return -1;
+  if (channel < 0 || channel >= active) return -1;
+  return visible - 1 - channel * visible / active;
 }
 
 int amb_topup_vector(int prpg_w, int chains, int chain, uint32_t *vector) {
@@ -194,8 +189,10 @@ int amb_topup_vector(int prpg_w, int chains, int chain, uint32_t *vector) {
     amb_ps_vector(prpg_w, chains, outputs[o], part);
     for (int w = 0; w < words_of(prpg_w); w++) vector[w] ^= part[w];
   }
-  vflip(vector, span + 1 + chain % upper);
-  vflip(vector, span + 1 + (chain + stride) % upper);
+
+  // no upper term without upper cells, one when both would be the same cell
+  if (upper >= 1) vflip(vector, span + 1 + chain % upper);
+  if (upper >= 2) vflip(vector, span + 1 + (chain + stride) % upper);
   return 0;
 }
 
@@ -520,8 +517,8 @@ typedef struct {
   int      ps_taps;
   int      taps[2 * AMB_MAX_CHAINS][7];
   int      topup_span, topup_upper, topup_visible, topup_stride;
-  int      inject_cell[AMB_MAX_CHANNELS];
-  func_t   inject_vec[AMB_MAX_CHANNELS];
+  int      inject_cell[AMB_MAX_CHANNELS + 1][AMB_MAX_CHANNELS];
+  func_t   inject_vec[AMB_MAX_CHANNELS + 1][AMB_MAX_CHANNELS];
   func_t   topup_vec[AMB_MAX_CHAINS];
   column_t misr_col[AMB_MAX_CHAINS];
   uint32_t chan_col[AMB_MAX_CHAINS];
@@ -679,10 +676,14 @@ int amb_model_new(int chains, int max_len, int prpg_w, int misr_w, int groups,
     ok = amb_ps_taps(prpg_w, chains, j, m->taps[j]) == m->ps_taps;
   ok = ok && amb_topup_params(prpg_w, chains, &m->topup_span, &m->topup_upper,
                               &m->topup_visible, &m->topup_stride) == 0;
-  for (int ch = 0; ch < AMB_MAX_CHANNELS; ch++) {
-    m->inject_cell[ch] = ch < channels ? amb_injector_cell(prpg_w, chains, channels, ch) : -1;
-    if (m->inject_cell[ch] >= 0) m->inject_vec[ch] = func_cell(m->inject_cell[ch]);
-  }
+  // injector cells of every active channel count the build allows
+  for (int active = 0; active <= AMB_MAX_CHANNELS; active++)
+    for (int ch = 0; ch < AMB_MAX_CHANNELS; ch++) {
+      int usable               = active <= channels && active <= prpg_w - 16;
+      m->inject_cell[active][ch] = usable ? amb_injector_cell(prpg_w, chains, active, ch) : -1;
+      if (m->inject_cell[active][ch] >= 0)
+        m->inject_vec[active][ch] = func_cell(m->inject_cell[active][ch]);
+    }
   for (int c = 0; ok && c < chains; c++) {
     uint32_t vector[AMB_WIDE_WORDS] = {0};
     ok = amb_topup_vector(prpg_w, chains, c, vector) == 0;
@@ -931,14 +932,16 @@ static uint32_t chan_take(model_t *m) {
 
 int amb_model_inject_cell(int handle, int channel) {
   model_t *m = get(handle);
-  if (!m || channel < 0 || channel >= m->channels) return -1;
-  return m->inject_cell[channel];
+  if (!m || channel < 0 || channel >= AMB_MAX_CHANNELS) return -1;
+  int active = (int)field(m->reg[R_TOPUP], 4, 0);
+  if (active > AMB_MAX_CHANNELS) return -1;
+  return m->inject_cell[active][channel];
 }
 
 static void injection(const model_t *m, uint32_t word, uint32_t *inject) {
   func_t sum = {0, 0};
   for (int ch = 0; ch < m->active_channels; ch++)
-    if ((word >> ch) & 1u) sum = func_xor(sum, m->inject_vec[ch]);
+    if ((word >> ch) & 1u) sum = func_xor(sum, m->inject_vec[m->active_channels][ch]);
   vclear(inject, AMB_MAX_PRPG_W);
   inject[0] = (uint32_t)sum.lo;
   inject[1] = (uint32_t)(sum.lo >> 32);
@@ -1578,7 +1581,7 @@ int amb_model_cube_solve(int handle) {
   func_t poly = func_of(mask);
 
   state_t inject[AMB_MAX_CHANNELS];
-  for (int ch = 0; ch < channels; ch++) inject[ch] = state_of_ring(m->inject_vec[ch]);
+  for (int ch = 0; ch < channels; ch++) inject[ch] = state_of_ring(m->inject_vec[channels][ch]);
 
   int      warmup = topup_warmup(m, channels);
   int      words  = warmup + length;

@@ -201,7 +201,7 @@ int      amb_model_sig_words(int handle);
 int amb_model_words_per_load(int handle);
 int amb_model_warmup(int handle);
 
-// Ring cell injected by channel ch.
+// Ring cell injected by channel ch with the programmed TOPUP CHANNELS, or -1.
 int amb_model_inject_cell(int handle, int channel);
 
 // Queues one channel word from the pins (bit ch for channel ch). Words are
@@ -242,8 +242,9 @@ int  amb_ps_params(int prpg_w, int chains, int *taps, int *m, int *span,
 // upper stride S. Returns 0, or -1.
 int  amb_topup_params(int prpg_w, int chains, int *span, int *upper,
                       int *visible, int *stride);
-// Ring cell injected by channel ch of a build, or -1 when ch cannot be active.
-int  amb_injector_cell(int prpg_w, int chains, int channels, int channel);
+// Ring cell injected by channel ch when C = active channels are programmed,
+// or -1 when ch is not active.
+int  amb_injector_cell(int prpg_w, int chains, int active, int channel);
 // Top-up data bit of a chain as a vector of ring cells. Returns 0, or -1.
 int  amb_topup_vector(int prpg_w, int chains, int chain, uint32_t *vector);
 // Taps of output j (ascending ring cells). Returns T, or -1.

@@ -991,16 +991,25 @@ static int topup_data_bit(int w, int chains, const uint32_t *ring, int c) {
     int t = amb_ps_taps(w, chains, outputs[o], cells);
     for (int i = 0; i < t; i++) value ^= bit(ring, cells[i]);
   }
-  return value ^ bit(ring, span + 1 + c % upper) ^ bit(ring, span + 1 + (c + stride) % upper);
+  if (upper >= 1) value ^= bit(ring, span + 1 + c % upper);
+  if (upper >= 2) value ^= bit(ring, span + 1 + (c + stride) % upper);
+  return value;
+}
+
+// Channel ch of C injects at V - 1 - floor(ch*V/C)
+static int spread_cell(int w, int chains, int active, int ch) {
+  int visible;
+  amb_topup_params(w, chains, NULL, NULL, &visible, NULL);
+  return visible - 1 - ch * visible / active;
 }
 
 static void test_topup_scan_in(void) {
   static const int builds[][5] = {
       // chains, PRPG_W, CHANNELS, active C, L
-      {25, 40, 4, 3, 20},
-      {24, 24, 8, 8, 16},
+      {25, 40, 4, 3, 20}, {24, 24, 8, 8, 16}, {128, 32, 8, 3, 16}, {48, 24, 8, 5, 16},
+      {128, 64, 3, 3, 16},
   };
-  for (int b = 0; b < 2; b++) {
+  for (int b = 0; b < (int)(sizeof(builds) / sizeof(builds[0])); b++) {
     int chains = builds[b][0], w = builds[b][1], channels = builds[b][2], active = builds[b][3];
     int length = builds[b][4], loads = 3;
     int h      = topup_model(chains, w, channels, active, length);
@@ -1027,7 +1036,7 @@ static void test_topup_scan_in(void) {
         for (int i = 0; i < info[AMB_INFO_WARMUP]; i++) {
           memset(inject, 0, sizeof(inject));
           for (int ch = 0; ch < active; ch++)
-            if ((stream[next] >> ch) & 1u) put(inject, amb_model_inject_cell(h, ch), 1);
+            if ((stream[next] >> ch) & 1u) put(inject, spread_cell(w, chains, active, ch), 1);
           amb_ring_step(w, poly, ring, inject);
           next++;
         }
@@ -1044,7 +1053,7 @@ static void test_topup_scan_in(void) {
       }
       memset(inject, 0, sizeof(inject));
       for (int ch = 0; ch < active; ch++)
-        if ((stream[next] >> ch) & 1u) put(inject, amb_model_inject_cell(h, ch), 1);
+        if ((stream[next] >> ch) & 1u) put(inject, spread_cell(w, chains, active, ch), 1);
       amb_ring_step(w, poly, ring, inject);
       next++;
       if (info[AMB_INFO_OBSERVE]) amb_model_observe(h, out, NULL);
@@ -1058,12 +1067,51 @@ static void test_topup_scan_in(void) {
   }
 }
 
+// Injector cells of every C: distinct, inside the span, evenly spaced, and
+// the warm-up fills every visible cell from one or two channels
+static void test_topup_injectors(void) {
+  static const int builds[][3] = {
+      // chains, PRPG_W, CHANNELS
+      {128, 64, 3}, {256, 128, 16}, {8, 24, 8}, {128, 32, 16}, {48, 24, 8}, {1024, 128, 16},
+  };
+  for (int b = 0; b < (int)(sizeof(builds) / sizeof(builds[0])); b++) {
+    int chains = builds[b][0], w = builds[b][1], channels = builds[b][2], visible, ok = 1;
+    int limit = channels < w - 16 ? channels : w - 16;
+    ok        = amb_topup_params(w, chains, NULL, NULL, &visible, NULL) == 0;
+    for (int active = 1; ok && active <= limit; active++) {
+      int h = topup_model(chains, w, channels, active, 16);
+      int warmup = amb_model_warmup(h), cells[AMB_MAX_CHANNELS];
+      for (int ch = 0; ch < active; ch++) {
+        cells[ch] = amb_model_inject_cell(h, ch);
+        ok        = ok && cells[ch] == spread_cell(w, chains, active, ch);
+        ok        = ok && cells[ch] >= 0 && cells[ch] < visible;
+        for (int other = 0; other < ch; other++) ok = ok && cells[other] > cells[ch];
+      }
+      ok = ok && amb_model_inject_cell(h, active) < 0;
+
+      // a bit injected in warm-up tick i sits i cells below its injector by
+      // the end of the warm-up, so the cells covered are ranges below each one
+      for (int cell = 0; cell < visible && ok; cell++) {
+        int hits = 0;
+        for (int ch = 0; ch < active; ch++)
+          hits += cells[ch] >= cell && cells[ch] - cell < warmup;
+        ok = hits >= 1 && hits <= 2;
+      }
+      amb_model_free(h);
+    }
+    check(ok, "top-up injectors CHAINS=%d PRPG_W=%d CHANNELS=%d: every C up to %d spaced over V=%d",
+          chains, w, channels, limit, visible);
+  }
+}
+
 static void test_topup(void) {
   static const int cases[][5] = {
       // chains, PRPG_W, CHANNELS, active C, L
       {256, 64, 8, 8, 16},    {256, 64, 8, 8, 128}, {1024, 24, 16, 8, 16},
       {8, 24, 1, 1, 64},      {1024, 128, 16, 16, 32}, {8, 128, 4, 4, 32},
-      {256, 64, 16, 2, 32},   {32, 32, 16, 16, 32},
+      {256, 64, 16, 2, 32},   {32, 32, 16, 16, 32},    {128, 64, 3, 3, 16},
+      {256, 128, 3, 3, 16},   {64, 128, 16, 3, 16},    {256, 128, 16, 5, 16},
+      {128, 32, 8, 8, 16},    {768, 64, 16, 7, 16},    {48, 24, 8, 5, 16},
   };
   for (int t = 0; t < (int)(sizeof(cases) / sizeof(cases[0])); t++) {
     int chains = cases[t][0], w = cases[t][1], channels = cases[t][2], active = cases[t][3];
@@ -1088,6 +1136,8 @@ static void test_topup(void) {
   }
   topup_matrix_check(32, 64, 8, 64);
   topup_matrix_check(8, 128, 1, 16);
+  topup_matrix_check(128, 64, 3, 16);
+  test_topup_injectors();
   test_topup_scan_in();
 
   // a contradictory cube never encodes

@@ -36,6 +36,15 @@ add_rows() {
   done
 }
 
+# Every C from 1 up to the channel limit on one build
+add_every_c() {
+  local chains=$1 width=$2 channels=$3 length=$4 limit active
+  limit=$(( width - 16 < channels ? width - 16 : channels ))
+  for (( active = 1; active <= limit; active++ )); do
+    echo "$chains:$width:$channels:$active:$length" >> "$rows"
+  done
+}
+
 case $set_name in
   full)
     # the longest loads first, so the slowest rows start early
@@ -58,10 +67,31 @@ EOF
         for width in 24 32 64 128; do add_rows "$chains" "$width" "$length"; done
       done
     done
+
+    # Every C on short loads, among them builds with no upper cell (SEP = 0)
+    # and with one (SEP = 1)
+    for length in 32 16; do
+      for build in 8:24:8 48:24:8 128:32:16 240:40:16 128:64:16 768:64:16 8:128:16 256:128:16 \
+                   1024:128:16; do
+        add_every_c ${build//:/ } "$length"
+      done
+    done
+
+    # channel counts that are not powers of two
+    cat >> "$rows" <<'EOF'
+128:64:3:3:16
+256:128:3:3:16
+64:128:16:3:16
+128:128:16:3:32
+256:128:5:5:16
+256:128:6:6:16
+256:128:16:5:16
+EOF
     ;;
   ci)
-    # the builds that missed the target before odd chains integrated, the
-    # corners at L = 16 and 4,096, and the default build
+    # the builds that missed the target before odd chains integrated or
+    # before the injectors were spaced for C, builds without upper cells,
+    # the corners at L = 16 and 4,096, and the default build
     cat >> "$rows" <<'EOF'
 1024:24:8:8:4096
 1024:32:16:16:4096
@@ -76,6 +106,14 @@ EOF
 256:64:8:8:512
 256:64:8:8:16
 256:64:16:4:64
+128:64:3:3:16
+256:128:3:3:16
+64:128:16:3:16
+256:128:16:5:16
+128:32:16:13:16
+240:40:16:11:32
+768:64:16:7:32
+48:24:8:5:16
 EOF
     ;;
   *)
