@@ -801,8 +801,10 @@ A top-up session uses ``C`` active channels (the TOPUP ``CHANNELS`` field,
 at most ``min(CHANNELS, PRPG_W-16)``). The scan-in registers follow the
 rule of section 9.2, no chain is held, the ring is never reseeded and no
 seed is read. The ring is cleared at the start of every load, the final
-unload included, in a cycle that is not a tick. Loads 0 to ``P-1`` begin with ``WARMUP = ceil(V/C)`` warm-up
-ticks (``V`` is given in section 9.2), ``d`` cycles apart, which advance the
+unload included, in a cycle that is not a tick, and the scan-in registers
+restart as section 9.2 states. Loads 0 to ``P-1`` begin with
+``WARMUP = ceil(V/C)`` warm-up ticks (``V`` is given in section 9.2),
+``d`` cycles apart, which advance the
 ring with injection while every chain is stopped (no shift enable, no
 sample, no shaper update). The ``L`` ticks of the load follow with no gap
 (``d`` cycles after the last warm-up tick), and every one of them also
@@ -876,9 +878,9 @@ of its top-up data bits over every tick of the load so far.
 
 That sum depends on every ring state of the load, not only on the current
 one, and it keeps an injected bit visible after the bit has left cells 0 to
-``V-1``. The scan inputs of one tick therefore span up to
-``2*V`` dimensions instead of ``V``, which lets a load absorb the ticks on
-which a cube has more care bits than the ring can hold. The rule adds one
+``V-1``. The scan inputs of one tick therefore span up to ``2*V``
+dimensions instead of ``V``, which lets a load absorb the ticks on which a
+cube has more care bits than the ring can hold. The rule adds one
 XOR per odd chain ahead of the scan-in registers and one flag that marks
 the first tick of a load.
 
@@ -888,10 +890,9 @@ With ``C`` active channels, channel ``ch < C`` injects into ring cell
 inside the visible span. Neighbouring injectors are ``floor(V/C)`` or
 ``ceil(V/C)`` cells apart, so the ``WARMUP = ceil(V/C)`` warm-up ticks fill
 every visible cell from one channel, or from two where the gap is short.
-``amb_pkg::injector_table`` computes the cells for every ``C`` up to
-``min(CHANNELS, PRPG_W-16)`` at elaboration, and the block selects the row
-of the programmed ``C`` from a register decoded at the start of the
-session. The encoding rates that the reference model measures with
+``amb_pkg::injector_cell`` gives the cells for every ``C`` up to
+``min(CHANNELS, PRPG_W-16)`` at elaboration, and the block selects those of
+the programmed ``C`` through flops decoded from the shadowed ``C``. The encoding rates that the reference model measures with
 this rule are given in section 9.8.
 
 9.3 Channel sources
