@@ -1010,10 +1010,16 @@ measured rates are listed below.
      - Lowest rate
      - Lowest row
    * - 16
-     - 8, 64, 256, 1,024
-     - 24, 32, 64, 128
-     - 104
+     - 8, 48, 64, 128, 240, 256, 768, 1,024
+     - 24, 32, 40, 64, 128
+     - 238
      - 97.3% (973 of 1,000)
+     - CHAINS 8, PRPG_W 128, CHANNELS 16, C = 1
+   * - 32
+     - 8, 48, 128, 240, 256, 768, 1,024
+     - 24, 32, 40, 64, 128
+     - 129
+     - 98.9% (989 of 1,000)
      - CHAINS 8, PRPG_W 128, CHANNELS 16, C = 1
    * - 64
      - 8, 64, 256, 1,024
@@ -1038,11 +1044,15 @@ No row misses the target, and every encoded cube loaded with all its care
 bits correct. The worst row is 8 chains, ``PRPG_W = 128``, 16 channels,
 ``C = 1`` and ``L = 4,096`` at 97.0%. The lowest rows are all loads with one
 channel on 8 chains, whose cubes leave the fewest spare bits (31 care bits
-on 39 injected bits at ``L = 16``). The sweep took 13.6 minutes (9.7 minutes
-of processor time) with three processes on a shared machine.
-``make topup-sweep-ci`` runs 13 of the rows with 1,000 and 100 cubes, among
-them every build that missed the target before the rule of section 9.2, in
-about one minute with three processes.
+on 39 injected bits at ``L = 16``). Rows with a ``C`` that is not a power of
+two encode at least 99.2%, the 96 rows of the ``SEP = 0`` builds at least
+99.2% and the 16 rows of the ``SEP = 1`` build at least 99.3%. The sweep of
+587 rows took 19.0 minutes with three processes on a shared machine.
+``make topup-sweep-ci`` runs 21 of the rows with 1,000 and 100 cubes, among
+them every build that missed the target before the rule of section 9.2 or
+before the injectors were spaced for ``C``, three builds without upper
+cells and one with a single upper cell. It took 33 seconds with three processes, and its lowest
+row is 97.0% (1,024 chains, ``PRPG_W`` 24, ``C = 8``, ``L = 4,096``).
 
 10 Store
 ========
