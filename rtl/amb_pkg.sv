@@ -639,23 +639,29 @@ package amb_pkg;
     return 1;
   endfunction
 
-  // Bit-reversed channel index spread over the visible span, so every prefix
-  // of channels covers it. Channels without an injector return width.
-  function automatic int unsigned injector_cell(int unsigned width, int unsigned chains,
-                                                int unsigned channels, int unsigned channel);
-    int unsigned span = topup_span(width, chains);
-    int unsigned limit = topup_channels(width, channels);
-    int unsigned bits = 0;
-    int unsigned reversed = 0;
-    if (channel >= limit) return width;
-    while ((1 << bits) < limit) bits++;
-    for (int unsigned i = 0; i < bits; i++) begin
-      if (((channel >> i) & 1) != 0) reversed |= 1 << (bits - 1 - i);
-    end
-    return span - 1 - ((reversed * span) >> bits);
+  // Channel count values of the TOPUP CHANNELS field, one bit each
+  typedef logic [(1<<CHANNEL_W)-1:0] count_set_t;
+
+  // Cell of a channel with count channels active, spread evenly over a
+  // visible span of span cells. Channels at or above count return span.
+  function automatic int unsigned injector_cell(int unsigned span, int unsigned count,
+                                                int unsigned channel);
+    if (channel >= count) return span;
+    return span - 1 - (channel * span) / count;
   endfunction
 
-  // Top-up data bit of a chain: data, two control outputs and two upper cells
+  // Counts up to injectors for which a channel injects into a cell
+  function automatic count_set_t injector_counts(int unsigned span, int unsigned injectors,
+                                                 int unsigned channel, int unsigned target);
+    count_set_t counts = '0;
+    for (int unsigned count = channel + 1; count <= injectors; count++) begin
+      if (injector_cell(span, count, channel) == target) counts[count] = 1'b1;
+    end
+    return counts;
+  endfunction
+
+  // Top-up data bit of a chain: data, two control outputs and up to two
+  // upper cells, one when a single upper cell exists and none without
   function automatic ring_vec_t topup_vector(int unsigned width, int unsigned chains,
                                              int unsigned chain);
     int unsigned base = ps_span(width, chains) + 1;
@@ -665,8 +671,8 @@ package amb_pkg;
     vector = ps_vector(width, chains, 2 * chain) ^
              ps_vector(width, chains, 2 * chain + 1) ^
              ps_vector(width, chains, 2 * ((chain + 1) % chains) + 1);
-    vector[base+chain%upper] ^= 1'b1;
-    vector[base+(chain+stride)%upper] ^= 1'b1;
+    if (upper >= 1) vector[base+chain%upper] ^= 1'b1;
+    if (upper >= 2) vector[base+(chain+stride)%upper] ^= 1'b1;
     return vector;
   endfunction
 

@@ -47,18 +47,14 @@ module amb_prpg
   localparam int unsigned STRIDE = topup_stride(PRPG_W, CHAINS);
   localparam int unsigned VISIBLE = topup_span(PRPG_W, CHAINS);
 
-  if (UPPER < 1) begin : g_bad_upper
-    $error("no ring cell above the phase-shifter span");
-  end
-
-  for (genvar ch = 0; ch < INJECTORS; ch++) begin : g_injector_check
-    localparam int unsigned CELL = injector_cell(PRPG_W, CHAINS, CHANNELS, ch);
-    if (CELL >= VISIBLE) begin : g_outside
-      $error("injector cell outside the visible span");
-    end
-    for (genvar other = 0; other < ch; other++) begin : g_distinct
-      if (injector_cell(PRPG_W, CHAINS, CHANNELS, other) == CELL) begin : g_shared
-        $error("two channels share an injector cell");
+  for (genvar count = 1; count <= INJECTORS; count++) begin : g_injector_check
+    for (genvar ch = 0; ch < count; ch++) begin : g_channel
+      localparam int unsigned CELL = injector_cell(VISIBLE, count, ch);
+      if (CELL >= VISIBLE) begin : g_outside
+        $error("injector cell outside the visible span");
+      end
+      if (ch > 0 && injector_cell(VISIBLE, count, ch - 1) <= CELL) begin : g_shared
+        $error("injector cells not distinct and descending");
       end
     end
   end
@@ -190,36 +186,43 @@ module amb_prpg
   // Ring
   // ==========================================================================
 
-  logic [   PRPG_W-1:0] poly;
-  logic [INJECTORS-1:0] channel_on;
-  logic [   PRPG_W-1:0] injection;
-  logic [   PRPG_W-1:0] ring_step;
-  logic [   PRPG_W-1:0] ring_d;
-  logic [   PRPG_W-1:0] ring_q;
-  logic                 ring_clear;
-  logic                 seed_load;
-  logic                 ring_update;
+  logic [PRPG_W-1:0] poly;
+  logic [PRPG_W-1:0] injection;
+  logic [PRPG_W-1:0] ring_step;
+  logic [PRPG_W-1:0] ring_d;
+  logic [PRPG_W-1:0] ring_q;
+  logic              ring_clear;
+  logic              seed_load;
+  logic              ring_update;
 
   assign poly = cfg_i.poly[PRPG_W-1:0];
 
-  always_comb begin
-    for (int unsigned ch = 0; ch < INJECTORS; ch++) begin
-      channel_on[ch] = cfg_i.topup && (cfg_i.channels > CHANNEL_W'(ch));
+  // The injector cells depend on the programmed C. Each select is decoded
+  // from the shadowed C into a flop, so a tick sees only an AND-OR of at
+  // most 8 channels per cell. Selects that no C uses are constant and leave
+  // no flop after synthesis.
+  logic [VISIBLE-1:0][INJECTORS-1:0] select_d;
+  logic [VISIBLE-1:0][INJECTORS-1:0] select_q;
+
+  for (genvar target = 0; target < VISIBLE; target++) begin : g_select
+    for (genvar ch = 0; ch < INJECTORS; ch++) begin : g_channel
+      localparam count_set_t COUNTS = injector_counts(VISIBLE, INJECTORS, ch, target);
+      assign select_d[target][ch] = cfg_i.topup && COUNTS[cfg_i.channels];
     end
   end
 
-  // One constant cell per channel, so elaboration evaluates the rule once each
-  logic [INJECTORS-1:0][PRPG_W-1:0] injection_term;
-
-  for (genvar ch = 0; ch < INJECTORS; ch++) begin : g_inject
-    localparam int unsigned CELL = injector_cell(PRPG_W, CHAINS, CHANNELS, ch);
-    assign injection_term[ch] = PRPG_W'(inject_i[ch] && channel_on[ch]) << CELL;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q <= '0;
+    end else begin
+      select_q <= select_d;
+    end
   end
 
   always_comb begin
     injection = '0;
-    for (int unsigned ch = 0; ch < INJECTORS; ch++) begin
-      injection = injection | injection_term[ch];
+    for (int unsigned target = 0; target < VISIBLE; target++) begin
+      injection[target] = |(select_q[target] & inject_i[INJECTORS-1:0]);
     end
   end
 
@@ -276,14 +279,24 @@ module amb_prpg
 
   // Top-up data bits are formed from the registered outputs and ring, which
   // keeps the wide top-up XOR off the ring update path
+  logic [CHAINS-1:0] upper_term;
   logic [CHAINS-1:0] topup_extra;
 
   for (genvar c = 0; c < CHAINS; c++) begin : g_topup
     localparam int unsigned NEXT = (c + 1) % CHAINS;
-    localparam int unsigned FIRST_CELL = SPAN + 1 + c % UPPER;
-    localparam int unsigned SECOND_CELL = SPAN + 1 + (c + STRIDE) % UPPER;
 
-    assign topup_extra[c] = ctrl_q[c] ^ ctrl_q[NEXT] ^ ring_q[FIRST_CELL] ^ ring_q[SECOND_CELL];
+    // Two upper cells, or one when only one exists, or none with SEP = 0
+    if (UPPER >= 2) begin : g_two
+      localparam int unsigned FIRST_CELL = SPAN + 1 + c % UPPER;
+      localparam int unsigned SECOND_CELL = SPAN + 1 + (c + STRIDE) % UPPER;
+      assign upper_term[c] = ring_q[FIRST_CELL] ^ ring_q[SECOND_CELL];
+    end else if (UPPER == 1) begin : g_one
+      assign upper_term[c] = ring_q[SPAN+1];
+    end else begin : g_none
+      assign upper_term[c] = 1'b0;
+    end
+
+    assign topup_extra[c] = ctrl_q[c] ^ ctrl_q[NEXT] ^ upper_term[c];
   end
 
   assign data_o = data_q ^ (topup_extra & {CHAINS{cfg_i.topup}});
@@ -313,6 +326,10 @@ module amb_prpg
 `endif
 
   `AMB_ASSERT(load_apart_from_tick, !(load_ctl_i.load_start && tick_i.tick))
+  `AMB_ASSERT(injector_select_settled, tick_i.tick |-> select_q == select_d)
+  `AMB_ASSERT(injection_in_topup_only, tick_i.tick && !cfg_i.topup |-> injection == '0)
+  `AMB_COVER(injector_count_uneven,
+             tick_i.tick && cfg_i.topup && (cfg_i.channels & (cfg_i.channels - 1'b1)) != '0)
   `AMB_ASSERT(load_apart_from_start, !(load_ctl_i.load_start && load_ctl_i.session_start))
   `AMB_ASSERT(seed_in_place, seed_load |-> fetch_idle && !pend_q)
   `AMB_COVER(fetch_meets_fetch, fetch_start && !(fetch_idle && !pend_q))

@@ -356,13 +356,14 @@ module amb_top
     .GROUPS           (GROUPS),
     .GROUP_FIRST_CHAIN(GROUP_FIRST_CHAIN)
   ) u_shape (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .cfg_i    (cfg),
-    .tick_i   (tick),
-    .data_i   (ps_data),
-    .ctrl_i   (ps_ctrl),
-    .scan_in_o(scan_in_o)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .cfg_i     (cfg),
+    .load_ctl_i(load_ctl),
+    .tick_i    (tick),
+    .data_i    (ps_data),
+    .ctrl_i    (ps_ctrl),
+    .scan_in_o (scan_in_o)
   );
 
   amb_hold #(

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run.sh : amb_prpg and amb_shape unit test at four builds
+# run.sh : amb_prpg and amb_shape unit test at seven builds
 # ============================================================================
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -17,6 +17,8 @@ w24_c8           24     8      8        8      0      3000     12
 w24_c1024        24     1024   16       1      0      400      13
 w128_c1024       128    1024   16       5      1      400      14
 w128_c8          128    8      1        3      1      3000     15
+w32_c128         32     128    16       4      0      1500     16
+w24_c48          24     48     3        2      1      2000     17
 "
 
 run_build() {
@@ -49,10 +51,11 @@ run_build() {
 export -f run_build
 export out
 
+count=$(echo "$builds" | grep -cv '^\s*$')
 results=$(echo "$builds" | grep -v '^\s*$' |
-  xargs -P "$(nproc)" -L 1 bash -c 'run_build "$@"' _ | sort)
+  xargs -P "${JOBS:-$(nproc)}" -L 1 bash -c 'run_build "$@"' _ | sort)
 echo "$results"
-if [ "$(echo "$results" | grep -c '^PASS ')" -eq 5 ]; then
+if [ "$(echo "$results" | grep -c '^PASS ')" -eq "$count" ]; then
   echo "PASS amb_prpg"
   exit 0
 fi

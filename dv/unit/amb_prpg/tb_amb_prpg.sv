@@ -92,13 +92,14 @@ module tb_amb_prpg
     .GROUPS           (GROUPS),
     .GROUP_FIRST_CHAIN(FIRST_CHAIN)
   ) u_shape (
-    .clk_i    (clk),
-    .rst_ni   (rst_ni),
-    .cfg_i    (cfg),
-    .tick_i   (tick),
-    .data_i   (ps_data),
-    .ctrl_i   (ps_ctrl),
-    .scan_in_o(scan_in)
+    .clk_i     (clk),
+    .rst_ni    (rst_ni),
+    .cfg_i     (cfg),
+    .load_ctl_i(load_ctl),
+    .tick_i    (tick),
+    .data_i    (ps_data),
+    .ctrl_i    (ps_ctrl),
+    .scan_in_o (scan_in)
   );
 
   initial clk = 1'b0;
@@ -143,7 +144,7 @@ module tb_amb_prpg
   int              visible;
   int              stride;
   int              injectors;
-  int              inject_cell [MAX_CHANNELS];
+  int              inject_cell [MAX_CHANNELS+1] [MAX_CHANNELS];
 
   function automatic longint unsigned choose(int n, int k);
     if (n < 0 || k < 0 || k > n) return 0;
@@ -318,8 +319,6 @@ module tb_amb_prpg
   endfunction
 
   task automatic build_topup();
-    int bits;
-    int reversed;
     upper_cells = PRPG_W - 1 - top_span;
     if (upper_cells > CHAINS) upper_cells = CHAINS;
     if (upper_cells > top_span + 1) upper_cells = top_span + 1;
@@ -329,20 +328,21 @@ module tb_amb_prpg
       if (gcd(q, upper_cells) == 1) stride = q;
     end
     injectors = (CHANNELS < PRPG_W - 16) ? CHANNELS : PRPG_W - 16;
-    bits = 0;
-    while ((1 << bits) < injectors) bits++;
-    for (int ch = 0; ch < injectors; ch++) begin
-      reversed = 0;
-      for (int i = 0; i < bits; i++) if (((ch >> i) & 1) != 0) reversed |= 1 << (bits - 1 - i);
-      inject_cell[ch] = visible - 1 - (reversed * visible) / (1 << bits);
-      if (inject_cell[ch] < 0 || inject_cell[ch] >= visible) begin
-        fail($sformatf("channel %0d injects outside the visible span", ch));
-      end
-      for (int other = 0; other < ch; other++) begin
-        if (inject_cell[other] == inject_cell[ch]) fail($sformatf("channel %0d shares a cell", ch));
+
+    // Channel ch of C at V - 1 - floor(ch*V/C)
+    for (int count = 1; count <= injectors; count++) begin
+      for (int ch = 0; ch < count; ch++) begin
+        inject_cell[count][ch] = visible - 1 - (ch * visible) / count;
+        if (inject_cell[count][ch] < 0 || inject_cell[count][ch] >= visible) begin
+          fail($sformatf("channel %0d of %0d injects outside the visible span", ch, count));
+        end
+        for (int other = 0; other < ch; other++) begin
+          if (inject_cell[count][other] == inject_cell[count][ch]) begin
+            fail($sformatf("channel %0d of %0d shares a cell", ch, count));
+          end
+        end
       end
     end
-    if (upper_cells < 1) fail("no upper cell for the top-up data");
   endtask
 
   // ==========================================================================
@@ -351,6 +351,7 @@ module tb_amb_prpg
 
   logic [MAX_PRPG_W-1:0] ring_model;
   logic [    CHAINS-1:0] si_model;
+  bit                    restart_model;
   logic [    CHAINS-1:0] data_model;
   logic [    CHAINS-1:0] ctrl_model;
   logic [  STORE_DW-1:0] store      [STORE_SIZE];
@@ -372,8 +373,8 @@ module tb_amb_prpg
       next[i] = above ^ (cfg.poly[i] & ring[0]);
     end
     if (cfg.topup) begin
-      for (int ch = 0; ch < injectors; ch++) begin
-        if (ch < int'(cfg.channels)) next[inject_cell[ch]] ^= bits[ch];
+      for (int ch = 0; ch < int'(cfg.channels); ch++) begin
+        next[inject_cell[cfg.channels][ch]] ^= bits[ch];
       end
     end
     return next;
@@ -383,8 +384,9 @@ module tb_amb_prpg
   function automatic logic data_bit(int c);
     logic extra;
     if (!cfg.topup) return data_model[c];
-    extra = ctrl_model[c] ^ ctrl_model[(c+1)%CHAINS] ^ ring_model[top_span+1+c%upper_cells] ^
-            ring_model[top_span+1+(c+stride)%upper_cells];
+    extra = ctrl_model[c] ^ ctrl_model[(c+1)%CHAINS];
+    if (upper_cells >= 1) extra ^= ring_model[top_span+1+c%upper_cells];
+    if (upper_cells >= 2) extra ^= ring_model[top_span+1+(c+stride)%upper_cells];
     return data_model[c] ^ extra;
   endfunction
 
@@ -459,6 +461,8 @@ module tb_amb_prpg
   int              cov_zero_seed;
   int              cov_abort;
   int              cov_topup_extra;
+  int              cov_running;
+  int              cov_restart;
 
   function automatic bit reseed_of(int p);
     return p > 0 && p < loads && period != 0 && p % period == 0;
@@ -524,8 +528,9 @@ module tb_amb_prpg
   // ==========================================================================
 
   task automatic reset_model();
-    ring_model = '0;
-    si_model   = '0;
+    ring_model    = '0;
+    si_model      = '0;
+    restart_model = 1'b0;
     phase_shift(ring_model);
     for (int b = 0; b < BANKS; b++) begin
       reads[b].delete();
@@ -618,7 +623,8 @@ module tb_amb_prpg
 
     if (load_ctl.load_start) begin
       if (cfg.topup) begin
-        ring_model = '0;
+        ring_model    = '0;
+        restart_model = 1'b1;
         cov_topup_load++;
       end else if (load_ctl.first_load || load_ctl.reseed) begin
         ring_model = seed_value(int'(load_ctl.seed_index));
@@ -627,13 +633,20 @@ module tb_amb_prpg
       phase_shift(ring_model);
     end else if (tick.tick) begin
       if (!tick.warmup) begin
+        // Odd chains of a top-up load keep the running XOR, restarted at
+        // the first shift tick of the load
         for (int c = 0; c < CHAINS; c++) begin
           if (gate_model(c)) begin
-            if (si_model[c] != data_bit(c)) cov_toggle++;
+            logic next_si = data_bit(c);
+            if (cfg.topup && c % 2 == 1 && !restart_model) next_si ^= si_model[c];
+            if (cfg.topup && c % 2 == 1 && next_si != data_bit(c)) cov_running++;
+            if (si_model[c] != next_si) cov_toggle++;
             if (cfg.topup && data_bit(c) != data_model[c]) cov_topup_extra++;
-            si_model[c] = data_bit(c);
+            si_model[c] = next_si;
           end
         end
+        if (cfg.topup && restart_model && load > 0) cov_restart++;
+        restart_model = 1'b0;
         if (!cfg.topup && !cfg.plain) begin
           for (int g = 0; g < GROUPS; g++) cov_k[cfg.k[g]]++;
         end
@@ -859,7 +872,7 @@ module tb_amb_prpg
 
     if (cov_reseed == 0 || cov_topup_load == 0 || cov_warmup == 0 || cov_fetch_meets_fetch == 0 ||
         cov_reset_busy == 0 || cov_start_after_reset == 0 || cov_plain == 0 || cov_toggle == 0 ||
-        cov_abort == 0 || cov_topup_extra == 0 || (SEED_WORDS > 1 && cov_split_grant == 0)) begin
+        cov_abort == 0 || cov_topup_extra == 0 || cov_running == 0 || cov_restart == 0 || (SEED_WORDS > 1 && cov_split_grant == 0)) begin
       fail("a coverage goal of the run was missed");
     end
     for (int k = 0; k < 5; k++) if (cov_k[k] == 0) fail($sformatf("no tick with k = %0d", k));
