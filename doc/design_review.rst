@@ -301,11 +301,12 @@ come from the reference model's encoding runs, the others from the review.
        builds and ``amb_prpg`` elaborates them.
      - ``make topup-sweep`` (every ``C`` on three ``SEP = 0`` builds and
        one ``SEP = 1`` build), ``make topup-sweep-ci``, model self-test,
-       ``make lint`` on a ``SEP = 0`` build
+       ``amb_prpg`` unit test at 128 chains and ``PRPG_W`` 32 (``SEP = 0``)
+       and at 48 chains and ``PRPG_W`` 24 (``SEP = 1``)
    * - A1
      - The specification did not say when a scan-in register is written
-       relative to its tick, so a design could write it at the edge that
-       ends the tick and a stall could shift the running sum by one tick.
+       relative to its tick, so two designs could put the update of a tick
+       on ``scan_in_o`` one tick apart, or write it in a held-back cycle.
      - high
      - The update of tick ``t`` is on ``scan_in_o`` during tick ``t``. The
        register is written at the edge that begins an issued tick, from the
