@@ -47,6 +47,7 @@ rm -rf "$coverage_data"
 if [ "$cores" -ge 4 ]; then
   run_step lint bash scripts/lint.sh &
   run_step elab bash scripts/elab.sh &
+  run_step formal make -s formal-ci &
   run_step test env AMB_COVERAGE_DIR="$coverage_data" bash scripts/test.sh &
   testing=$!
   run_step mutants env MUTANT_JOBS=$(( cores / 2 )) nice -n 10 python3 scripts/mutants.py run &
@@ -56,11 +57,12 @@ if [ "$cores" -ge 4 ]; then
 else
   run_step lint bash scripts/lint.sh
   run_step elab bash scripts/elab.sh
+  run_step formal make -s formal-ci
   run_step test env AMB_COVERAGE_DIR="$coverage_data" bash scripts/test.sh
   run_step coverage make -s coverage COVERAGE_RUN=0
   run_step mutants env MUTANT_JOBS=1 python3 scripts/mutants.py run
 fi
-show lint elab test coverage mutants
+show lint elab formal test coverage mutants
 
 passed=$(grep -c '^PASS ' "$summary")
 failed=$(grep -c '^FAIL ' "$summary")

@@ -8,11 +8,11 @@ out=${BUILD_DIR:-$root/build}/test
 mkdir -p "$out"
 cd "$root" || exit 2
 
-# Suites by name, all of them when none is given: unit cut model galois top fault
-selected=${*:-unit cut model galois top fault}
+# Suites by name, all of them when none is given: unit cut model sweep galois top fault
+selected=${*:-unit cut model sweep galois top fault}
 for choice in $selected; do
   case $choice in
-    unit | unit-* | cut | model | galois | top | fault) ;;
+    unit | unit-* | cut | model | sweep | galois | top | fault) ;;
     *) echo "FAIL test (unknown suite $choice)"; exit 1 ;;
   esac
 done
@@ -53,12 +53,14 @@ suites() {
   done
   echo "cut make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest"
   echo "model make -s model-selftest"
+  echo "sweep make -s topup-sweep-ci"
   echo "galois make -s galois"
 }
 
 # Model files that several suites need are made once, so that no two
 # suites write them at the same time
-if ! make -s build/model/amb_poly_table.h build/model/libamb_model.so >"$out/model-prepare.log" 2>&1; then
+model=${BUILD_DIR:-$root/build}/model
+if ! make -s "$model/amb_poly_table.h" "$model/libamb_model.so" >"$out/model-prepare.log" 2>&1; then
   echo "FAIL model-prepare (see $out/model-prepare.log)"
 fi
 

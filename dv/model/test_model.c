@@ -888,8 +888,7 @@ static int cube_trials(int h, int chains, int length, int words, int care, int c
 
 // Encodability by elimination on the scan-in matrix of the simulated load,
 // one column per injected bit, against the solver.
-static void topup_matrix_check(void) {
-  int chains = 32, w = 64, channels = 8, length = 64;
+static void topup_matrix_check(int chains, int w, int channels, int length) {
   int h      = topup_model(chains, w, channels, channels, length);
   int words  = amb_model_words_per_load(h);
   int vars   = words * channels, cells = chains * length;
@@ -915,7 +914,7 @@ static void topup_matrix_check(void) {
   uint8_t *used  = malloc((size_t)cells);
   for (int n = 0; n < cubes; n++) {
     // half the cubes below the rank, half near or above it
-    int care = (n % 2) ? 40 + (n % 8) * 20 : 500 + (n % 8) * 10;
+    int care = (n % 2) ? vars / 10 + (n % 8) * vars / 20 : 9 * vars / 10 + (n % 8) * vars / 40;
     memset(used, 0, (size_t)cells);
     amb_model_cube_clear(h);
     for (int i = 0; i < care; i++) {
@@ -981,12 +980,138 @@ static void topup_matrix_check(void) {
   amb_model_free(h);
 }
 
+// Top-up scan-in against a separate ring simulation from the channel words.
+// Even chains load the top-up data bit, odd chains its running XOR since the
+// start of the load.
+static int topup_data_bit(int w, int chains, const uint32_t *ring, int c) {
+  int span, upper, stride, cells[7], value = 0;
+  amb_topup_params(w, chains, &span, &upper, NULL, &stride);
+  int outputs[3] = {2 * c, 2 * c + 1, 2 * ((c + 1) % chains) + 1};
+  for (int o = 0; o < 3; o++) {
+    int t = amb_ps_taps(w, chains, outputs[o], cells);
+    for (int i = 0; i < t; i++) value ^= bit(ring, cells[i]);
+  }
+  if (upper >= 1) value ^= bit(ring, span + 1 + c % upper);
+  if (upper >= 2) value ^= bit(ring, span + 1 + (c + stride) % upper);
+  return value;
+}
+
+// Channel ch of C injects at V - 1 - floor(ch*V/C)
+static int spread_cell(int w, int chains, int active, int ch) {
+  int visible;
+  amb_topup_params(w, chains, NULL, NULL, &visible, NULL);
+  return visible - 1 - ch * visible / active;
+}
+
+static void test_topup_scan_in(void) {
+  static const int builds[][5] = {
+      // chains, PRPG_W, CHANNELS, active C, L
+      {25, 40, 4, 3, 20}, {24, 24, 8, 8, 16}, {128, 32, 8, 3, 16}, {48, 24, 8, 5, 16},
+      {128, 64, 3, 3, 16},
+  };
+  for (int b = 0; b < (int)(sizeof(builds) / sizeof(builds[0])); b++) {
+    int chains = builds[b][0], w = builds[b][1], channels = builds[b][2], active = builds[b][3];
+    int length = builds[b][4], loads = 3;
+    int h      = topup_model(chains, w, channels, active, length);
+    amb_model_reg_write(h, AMB_REG_PATTERNS, (1u << 16) | (uint32_t)(loads - 1));
+    amb_model_session_start(h);
+
+    int      warmup = amb_model_warmup(h), words = (loads - 1) * (warmup + length) + length;
+    uint32_t poly[AMB_WIDE_WORDS] = {0};
+    amb_default_poly(w, poly);
+    uint32_t *stream = malloc(sizeof(uint32_t) * (size_t)words);
+    for (int i = 0; i < words; i++) {
+      stream[i] = (uint32_t)rng() & ((1u << active) - 1u);
+      amb_model_chan_push(h, stream[i]);
+    }
+
+    uint32_t ring[AMB_WIDE_WORDS], inject[AMB_WIDE_WORDS], scan_in[AMB_CHAIN_WORDS];
+    uint32_t shift_en[AMB_CHAIN_WORDS], out[AMB_CHAIN_WORDS] = {0};
+    uint8_t  si[AMB_MAX_CHAINS];
+    int      info[AMB_INFO_FIELDS], next = 0, ok = 1, ticks = 0, odd_changes = 0;
+    while (amb_model_next_tick(h, scan_in, shift_en, info) == AMB_OK) {
+      if (info[AMB_INFO_FIRST]) {
+        memset(ring, 0, sizeof(ring));
+        memset(si, 0, sizeof(si));
+        for (int i = 0; i < info[AMB_INFO_WARMUP]; i++) {
+          memset(inject, 0, sizeof(inject));
+          for (int ch = 0; ch < active; ch++)
+            if ((stream[next] >> ch) & 1u) put(inject, spread_cell(w, chains, active, ch), 1);
+          amb_ring_step(w, poly, ring, inject);
+          next++;
+        }
+      }
+      for (int c = 0; c < chains; c++) {
+        int data = topup_data_bit(w, chains, ring, c);
+        if (c & 1) {
+          odd_changes += data;
+          si[c] ^= (uint8_t)data;
+        } else {
+          si[c] = (uint8_t)data;
+        }
+        ok = ok && bit(scan_in, c) == si[c];
+      }
+      memset(inject, 0, sizeof(inject));
+      for (int ch = 0; ch < active; ch++)
+        if ((stream[next] >> ch) & 1u) put(inject, spread_cell(w, chains, active, ch), 1);
+      amb_ring_step(w, poly, ring, inject);
+      next++;
+      if (info[AMB_INFO_OBSERVE]) amb_model_observe(h, out, NULL);
+      ticks++;
+    }
+    check(ok && next == words && odd_changes > 0,
+          "top-up scan-in rule at CHAINS=%d PRPG_W=%d C=%d over %d loads (%d ticks, %d words)",
+          chains, w, active, loads, ticks, next);
+    free(stream);
+    amb_model_free(h);
+  }
+}
+
+// Injector cells of every C: distinct, inside the span, evenly spaced, and
+// the warm-up fills every visible cell from one or two channels
+static void test_topup_injectors(void) {
+  static const int builds[][3] = {
+      // chains, PRPG_W, CHANNELS
+      {128, 64, 3}, {256, 128, 16}, {8, 24, 8}, {128, 32, 16}, {48, 24, 8}, {1024, 128, 16},
+  };
+  for (int b = 0; b < (int)(sizeof(builds) / sizeof(builds[0])); b++) {
+    int chains = builds[b][0], w = builds[b][1], channels = builds[b][2], visible, ok = 1;
+    int limit = channels < w - 16 ? channels : w - 16;
+    ok        = amb_topup_params(w, chains, NULL, NULL, &visible, NULL) == 0;
+    for (int active = 1; ok && active <= limit; active++) {
+      int h = topup_model(chains, w, channels, active, 16);
+      int warmup = amb_model_warmup(h), cells[AMB_MAX_CHANNELS];
+      for (int ch = 0; ch < active; ch++) {
+        cells[ch] = amb_model_inject_cell(h, ch);
+        ok        = ok && cells[ch] == spread_cell(w, chains, active, ch);
+        ok        = ok && cells[ch] >= 0 && cells[ch] < visible;
+        for (int other = 0; other < ch; other++) ok = ok && cells[other] > cells[ch];
+      }
+      ok = ok && amb_model_inject_cell(h, active) < 0;
+
+      // a bit injected in warm-up tick i sits i cells below its injector by
+      // the end of the warm-up, so the cells covered are ranges below each one
+      for (int cell = 0; cell < visible && ok; cell++) {
+        int hits = 0;
+        for (int ch = 0; ch < active; ch++)
+          hits += cells[ch] >= cell && cells[ch] - cell < warmup;
+        ok = hits >= 1 && hits <= 2;
+      }
+      amb_model_free(h);
+    }
+    check(ok, "top-up injectors CHAINS=%d PRPG_W=%d CHANNELS=%d: every C up to %d spaced over V=%d",
+          chains, w, channels, limit, visible);
+  }
+}
+
 static void test_topup(void) {
   static const int cases[][5] = {
       // chains, PRPG_W, CHANNELS, active C, L
       {256, 64, 8, 8, 16},    {256, 64, 8, 8, 128}, {1024, 24, 16, 8, 16},
       {8, 24, 1, 1, 64},      {1024, 128, 16, 16, 32}, {8, 128, 4, 4, 32},
-      {256, 64, 16, 2, 32},   {32, 32, 16, 16, 32},
+      {256, 64, 16, 2, 32},   {32, 32, 16, 16, 32},    {128, 64, 3, 3, 16},
+      {256, 128, 3, 3, 16},   {64, 128, 16, 3, 16},    {256, 128, 16, 5, 16},
+      {128, 32, 8, 8, 16},    {768, 64, 16, 7, 16},    {48, 24, 8, 5, 16},
   };
   for (int t = 0; t < (int)(sizeof(cases) / sizeof(cases[0])); t++) {
     int chains = cases[t][0], w = cases[t][1], channels = cases[t][2], active = cases[t][3];
@@ -1009,7 +1134,11 @@ static void test_topup(void) {
           loaded, encoded, care10);
     amb_model_free(h);
   }
-  topup_matrix_check();
+  topup_matrix_check(32, 64, 8, 64);
+  topup_matrix_check(8, 128, 1, 16);
+  topup_matrix_check(128, 64, 3, 16);
+  test_topup_injectors();
+  test_topup_scan_in();
 
   // a contradictory cube never encodes
   int h = topup_model(32, 64, 8, 8, 64);
