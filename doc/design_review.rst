@@ -340,3 +340,37 @@ The fix of row R12 changed the top-up architecture again, so it was
 reviewed in the same way before its RTL. Rows F1 and F2 are the faults
 that review showed with failing cases, and rows A1 and A2 the readings of
 the specification it found ambiguous.
+
+4 Status
+========
+
+The status of every finding is listed below. A finding is closed when its
+fix is in the design and the test or run named in its row passes in the
+project's test targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Findings
+     - Status
+     - Note
+   * - R1 to R10
+     - closed
+     -
+   * - C1 to C3, C5, C6
+     - closed
+     -
+   * - C4
+     - open
+     - ``SEP`` stays below ``MAX_LEN``. At ``PRPG_W`` 24 with 256 and 1,024
+       chains two outputs repeat each other 13 and 12 ticks apart
+       (``make ps-separation``). Every other tested build shows no repeat
+       within 4,096 ticks.
+   * - R11, T1 to T9
+     - closed
+     -
+   * - R12, F1, F2, A1, A2
+     - closed
+     - ``make topup-sweep`` passes every row (section 9.8 of the
+       specification)

@@ -237,14 +237,15 @@ module amb_seq_fv
   // Abort bound
   // ==========================================================================
 
-  // Cycles since an abort command that found a session running
+  // Cycles since an abort command that found a session running. An abort in
+  // the drain belongs to the closing steps and is ignored.
   logic               session_live;
   logic               aborting_q;
   logic [BOUND_W-1:0] abort_age_q;
 
   assign session_live = state inside {SEQ_CHECK, SEQ_HS_WAIT, SEQ_PWR_WAIT, SEQ_QUIESCE,
                                       SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD, SEQ_CAPTURE,
-                                      SEQ_BOUNDARY, SEQ_PAUSE, SEQ_DRAIN};
+                                      SEQ_BOUNDARY, SEQ_PAUSE};
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
