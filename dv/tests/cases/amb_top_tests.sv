@@ -2001,6 +2001,272 @@ task automatic test_abort_states();
 endtask
 
 // ============================================================================
+// Sequencer state
+// ============================================================================
+
+// STATUS.state codes
+localparam int unsigned STATE_IDLE       = 0;
+localparam int unsigned STATE_CHECK      = 1;
+localparam int unsigned STATE_HS_WAIT    = 2;
+localparam int unsigned STATE_PWR_WAIT   = 3;
+localparam int unsigned STATE_QUIESCE    = 4;
+localparam int unsigned STATE_ISOLATE    = 5;
+localparam int unsigned STATE_INIT       = 6;
+localparam int unsigned STATE_LOAD       = 7;
+localparam int unsigned STATE_CAPTURE    = 8;
+localparam int unsigned STATE_BOUNDARY   = 9;
+localparam int unsigned STATE_PAUSE      = 10;
+localparam int unsigned STATE_DRAIN      = 11;
+localparam int unsigned STATE_TEST_OFF   = 12;
+localparam int unsigned STATE_RESET_WAIT = 13;
+localparam int unsigned STATE_RESET_HALT = 14;
+localparam int unsigned STATE_RELEASE    = 15;
+localparam int unsigned STATE_POST       = 16;
+localparam int unsigned STATE_CODES      = 18;
+
+// A read is checked against every code the ports allowed from a few cycles
+// before its setup phase to two cycles after it completed. The margin covers
+// the two-flop synchronizers and the registered read path.
+localparam int unsigned STATE_BEFORE  = 6;
+localparam int unsigned STATE_AFTER   = 2;
+localparam int unsigned STATE_HISTORY = 64;
+
+bit [31:0]   state_allowed[STATE_HISTORY];
+longint      state_allowed_cycle[STATE_HISTORY];
+int unsigned state_exact[STATE_CODES];
+
+function automatic bit [31:0] state_set(int unsigned code);
+  return 32'(1) << code;
+endfunction
+
+function automatic string state_list(bit [31:0] allowed);
+  string text = "";
+  for (int unsigned code = 0; code < 32; code++) begin
+    if (allowed[code]) text = {text, text == "" ? "" : " ", $sformatf("%0d", code)};
+  end
+  return text == "" ? "none" : text;
+endfunction
+
+// Codes that the port values of this cycle allow
+function automatic bit [31:0] port_states(int unsigned ticks, int unsigned loads_at_fall,
+                                          longint grant_low, longint done_age);
+  longint pause_after;
+  bit     shifting;
+
+  // Before isolation
+  if (!sm_busy) return state_set(STATE_IDLE);
+  if (!isolate) begin
+    if (!pwr_req && !quiesce_req) return state_set(STATE_CHECK) | state_set(STATE_HS_WAIT) |
+                                         state_set(STATE_POST);
+    if (!quiesce_req && !pwr_grant) return state_set(STATE_PWR_WAIT);
+    if (quiesce_req && !quiesce_ack) return state_set(STATE_QUIESCE);
+    return state_set(STATE_PWR_WAIT) | state_set(STATE_QUIESCE) | state_set(STATE_ISOLATE) |
+           state_set(STATE_RELEASE) | state_set(STATE_POST);
+  end
+
+  // Post-test reset
+  if (tile_reset_req) begin
+    if (tile_reset_ack) return state_set(STATE_RESET_WAIT) | state_set(STATE_RESET_HALT) |
+                               state_set(STATE_RELEASE);
+    if (!sm_done) return state_set(STATE_RESET_WAIT);
+
+    // POST may show for a cycle or two as the timeout posts the result
+    return state_set(STATE_RESET_HALT) | (done_age < 4 ? state_set(STATE_POST) : '0);
+  end
+  if (!test_mode) return state_set(STATE_ISOLATE) | state_set(STATE_TEST_OFF);
+
+  // Pattern loop
+  if (cfg == null) return '1;
+  pause_after = longint'((cfg.split_loads() ? 2 : 1) * cfg.length * cfg.shift_period() +
+                         cfg.window() + 40);
+  shifting    = (|chain_shift_en) || (scan_en && ticks > 0 && ticks < cfg.length);
+  if (shifting) return state_set(STATE_LOAD);
+  if (|capture_en) return state_set(STATE_CAPTURE);
+  if (!pwr_grant && grant_low > pause_after && loads_at_fall <= cfg.patterns()) begin
+    return state_set(STATE_PAUSE);
+  end
+  if (scan_en) begin
+    return state_set(STATE_LOAD) | state_set(STATE_CAPTURE) | state_set(STATE_BOUNDARY) |
+           state_set(STATE_DRAIN) | (pwr_grant ? '0 : state_set(STATE_PAUSE));
+  end
+  return state_set(STATE_INIT) | state_set(STATE_CAPTURE) | state_set(STATE_BOUNDARY) |
+         state_set(STATE_DRAIN) | state_set(STATE_TEST_OFF) |
+         (pwr_grant ? '0 : state_set(STATE_PAUSE));
+endfunction
+
+// Allowed codes of the last STATE_HISTORY cycles, from the ports
+task automatic watch_state_ports();
+  int unsigned ticks         = 0;
+  int unsigned loads         = 0;
+  int unsigned loads_at_fall = 0;
+  longint      grant_low     = 0;
+  longint      done_age      = 0;
+  forever begin
+    @(negedge clk);
+    if (!isolate) loads = 0;
+    if (!scan_en) ticks = 0;
+    if (|chain_shift_en) begin
+      if (ticks == 0) loads++;
+      ticks++;
+    end
+    if (pwr_grant) begin
+      grant_low = 0;
+    end else begin
+      if (grant_low == 0) loads_at_fall = loads;
+      grant_low++;
+    end
+    done_age = sm_done ? done_age + 1 : 0;
+    state_allowed[cycle%STATE_HISTORY]       = port_states(ticks, loads_at_fall, grant_low, done_age);
+    state_allowed_cycle[cycle%STATE_HISTORY] = cycle;
+  end
+endtask
+
+// One STATUS read, its state code checked against the ports around it
+task automatic read_state(output bit [31:0] status, output bit [31:0] allowed);
+  longint last;
+  int unsigned code;
+  apb.read_ok(REG_STATUS, status);
+  last = apb.last_cycle;
+  wait_cycles(STATE_AFTER + 1);
+  allowed = '0;
+  for (longint c = last - 2 - STATE_BEFORE; c <= last + STATE_AFTER; c++) begin
+    if (state_allowed_cycle[c%STATE_HISTORY] != c) begin
+      tb_error($sformatf("no port record of cycle %0d for the STATUS read", c));
+      return;
+    end
+    allowed |= state_allowed[c%STATE_HISTORY];
+  end
+  code = status[16:12];
+  if (!allowed[code]) begin
+    tb_error($sformatf("STATUS.state %0d in the read ending in cycle %0d (seed %0d), the ports allow %s",
+                       code, last, seed, state_list(allowed)));
+  end else if ($onehot(allowed)) begin
+    state_exact[code]++;
+  end
+
+  // Flags of the two states that carry one
+  if (allowed == state_set(STATE_PAUSE) && !status[7]) begin
+    tb_error($sformatf("STATUS %08h in the grant pause at cycle %0d, paused clear", status, last));
+  end
+  if (allowed == state_set(STATE_RESET_HALT) && !status[6]) begin
+    tb_error($sformatf("STATUS %08h in the reset halt at cycle %0d, halted clear", status, last));
+  end
+endtask
+
+task automatic read_state_while_busy(longint limit);
+  bit [31:0] status;
+  bit [31:0] allowed;
+  longint    deadline = cycle + limit;
+  while (sm_busy && cycle < deadline) read_state(status, allowed);
+  if (sm_busy) tb_error($sformatf("still busy %0d cycles later", limit));
+endtask
+
+task automatic read_state_times(int unsigned reads);
+  bit [31:0] status;
+  bit [31:0] allowed;
+  repeat (reads) read_state(status, allowed);
+endtask
+
+function automatic logic port_high(string name);
+  case (name)
+    "pwr_req_o":        return pwr_req;
+    "quiesce_req_o":    return quiesce_req;
+    "tile_reset_req_o": return tile_reset_req;
+    "sm_done_o":        return sm_done;
+    default:            return 1'b1;
+  endcase
+endfunction
+
+// Reads STATUS until the named port rises
+task automatic read_state_until(string name, longint limit);
+  bit [31:0] status;
+  bit [31:0] allowed;
+  longint    deadline = cycle + limit;
+  while (!port_high(name) && sm_busy && cycle < deadline) read_state(status, allowed);
+  if (!port_high(name)) tb_error($sformatf("%s not seen within %0d cycles", name, limit));
+endtask
+
+// STATUS.state in every state that the ports hold long enough to read
+task automatic test_status_state();
+  amb_session_cfg session;
+  longint         request_cycle;
+  bit             posted;
+  bit             withdrawn = 0;
+  bit [31:0]      status;
+  bit [31:0]      allowed;
+  int unsigned    minimum[STATE_CODES] = '{default: 0};
+  max_cycles = 1_000_000;
+  fork
+    watch_state_ports();
+  join_none
+  wait_cycles(STATE_BEFORE + 4);
+  read_state_times(4);
+
+  // Long loads, with both handshakes held at first and the grant withdrawn in load 2
+  session = base_cfg(2, 3);
+  session.length  = MAX_LEN;
+  session.divider = 2'd3;
+  place_or_fail(session);
+  prepare_session(session);
+  pmu.hold_off          = 1;
+  tile.withhold_quiesce = 1;
+  start_session(SRC_APB, request_cycle);
+  read_state_until("pwr_req_o", 200);
+  read_state_times(8);
+  pmu.hold_off = 0;
+  read_state_until("quiesce_req_o", 200);
+  read_state_times(8);
+  tile.withhold_quiesce = 0;
+  while (sm_busy && cycle < request_cycle + session_limit(session)) begin
+    read_state(status, allowed);
+    if (!withdrawn && sb_load == 2 && sb_index >= int'(session.length / 2)) begin
+      fork
+        pmu.withdraw(session.length * session.shift_period() + session.window() + 300);
+      join_none
+      withdrawn = 1;
+    end
+  end
+  if (!withdrawn) tb_error("session ended before load 2 was seen");
+  wait_result(session_limit(session), posted);
+  check_result(expected_result(0), SRC_APB);
+  check_complete_session();
+  read_state_times(4);
+
+  // Tile reset withheld past its timeout, then acknowledged
+  session = base_cfg(1, 2);
+  session.reset_timeout = 8;
+  clear_results();
+  prepare_session(session);
+  tile.withhold_reset = 1;
+  start_session(SRC_APB, request_cycle);
+  read_state_until("tile_reset_req_o", session_limit(session));
+  read_state_until("sm_done_o", 400);
+  read_state_times(8);
+  check_early_result(SRC_APB);
+  expect_logged(ERR_RESET_TIMEOUT);
+  tile.withhold_reset = 0;
+  read_state_while_busy(200);
+  read_state_times(4);
+
+  // Every held state was read with its exact code
+  minimum[STATE_IDLE]       = 8;
+  minimum[STATE_PWR_WAIT]   = 4;
+  minimum[STATE_QUIESCE]    = 4;
+  minimum[STATE_LOAD]       = 20;
+  minimum[STATE_PAUSE]      = 4;
+  minimum[STATE_RESET_WAIT] = 4;
+  minimum[STATE_RESET_HALT] = 4;
+  foreach (minimum[code]) begin
+    if (minimum[code] == 0) continue;
+    tb_note($sformatf("state %0d: %0d exact reads", code, state_exact[code]));
+    if (state_exact[code] < minimum[code]) begin
+      tb_error($sformatf("state %0d read exactly %0d times, at least %0d expected", code,
+                         state_exact[code], minimum[code]));
+    end
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -2055,6 +2321,7 @@ task automatic run_test(string name);
     "overhead_worst":     test_overhead_worst();
     "shape_sweep":        test_shape_sweep();
     "abort_states":       test_abort_states();
+    "status_state":       test_status_state();
     "diag", "diag_good", "diag_stream": run_diag_test(name);
     "store_contention", "apb_tdr_same_cycle", "refusal_meets_error", "halt_release",
         "tdr_store_locked", "abort_pulse_sweep", "irq_set_and_clear": run_cov_test(name);
