@@ -127,9 +127,9 @@ took 1 min 17 s.
      - ``zero_hold_any_stride``
      - ``held_count_equals_hold``
      - abc pdr
-     - counterexample, 14 cycles
-     - fails (finding)
-     - -
+     - inductive invariant
+     - proved (after the fix of section 6)
+     - 4 s
    * - amb_occ
      - ``capture_after_settle``
      - ``capture_only_after_settle``
@@ -265,10 +265,9 @@ reference block in each load it was counted idle, so the rotation
 arithmetic of section 7 closes the induction. Top-up sessions are not
 covered, because the unit shifts every chain in them.
 
-The start check allows any STRIDE when HOLD is 0, but the unit expects a
-stride below ``CHAINS``. The three proofs above therefore keep STRIDE between
-1 and ``CHAINS-1`` for HOLD = 0 as well, and ``zero_hold_any_stride``
-checks HOLD = 0 with any STRIDE (section 6 of these notes).
+The start check allows any STRIDE when HOLD is 0. The three proofs above
+keep STRIDE between 1 and ``CHAINS-1``, and ``zero_hold_any_stride`` checks
+HOLD = 0 with any STRIDE (section 6 of these notes).
 
 4.2 amb_occ
 -----------
@@ -364,7 +363,7 @@ signature reports are free. The three acknowledges follow the four-phase
 protocol, and the tile acknowledges a reset request within 18 cycles (16 at
 the pins plus the two synchronizer cycles). ``abort_to_idle`` asserts that
 an abort command that finds a session running, in any state from the
-configuration check up to the drain of the final unload, is followed by idle
+configuration check up to the end of the final unload, is followed by idle
 within 63 cycles. The command reaches the sequencer one cycle after the
 request at the pins, so this is the 64-cycle limit of section 3.6. The power
 and quiesce acknowledges do not delay the abort path, so the proof does not
@@ -384,7 +383,8 @@ Every proof was run against a copy of the RTL with one line changed, and
 each of them failed with a counterexample of its own property. The changes
 are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
 ``make formal-mutants`` (1 min 11 s). ``zero_hold_any_stride`` has no row,
-because it fails on the unchanged RTL.
+because it was first run against the RTL before the fix of section 6 and
+failed there.
 
 .. list-table::
    :header-rows: 1
@@ -533,9 +533,9 @@ because it fails on the unchanged RTL.
 6 Findings
 ==========
 
-The proofs found one fault, listed below with its counterexample. The RTL
-is unchanged, so ``zero_hold_any_stride`` fails in ``make formal`` until it
-is fixed.
+The proofs found one fault, listed below with its counterexample. It was
+fixed in amb_hold, which now keeps the empty block at chain 0 when HOLD is
+0, and ``zero_hold_any_stride`` then passed.
 
 .. list-table::
    :header-rows: 1
@@ -543,7 +543,7 @@ is fixed.
    * - Unit
      - Failing case
      - Effect
-     - Possible fix
+     - Fix
    * - amb_hold
      - HOLD = 0 with a STRIDE above ``CHAINS`` passes the start check
        (check 2 limits STRIDE only when HOLD > 0). The next block start is
@@ -554,4 +554,11 @@ is fixed.
      - Once the start has left the range, chains are held in a session
        that should hold none (every chain in the counterexample), so the
        signatures are wrong.
-     - Hold the rotation when HOLD is 0, or apply check 2 for every HOLD.
+     - The rotation keeps the start at chain 0 while HOLD is 0.
+
+Writing the harness of amb_seq also showed that the sequencer acted on an
+abort in the drain after the final unload, which section 3.6 of the
+specification ignores as part of the closing steps. The sequencer now
+ignores an abort or the watchdog there, and the amb_seq unit test expects
+that.
+

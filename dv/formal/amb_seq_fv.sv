@@ -288,7 +288,7 @@ module amb_seq_fv
   abort_step_ack_bound :
   assert property (@(posedge clk_i) !rst_n || 32'(reset_wait_q) <= ACK_BOUND);
   abort_step_left_session :
-  assert property (@(posedge clk_i) !(rst_n && aborting_q) || !session_live);
+  assert property (@(posedge clk_i) !(rst_n && aborting_q) || !(session_live || state == SEQ_DRAIN));
   abort_step_age :
   assert property (@(posedge clk_i)
       !(rst_n && aborting_q) ||
