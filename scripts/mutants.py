@@ -372,7 +372,19 @@ def prove(row, script):
 
 
 def run_one(row):
+    # Each copy with its builds takes about half a gigabyte, so only the log
+    # is kept once the row has run
     work = BUILD / row["id"]
+    try:
+        return run_row(row, work)
+    finally:
+        log = work / "test.log"
+        if log.exists():
+            shutil.copy(log, BUILD / f"{row['id']}.log")
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def run_row(row, work):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for item in ("rtl", "dv", "scripts", "syn"):
