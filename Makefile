@@ -72,6 +72,7 @@ poly-table:
 -include dv/fault/fault.mk
 -include dv/fault/diag.mk
 -include syn/syn.mk
+-include dv/gate/gate.mk
 
 # Coverage sample and diagnosis sample, run one after the other because they
 # share the fault flow's inputs

@@ -1,5 +1,5 @@
 # ============================================================================
-# constraints.sdc : amb_top timing constraints, ASAP7 units in ps
+# constraints.sdc : block timing constraints, ASAP7 units in ps
 # ============================================================================
 
 set clk_period 3125.0
@@ -18,7 +18,10 @@ set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
 # Acknowledges and TAP signals are asynchronous to clk_i and enter through
-# the two-flop synchronizer wrapper, so no path from them is timed
-set async_inputs [get_ports {pwr_grant_i quiesce_ack_i tile_reset_ack_i tck_i tdi_i
-                             tdr_select_i capture_dr_i shift_dr_i update_dr_i tap_reset_i}]
-set_false_path -from $async_inputs
+# the two-flop synchronizer wrapper, so no path from them is timed. A unit
+# laid out alone may have none of these ports.
+set async_inputs [get_ports -quiet {pwr_grant_i quiesce_ack_i tile_reset_ack_i tck_i tdi_i
+                                    tdr_select_i capture_dr_i shift_dr_i update_dr_i tap_reset_i}]
+if { [llength $async_inputs] > 0 } {
+  set_false_path -from $async_inputs
+}

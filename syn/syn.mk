@@ -9,12 +9,17 @@ PNR_PARAMS ?= $(shell awk -v name=$(PNR_BUILD) '$$1 == name { $$1 = ""; print }'
 PNR_DIR    := $(BUILD_DIR)/pnr/$(PNR_BUILD)
 PNR_REPORT := $(PNR_DIR)/reports/asap7/amb/base
 
+# Rows laid out as a block of their own name its top module here, the rest
+# lay out amb_top
+PNR_TOP_xmask_full := amb_xmask
+PNR_TOP ?= $(or $(PNR_TOP_$(PNR_BUILD)),amb_top)
+
 # The flow reads VERILOG_TOP_PARAMS as a Tcl dict, so NAME=VALUE is split
 PNR_MAKE := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
             AMB_ROOT=$(ROOT) WORK_HOME=$(PNR_DIR) NUM_CORES=$(shell nproc) \
-            VERILOG_TOP_PARAMS="$(strip $(subst =, ,$(PNR_PARAMS)))"
+            DESIGN_NAME=$(PNR_TOP) VERILOG_TOP_PARAMS="$(strip $(subst =, ,$(PNR_PARAMS)))"
 
-.PHONY: pnr-build synth synth-timing pnr
+.PHONY: pnr-build synth synth-timing pnr pnr-report
 
 # ============================================================================
 # Build row check
@@ -23,7 +28,7 @@ PNR_MAKE := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 pnr-build:
 	@awk -v name=$(PNR_BUILD) '$$1 == name { found = 1 } END { exit !found }' $(PNR_ROWS) || \
 	  { echo "PNR_BUILD $(PNR_BUILD) is not a row of syn/builds.txt"; exit 1; }
-	@echo "build $(PNR_BUILD): $(or $(strip $(PNR_PARAMS)),default parameters)"
+	@echo "build $(PNR_BUILD): $(PNR_TOP), $(or $(strip $(PNR_PARAMS)),default parameters)"
 
 # ============================================================================
 # Flow steps
@@ -48,3 +53,8 @@ synth-timing: pnr-build
 
 pnr: pnr-build
 	$(PNR_MAKE)
+	$(MAKE) --no-print-directory pnr-report
+
+# Final figures and the release rule, failing on a missing report or value
+pnr-report: pnr-build
+	$(PNR_MAKE) run RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_pnr_report

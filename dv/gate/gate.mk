@@ -1,0 +1,99 @@
+# ============================================================================
+# gate.mk : gate-level simulation of the default-build netlist
+# ============================================================================
+
+GATE_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+GATE_BUILD := $(or $(BUILD_DIR),$(GATE_ROOT)/build)/gate
+FLOW_HOME  ?= /opt/orfs/flow
+
+ifndef TB_SOURCES
+include $(GATE_ROOT)/dv/tb/tb.mk
+endif
+
+# The routed netlist once the layout has finished, else the synthesized one
+GATE_RESULTS := $(or $(BUILD_DIR),$(GATE_ROOT)/build)/pnr/default/results/asap7/amb/base
+GATE_NETLIST ?= $(firstword $(wildcard $(GATE_RESULTS)/6_final.v) $(GATE_RESULTS)/1_2_yosys.v)
+
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS    := $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_RAM      := $(GATE_ROOT)/dv/unit/amb_mem/fakeram7_256x32.sv
+
+GATE_TESTS   ?= smoke keyon_short
+GATE_SEED    ?= 1
+GATE_TIMEOUT ?= 3600
+GATE_JOBS    ?= 2
+
+.PHONY: gate-sim gate-x gate-netlist
+
+# ============================================================================
+# Netlist
+# ============================================================================
+
+# The shell in this folder takes the name amb_top, so the netlist's own top
+# module is renamed. A netlist without that module line fails here.
+$(GATE_BUILD)/amb_top_netlist.v: $(GATE_NETLIST)
+	@mkdir -p $(dir $@)
+	@test -f $< || { echo "FAIL gate netlist $< missing"; exit 1; }
+	sed 's/^module amb_top(/module amb_top_netlist(/' $< > $@.tmp
+	@grep -q '^module amb_top_netlist(' $@.tmp || { echo "FAIL no amb_top module in $<"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+	@echo "$<" > $(GATE_BUILD)/netlist_source.txt
+
+gate-netlist: $(GATE_BUILD)/amb_top_netlist.v
+
+# ============================================================================
+# Top-level tests on the netlist (Verilator)
+# ============================================================================
+
+# The cell models hold UDP tables and specify blocks. Verilator evaluates the
+# tables and ignores the path delays, so the run is zero-delay.
+GATE_VERILATOR_FLAGS := $(filter-out -O3,$(TB_VERILATOR_FLAGS)) -Wno-SPECIFYIGN
+
+$(GATE_BUILD)/sim/Vamb_tb_top: $(GATE_BUILD)/amb_top_netlist.v $(GATE_ROOT)/dv/gate/amb_top_gate.sv \
+                               $(GATE_RAM) $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB)
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@test -n "$(GATE_CELLS)" -a -f $(GATE_CELL_DIR)/empty.v || { echo "FAIL no ASAP7 cell models in $(GATE_CELL_DIR)"; exit 1; }
+	verilator $(GATE_VERILATOR_FLAGS) -Mdir $(dir $@) -j $(GATE_JOBS) \
+	  $(GATE_ROOT)/rtl/amb_pkg.sv $(GATE_CELLS) $(GATE_RAM) $(GATE_BUILD)/amb_top_netlist.v \
+	  $(GATE_ROOT)/dv/gate/amb_top_gate.sv $(TB_CUT_SOURCES) $(TB_SOURCES) \
+	  -LDFLAGS $(TB_MODEL_LIB) > $(dir $@)build.log 2>&1 \
+	  || { tail -n 40 $(dir $@)build.log; echo "FAIL gate-sim build"; exit 1; }
+
+gate-sim: $(GATE_BUILD)/sim/Vamb_tb_top
+	@echo "netlist: $$(cat $(GATE_BUILD)/netlist_source.txt)"
+	@status=0; \
+	for test in $(GATE_TESTS); do \
+	  log=$(GATE_BUILD)/$$test.$(GATE_SEED).log; \
+	  start=$$(date +%s); \
+	  timeout $(GATE_TIMEOUT) $< +TEST=$$test +SEED=$(GATE_SEED) +verilator+quiet > $$log 2>&1; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if grep -q "^PASS $$test\$$" $$log && ! grep -q "^FAIL " $$log; then \
+	    echo "PASS gate.$$test ($$seconds s)"; \
+	  else \
+	    echo "FAIL gate.$$test ($$seconds s, log $$log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# ============================================================================
+# Reset from unknown state (Icarus)
+# ============================================================================
+
+$(GATE_BUILD)/x/amb_gate_x_tb.vvp: $(GATE_NETLIST) $(GATE_ROOT)/dv/gate/amb_gate_x_tb.sv $(GATE_RAM)
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@test -f $(GATE_NETLIST) || { echo "FAIL gate netlist $(GATE_NETLIST) missing"; exit 1; }
+	iverilog -g2012 -o $@ -s amb_gate_x_tb $(GATE_CELLS) $(GATE_RAM) $(GATE_NETLIST) \
+	  $(GATE_ROOT)/dv/gate/amb_gate_x_tb.sv > $(dir $@)build.log 2>&1 \
+	  || { tail -n 40 $(dir $@)build.log; echo "FAIL gate-x build"; exit 1; }
+
+gate-x: $(GATE_BUILD)/x/amb_gate_x_tb.vvp
+	@echo "netlist: $(GATE_NETLIST)"
+	@timeout $(GATE_TIMEOUT) vvp -n $< > $(GATE_BUILD)/x/run.log 2>&1; \
+	status=$$?; \
+	grep -E "^(PASS|FAIL|ERROR)" $(GATE_BUILD)/x/run.log | head -n 40; \
+	if [ $$status -ne 0 ] || ! grep -q "^PASS gate_x" $(GATE_BUILD)/x/run.log || \
+	   grep -q "^FAIL" $(GATE_BUILD)/x/run.log; then \
+	  echo "FAIL gate-x (log $(GATE_BUILD)/x/run.log)"; exit 1; \
+	fi
