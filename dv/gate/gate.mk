@@ -18,6 +18,10 @@ GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS    := $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
 GATE_RAM      := $(GATE_ROOT)/dv/unit/amb_mem/fakeram7_256x32.sv
 
+# The two-state build takes its flip-flops from this folder
+GATE_CELLS_2STATE := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) \
+                     $(GATE_ROOT)/dv/gate/asap7_seq_models.v
+
 GATE_TESTS   ?= smoke keyon_short
 GATE_SEED    ?= 1
 GATE_TIMEOUT ?= 3600
@@ -45,17 +49,17 @@ gate-netlist: $(GATE_BUILD)/amb_top_netlist.v
 # Top-level tests on the netlist (Verilator)
 # ============================================================================
 
-# The cell models hold UDP tables and specify blocks. Verilator evaluates the
-# tables and ignores the path delays, so the run is zero-delay.
+# The specify blocks of the cell models are ignored, so the run is zero-delay
 GATE_VERILATOR_FLAGS := $(filter-out -O3,$(TB_VERILATOR_FLAGS)) -Wno-SPECIFYIGN
 
 $(GATE_BUILD)/sim/Vamb_tb_top: $(GATE_BUILD)/amb_top_netlist.v $(GATE_ROOT)/dv/gate/amb_top_gate.sv \
-                               $(GATE_RAM) $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB)
+                               $(GATE_ROOT)/dv/gate/asap7_seq_models.v $(GATE_RAM) \
+                               $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB)
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	@test -n "$(GATE_CELLS)" -a -f $(GATE_CELL_DIR)/empty.v || { echo "FAIL no ASAP7 cell models in $(GATE_CELL_DIR)"; exit 1; }
 	verilator $(GATE_VERILATOR_FLAGS) -Mdir $(dir $@) -j $(GATE_JOBS) \
-	  $(GATE_ROOT)/rtl/amb_pkg.sv $(GATE_CELLS) $(GATE_RAM) $(GATE_BUILD)/amb_top_netlist.v \
+	  $(GATE_ROOT)/rtl/amb_pkg.sv $(GATE_CELLS_2STATE) $(GATE_RAM) $(GATE_BUILD)/amb_top_netlist.v \
 	  $(GATE_ROOT)/dv/gate/amb_top_gate.sv $(TB_CUT_SOURCES) $(TB_SOURCES) \
 	  -LDFLAGS $(TB_MODEL_LIB) > $(dir $@)build.log 2>&1 \
 	  || { tail -n 40 $(dir $@)build.log; echo "FAIL gate-sim build"; exit 1; }
