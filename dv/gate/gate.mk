@@ -2,7 +2,8 @@
 # gate.mk : gate-level simulation of the default-build netlist
 # ============================================================================
 
-GATE_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+GATE_MK    := $(abspath $(lastword $(MAKEFILE_LIST)))
+GATE_ROOT  := $(abspath $(dir $(GATE_MK))/../..)
 GATE_BUILD := $(or $(BUILD_DIR),$(GATE_ROOT)/build)/gate
 FLOW_HOME  ?= /opt/orfs/flow
 
@@ -34,14 +35,19 @@ GATE_JOBS    ?= 2
 # ============================================================================
 
 # The shell in this folder takes the name amb_top, so the netlist's own top
-# module is renamed. A netlist without that module line fails here.
-$(GATE_BUILD)/amb_top_netlist.v: $(GATE_NETLIST)
+# module is renamed. The copy is replaced only when its text changes, so a
+# switch of GATE_NETLIST rebuilds and a repeated run does not.
+$(GATE_BUILD)/amb_top_netlist.v: gate-netlist-check
 	@mkdir -p $(dir $@)
-	@test -f $< || { echo "FAIL gate netlist $< missing"; exit 1; }
-	sed 's/^module amb_top(/module amb_top_netlist(/' $< > $@.tmp
-	@grep -q '^module amb_top_netlist(' $@.tmp || { echo "FAIL no amb_top module in $<"; rm -f $@.tmp; exit 1; }
-	@mv $@.tmp $@
-	@echo "$<" > $(GATE_BUILD)/netlist_source.txt
+	@test -f $(GATE_NETLIST) || { echo "FAIL gate netlist $(GATE_NETLIST) missing"; exit 1; }
+	@sed 's/^module amb_top(/module amb_top_netlist(/' $(GATE_NETLIST) > $@.tmp
+	@grep -q '^module amb_top_netlist(' $@.tmp || \
+	  { echo "FAIL no amb_top module in $(GATE_NETLIST)"; rm -f $@.tmp; exit 1; }
+	@if cmp -s $@.tmp $@; then rm -f $@.tmp; else mv $@.tmp $@; fi
+	@echo "$(GATE_NETLIST)" > $(GATE_BUILD)/netlist_source.txt
+
+.PHONY: gate-netlist-check
+gate-netlist-check:
 
 gate-netlist: $(GATE_BUILD)/amb_top_netlist.v
 
@@ -49,10 +55,14 @@ gate-netlist: $(GATE_BUILD)/amb_top_netlist.v
 # Top-level tests on the netlist (Verilator)
 # ============================================================================
 
-# The specify blocks of the cell models are ignored, so the run is zero-delay
-GATE_VERILATOR_FLAGS := $(filter-out -O3,$(TB_VERILATOR_FLAGS)) -Wno-SPECIFYIGN
+# The specify blocks of the cell models are ignored, so the run is zero-delay.
+# The cell files set a 1 ns unit, which would otherwise carry over to the
+# testbench files without their own timescale and stretch the delays of the
+# tile and PMU models a thousandfold.
+GATE_VERILATOR_FLAGS := $(filter-out -O3,$(TB_VERILATOR_FLAGS)) -Wno-SPECIFYIGN \
+                        --timescale-override 1ps/1ps
 
-$(GATE_BUILD)/sim/Vamb_tb_top: $(GATE_BUILD)/amb_top_netlist.v $(GATE_ROOT)/dv/gate/amb_top_gate.sv \
+$(GATE_BUILD)/sim/Vamb_tb_top: $(GATE_MK) $(GATE_BUILD)/amb_top_netlist.v $(GATE_ROOT)/dv/gate/amb_top_gate.sv \
                                $(GATE_ROOT)/dv/gate/asap7_seq_models.v $(GATE_RAM) \
                                $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB)
 	@mkdir -p $(dir $@)
