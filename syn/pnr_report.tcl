@@ -85,9 +85,11 @@ foreach line [split $finish "\n"] {
     set in_power 1
   } elseif { $in_power && [regexp {^=+$} $line] } {
     set in_power 0
-  } elseif { $in_power && [regexp {^Corner: (\S+)} $line -> corner] } {
-  } elseif { $in_power && [regexp {^Total\s+\S+\s+\S+\s+\S+\s+(\S+)} $line -> watts] } {
-    dict set power $corner $watts
+  } elseif { $in_power } {
+    regexp {^Corner: (\S+)} $line -> corner
+    if { [regexp {^Total\s+\S+\s+\S+\s+\S+\s+(\S+)} $line -> watts] } {
+      dict set power $corner $watts
+    }
   }
 }
 foreach corner $corners {
@@ -103,7 +105,7 @@ set peak_kb 0
 set steps   0
 foreach log [glob -nocomplain $logs/\[1-6\]_*.log] {
   foreach {-> clock kb} [regexp -all -inline -- \
-      {Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*?Peak memory: ([0-9]+)KB} [read_text $log]] {
+      {Elapsed time: ([0-9:.]+)\[h:\]min:sec\.[^\n]*Peak memory: ([0-9]+)KB} [read_text $log]] {
     set total 0.0
     foreach field [split $clock :] {
       set total [expr { $total * 60 + [scan $field %f] }]
@@ -242,7 +244,7 @@ lappend lines [format "%-28s %d (limit %s)" "max fanout violations" $fanout_coun
 lappend lines [format "%-28s %d, %d behind false paths" "unconstrained endpoints" \
                  $unconstrained [expr { $unconstrained - $unexplained }]]
 foreach corner $corners {
-  lappend lines [format "%-28s %.3f mW" "total power $corner" [expr { 1e3 * [dict get $power $corner] }]]
+  lappend lines [format "%-28s %.3f mW" "power $corner, default activity" [expr { 1e3 * [dict get $power $corner] }]]
 }
 lappend lines [format "%-28s %.1f min over %d steps" "flow wall time" [expr { $seconds / 60 }] $steps]
 lappend lines [format "%-28s %.1f GB" "peak step memory" [expr { $peak_kb / 1048576.0 }]]
