@@ -40,8 +40,8 @@ GATE_JOBS    ?= 2
 $(GATE_BUILD)/amb_top_netlist.v: gate-netlist-check
 	@mkdir -p $(dir $@)
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate netlist $(GATE_NETLIST) missing"; exit 1; }
-	@sed 's/^module amb_top(/module amb_top_netlist(/' $(GATE_NETLIST) > $@.tmp
-	@grep -q '^module amb_top_netlist(' $@.tmp || \
+	@sed 's/^module amb_top\([ (]\)/module amb_top_netlist\1/' $(GATE_NETLIST) > $@.tmp
+	@grep -q '^module amb_top_netlist[ (]' $@.tmp || \
 	  { echo "FAIL no amb_top module in $(GATE_NETLIST)"; rm -f $@.tmp; exit 1; }
 	@if cmp -s $@.tmp $@; then rm -f $@.tmp; else mv $@.tmp $@; fi
 	@echo "$(GATE_NETLIST)" > $(GATE_BUILD)/netlist_source.txt
