@@ -115,6 +115,7 @@ poly-table:
 -include dv/fault/diag.mk
 -include syn/syn.mk
 -include dv/formal/formal.mk
+-include dv/gate/gate.mk
 
 # Coverage sample and diagnosis sample side by side, once the fault flow's
 # shared inputs are built
