@@ -82,8 +82,10 @@ the same check in simulation. Run times are wall-clock times of one
 ``make formal`` with two jobs on a shared machine, which took 2 min 29 s.
 A proof by ``abc pdr`` can take several times longer from one run to the
 next when the machine is loaded (the signature ``word_order`` proof took
-between 81 s and 344 s). ``make formal-ci`` leaves out that proof alone and
-took 1 min 17 s.
+between 81 s and 344 s). ``make formal-ci`` leaves out that proof and
+``shift_within_chains_c13``, which took between 76 s and 703 s, and keeps
+the 8-chain rotation proof. On an idle machine it took 1 min 17 s before the
+13-chain proof left it.
 
 .. list-table::
    :header-rows: 1

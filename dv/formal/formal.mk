@@ -27,8 +27,10 @@ FORMAL_PROOFS := \
   amb_seq:req_held_until_ack \
   amb_seq:abort_to_idle
 
-# The signature word-order proof takes two to six minutes and runs in formal only
-FORMAL_CI_PROOFS ?= $(filter-out amb_misr:word_order,$(FORMAL_PROOFS))
+# The signature word-order proof takes two to six minutes and the 13-chain
+# rotation proof one to twelve, so they run in formal only. The 8-chain
+# rotation proof stays in the sample.
+FORMAL_CI_PROOFS ?= $(filter-out amb_misr:word_order amb_hold:shift_within_chains_c13,$(FORMAL_PROOFS))
 
 .PHONY: formal formal-ci formal-mutants
 
