@@ -84,8 +84,8 @@ A proof by ``abc pdr`` can take several times longer from one run to the
 next when the machine is loaded (the signature ``word_order`` proof took
 between 81 s and 344 s). ``make formal-ci`` leaves out that proof and
 ``shift_within_chains_c13``, which took between 76 s and 703 s, and keeps
-the 8-chain rotation proof. On an idle machine it took 1 min 17 s before the
-13-chain proof left it.
+the 8-chain rotation proof. With the 13-chain proof still in it, it took 1 min
+17 s on an idle machine.
 
 .. list-table::
    :header-rows: 1
