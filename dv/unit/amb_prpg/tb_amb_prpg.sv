@@ -370,8 +370,12 @@ module tb_amb_prpg
     logic [MAX_PRPG_W-1:0] expected;
     for (int c = 0; c < CHAINS; c++) begin
       expected = tap_vector(2 * c) ^ tap_vector(2 * c + 1) ^ tap_vector(2 * ((c + 1) % CHAINS) + 1);
-      expected[top_span+1+c%upper_cells] ^= 1'b1;
-      expected[top_span+1+(c+stride)%upper_cells] ^= 1'b1;
+      if (upper_cells == 1) begin
+        expected[top_span+1] ^= 1'b1;
+      end else if (upper_cells > 1) begin
+        expected[top_span+1+c%upper_cells] ^= 1'b1;
+        expected[top_span+1+(c+stride)%upper_cells] ^= 1'b1;
+      end
       checks++;
       if (topup_vector(PRPG_W, CHAINS, c) != expected) begin
         fail($sformatf("chain %0d: topup_vector %h, expected %h", c,
