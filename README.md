@@ -8,8 +8,8 @@ eight at-speed groups and compacts the responses into an X-masked MISR whose
 interval signatures are compared with goldens from an SRAM store. In
 production it loads deterministic top-up patterns from the tester channels
 or the store through the same ring, working as a continuous-flow
-decompressor. The block is written in SystemVerilog for ASAP7 at 320 MHz. The Amble-LBIST
-Interface Specification (`doc/interface.rst`) defines everything seen at the
+decompressor. The block is written in SystemVerilog for ASAP7 at 320 MHz.
+The Amble-LBIST Interface Specification (`doc/interface.rst`) defines everything seen at the
 ports and registers, and the design review table (`doc/design_review.rst`)
 lists each review finding with the test that covers it.
 
@@ -36,43 +36,69 @@ lists each review finding with the test that covers it.
 ```
 ## Features
 
-The status of each feature is listed below.
+The status of each feature is listed below. This is release 1.0, which the
+ID register reports in its revision field.
 
 | Feature | Status |
 |---|---|
 | BIST session: ring generator with programmable polynomial, seed store and reseeding | built, tested at the top level |
 | Phase shifter with the specification's tap rule (rank and separation by construction) | built, tested |
 | Low-toggle shaper, AND of k = 0 to 4 control outputs per group, plain mode | built, tested |
-| Hold rotation with split first and last loads | built, tested |
-| Capture groups: stuck-at and launch-on-capture, simultaneous or staggered | built, tested |
-| Static and per-pattern X masks, MISR compactor, interval signatures, golden compare, dump | built, tested |
-| Session sequencer: 4-phase handshakes, timeouts, watchdog, abort, grant pause, post-test reset | built, tested |
+| Hold rotation with split first and last loads | built, tested, invariants proved on the unit |
+| Capture groups: stuck-at and launch-on-capture, simultaneous or staggered | built, tested, settle and abort rules proved on the unit |
+| Static and per-pattern X masks, MISR compactor, interval signatures, golden compare, dump | built, tested, dropped-chain independence proved on the unit |
+| Session sequencer: 4-phase handshakes, timeouts, watchdog, abort, grant pause, post-test reset | built, tested, abort bound and handshake rule proved on the unit |
 | APB4 registers with lock and shadow, TDR port, status, error log, interrupt, safety-manager outputs | built, tested |
-| Store on `fakeram7_256x32` macros, two banks with fixed-priority arbitration | built, tested |
-| Top-up sessions: continuous-flow decompressor from the pins or the store, top-up data taps, tick hold-back | built, tested |
-| Channel outputs: top-up slices and interval signature unload through a two-signature queue | built, tested |
+| Store on `fakeram7_256x32` macros, two banks with fixed-priority arbitration | built, tested, arbitration proved on the unit |
+| Top-up sessions: continuous-flow decompressor from the pins or the store, running sum on odd chains, injectors spaced for the programmed channel count, tick hold-back | built, tested, buffer order proved on the unit |
+| Channel outputs: top-up slices and interval signature unload through a two-signature queue | built, tested, queue order proved on the unit |
 
 ## Build and test
 
-The test command is `make ci`. It runs the targets below and ends with the
-line `N passed, M failed`. Tests listed in `dv/tests/known_issues.txt` are
-run and reported as `KNOWN` without failing the run.
+The test command is `make ci`, which `.ci/run` calls after installing the
+pinned Python packages (`make setup`: galois 0.4.12, kyupy 0.0.5 and numba
+0.68.1). It ends with the line `N passed, M failed`. Tests listed in
+`dv/tests/known_issues.txt` print as `KNOWN` and do not fail the run, and a
+step that exits non-zero without a FAIL line of its own counts as failed.
+From four cores up, lint, elab, formal, test and mutants run side by side,
+the mutants at low priority, and coverage reports after the tests. On fewer
+cores the steps run in turn. Job counts follow `nproc`.
+
+The targets that CI runs are listed below.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` |
 | `make elab` | Yosys (`read_slang`) on the default and largest builds, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | unit tests (`dv/unit`), the CUT self-test, the C reference model self-test, the galois checks, the top-level fast suite, the kyupy cross-check and sampled coverage run, and the sampled diagnosis run |
-| `make mutants` | the one-line RTL mutants of `dv/mutants/mutants.tsv`, each against its unit test |
+| `make formal-ci` | every SymbiYosys proof of `doc/formal.rst` except the two slowest (the signature word order and the 13-chain rotation), which `make formal` adds |
+| `make test` | unit tests (`dv/unit`), the CUT self-test, the C model self-test, the top-up encoding sample (`make topup-sweep-ci`, 21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), all built with coverage. It also runs the kyupy cross-check, a 10,000-fault sample at 4,096 patterns and the diagnosis of every tenth fault of the 208-fault table plus every undetected one |
+| `make coverage` | line and branch coverage per RTL file (at least 90% each, exclusions in `dv/coverage/exclusions.txt` with their reasons), every `AMB_COVER` point, the top's port toggles and the top-level covergroups (`dv/scripts/fcov.py`). In CI it reports on the data of the test step |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` |
 
-`make setup` installs the Python packages that the checks import (galois
-0.4.12, kyupy 0.0.5 and numba 0.68.1, pinned). Outside CI, `make tb-long` runs the long
-top-level tests, `make fault-coverage` the whole stuck-at fault list at
-4,096 patterns and `make diag` every fault of the diagnosis table.
-`make synth`, `make synth-timing` and `make pnr` run the OpenROAD flow on
-ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`, for
-example `make synth PNR_BUILD=large`). `make ps-separation` prints the
-measured phase-shifter separation of every tested build.
+The runs below stay outside CI because of their length.
+
+| Target | What it runs |
+|---|---|
+| `make coverage` alone | runs the unit tests and the fast suite with coverage, then reports |
+| `make formal` | all 20 proofs; `make formal-mutants` shows that each proof fails on a broken copy of its unit |
+| `make mutants-proofs` | the equivalence proofs of the mutants that take minutes (M04, M11, M67, M68) |
+| `make topup-sweep` | the whole top-up encoding sweep, 587 rows |
+| `make tb-long` | the long top-level tests on the largest builds |
+| `make fault-coverage`, `make diag` | the whole stuck-at fault list at 4,096 patterns and every fault of the diagnosis table |
+| `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which prints the layout figures and fails on a missing report or any breach of the release rule. `make pnr PNR_BUILD=xmask_full` lays out `amb_xmask` alone at 1,024 chains, MISR_W 128 and 16 channels |
+| `make gate-sim`, `make gate-x` | `smoke` and `keyon_short` on the default build's netlist under Verilator, and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state |
+| `make ps-separation` | the measured phase-shifter separation of every tested build |
+
+The mutant table holds 94 deliberate one-line test bugs drawn with shuf by
+`scripts/mutants.py draw` over every file of `rtl/` except the generated
+polynomial table and the assertion macros, at least three in each file (two
+in `amb_xor_tree`, which has four candidate lines), from a fixed operator
+list that includes off-by-one, reset-value and tie-low operators. Each row
+runs one unit build (`dv/mutants/unit.sh`) or named top-level tests. Rows
+that do not build or whose line is gone move to `dv/mutants/dropped.tsv`.
+Mutants that no test can kill are proved equivalent by SymbiYosys miters
+(`dv/mutants/miter_*.sby`): those that take seconds are proved again in
+`make mutants`, the others in `make mutants-proofs`. No waiver is used.
 
 ## Measured results
 
@@ -85,19 +111,35 @@ that measured it.
 | Key-on session, 4,096 patterns | signatures match, isolation released after reset ack | pass | `make test`, test `keyon_full` |
 | Per-pattern overhead, BIST | at most 6 cycles | 2 cycles at every boundary, d = 1, 2, 4, 8 | `make test`, tests `keyon_short`, `keyon_full`, `overhead_worst` |
 | Per-pattern overhead, top-up | WARMUP x d plus the BIST figure | WARMUP x d + 2 cycles at every boundary, d = 1, 2, 4, 8, from the pins and from the store with APB reading it, no tick held back | `make test`, test `topup_throughput` (default and wide builds) |
-| Scan-input toggle probability, k = 1 to 4 | within 5% of 0.5 x 2^-k | 0.24988, 0.12494, 0.06249, 0.03117 | `make test`, test `toggle_k` |
-| Scan-cell toggles, k = 1, 20% non-shift, 1,024 patterns | at most 60% of plain | 53.8% (held fraction 0.195, response toggle rate 0.480) | `make test`, test `toggle_hold` |
+| Scan-input toggle probability, k = 1 to 4 | within 5% of 0.5 x 2^-k | 0.24988, 0.12500, 0.06248, 0.03126 | `make test`, test `toggle_k` |
+| Scan-cell toggles, k = 1, 20% non-shift, 1,024 patterns | at most 60% of plain | 53.7% (held fraction 0.195, response toggle rate 0.480) | `make test`, test `toggle_hold` |
 | Stuck-at coverage, k = 1 with 20% non-shift against plain, 4,096 patterns | within 1.0 point | whole list of 188,142 faults (stuck-at 0 and 1 on every stem and fanout branch): 98.88% against 98.79% (+0.09 points) | `make fault-coverage` |
-| Stuck-at coverage at k = 2, 3 and 4, 20% non-shift, 4,096 patterns | reported | 98.83%, 98.73% and 98.81% over the whole list; the five modes take about 100 minutes on one core | `make fault-coverage` |
+| Stuck-at coverage at k = 2, 3 and 4, 20% non-shift, 4,096 patterns | reported | 98.83%, 98.73% and 98.81% over the whole list. The five modes take about 100 minutes on one core | `make fault-coverage` |
 | Same, sampled in CI | within 1.0 point | 10,000 faults drawn on seed 1: 98.73% against 98.65% (+0.08 points) | `make test` (`make fault-coverage-ci`) |
 | kyupy and SystemVerilog CUT models agree | equal responses over 64 patterns | 264,556 and 261,276 known scan-out bits agree (k = 1 and plain), X flags equal | `make test` (`make fault-coverage-ci`) |
 | Diagnosis: dumped signatures against the C model | at least 98% of detected faults | 200 of 200 detected faults match (100%), failing interval and fail map as predicted, 8 of 8 undetected faults pass | `make diag` (gate-level CUT with the faulty net forced) |
 | Same, sampled in CI | at least 98% | every tenth fault of the table and every undetected fault | `make test` (`make diag-ci`) |
-| Top-up encoding, 80% care-bit fill | at least 95% of cubes | 97 to 100 of 100 cubes at each of 8 builds, among them the default build, PRPG_W 24 and 128, CHANNELS 1 and 16 at their channel limits, and CHAINS 8 and 1,024 | `make model-selftest` |
-| Encoded cubes loaded through the RTL | every care bit correct | every solved cube loaded from the pins and from the store with all care bits correct at `scan_in_o` | `make test`, test `topup_cubes` (small, default and wide builds) |
-| Abort to idle | at most 64 cycles | checked by a top-level assertion in every test; worst 23 cycles over the 26 aborts of the fast suite that meet the bound's preconditions (TDR aborts are not seen at the ports) | `make test`, checker `amb_abort_check` |
+| Top-up encoding, 80% care-bit fill, across the parameter range | at least 95% of cubes | every one of 587 rows passes (CHAINS 8 to 1,024, PRPG_W 24 to 128, every C from 1 to 16 within the channel limit, L 16 to 4,096, separations 0 and 1 included). Worst row 97.0% (8 chains, PRPG_W 128, 16 channels, C = 1, L = 4,096). 19 minutes with 3 jobs | `make topup-sweep` |
+| Same, sampled in CI | at least 95% | 21 rows, among them the formerly failing builds, worst 97.0% | `make test` (`make topup-sweep-ci`) |
+| Encoded cubes loaded through the RTL | every care bit correct | every solved cube loaded from the pins and from the store with all care bits correct at `scan_in_o` | `make test`, test `topup_cubes` (small, default, wide and `chan3`, the last with 3 channels at 128 chains) |
+| Abort to idle | at most 64 cycles | checked by a top-level assertion in every test; worst 23 cycles over the 57 aborts of the fast suite that meet the bound's preconditions (TDR aborts are not seen at the ports). Proved on amb_seq, and an abort in each port-visible sequencer state checked by `abort_states` | `make test`, checker `amb_abort_check`; `make formal-ci`, proof `amb_seq:abort_to_idle` |
+| Invariants of the requirements | hold in every test | checked at the ports in every top-level test by `amb_invariant_check`; chains that are held, masked or outside a tick return random bits instead of the CUT response, and every signature still matches | `make test` |
+| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.3%, all files 1,888 of 1,895 lines (99.6%) and 2,120 of 2,129 branches (99.6%); lowest `amb_tdr` branches 96.3% and `amb_seq` lines and branches 98.3%. Every one of the 68 `AMB_COVER` points hit. 1,855 of 1,880 port toggles of `amb_top` seen | `make coverage` |
+| Functional coverage at the top level | every bin hit or listed | 119 of 119 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, and the requirements' corner cases | `make coverage` (`dv/scripts/fcov.py`) |
+| Formal proofs | complete proofs of the unit invariants | 20 of 20 proved by k-induction or abc pdr at small builds (`doc/formal.rst`), each also shown to fail on a broken copy | `make formal`, `make formal-mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 94 rows: 85 killed, 9 proved equivalent by SymbiYosys miters, no waiver | `make mutants`, `make mutants-proofs` |
 | 320 MHz on ASAP7, full-size build, before placement | no negative slack | worst setup slack +1,791 ps at the slow corner, every unit above +1,790 ps; 88,109 cells and 32 macros, 24,093 um2 | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
-| 320 MHz on ASAP7, default build | no negative slack at the slow and fast corners | after global route: worst setup slack +1,280 ps at the slow corner, hold met at both corners; 28,173 cells and four macros after synthesis | `make pnr` (detailed routing not completed, see known issues) |
+| 320 MHz on ASAP7, default build, routed | every net routed, no DRC or antenna violation, no negative setup or hold slack at WC and BC | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,297 ps (WC) and +1,830 ps (BC); hold slack +58.1 ps (WC) and -20.0 ps (BC, 653 endpoints). 15,735 um2 at 44.8% utilization, 48,068 cells and 4 macros, 10.8 mW (WC, default activity), 140 minutes and 15.1 GB | `make pnr`, `make pnr-report` (hold at BC missed, see known issues) |
+| Routed netlist simulation | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
+| Routed netlist from X | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
+
+Three reachable coverage holes are left, each in a file above the limits:
+the grant withdrawn while a late prefetch is still pending (`amb_seq.sv`
+lines 553 to 570, which no test times that closely), the `default` branch of
+the register write decode (`amb_regfile.sv` line 332) and a dropped TDR
+command with nothing in flight (`amb_tdr.sv` line 200, reachable only from
+the unit testbench). What each proof leaves out is listed in section 4 of
+`doc/formal.rst`.
 
 The coverage and diagnosis sessions use L = 16, a single simultaneous
 capture pulse, the X chains statically masked and, for k > 0, HOLD = 51
@@ -106,18 +148,17 @@ with stride 7. The coverage sessions run 64 intervals of 64 patterns with
 dump enabled.
 
 The full-size build has more than 40,000 cells, so its layout runs at
-reduced sizes (the default build) or unit by unit. A hierarchical synthesis
-puts every unit under 40,000 cells, the largest being `amb_xmask` with
-about 26,000.
+reduced sizes (the default build) or unit by unit from the same
+`syn/config.mk` and `syn/constraints.sdc`. A hierarchical synthesis puts
+every unit under 40,000 cells, the largest being `amb_xmask` with about
+26,000, which has a row of its own (`xmask_full`).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
+| Hold at the fast corner on the routed default build | after detailed routing 653 endpoints have hold slack down to -20.0 ps at BC, spread over every unit and the store macro pins. Global routing showed no violation. Hold is now repaired with a 50 ps margin (`HOLD_SLACK_MARGIN` in `syn/config.mk`), but that layout has not been run to its end |
+| Layout of `amb_xmask` at full size not done | the `xmask_full` row was synthesized (26,065 cells, +892 ps before placement) and its layout started, but was not run to its end. The full-size figures above are before placement and have no wire delay |
+| Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
-| Top-up encoding below 95% on some builds outside the tested set | exploratory solver runs gave 89% at 64 chains, PRPG_W 128, C = 8, L = 16 and 93% at 1,024 chains, PRPG_W 32, C = 16, L = 64. Every build of the encoding test meets the target |
-| Coverage and formal targets not built | no `make coverage` or `make formal` yet |
-| Layout not signed off | `make pnr` on the default build completed global route; detailed routing was killed (signal 9) at 50% of its first iteration while other builds shared the machine, so routed timing, router DRC and the netlist simulation from X are not done. The full-size figures above are before placement and have no wire delay |
-| Store macro nets unbuffered after synthesis | the address, write-enable and write-data nets of the store each drive 8 or 16 macro pins and carry every max-slew and max-capacitance violation of the full-size netlist. They are left to the layout flow's buffering |
-| Mutant M11 survives | it changes the clear value of `left_q` on a stop, which is reloaded before it is read. An eqy run proved 178 of 179 partitions; the partition holding `pass_end` was not proved, and the two allowed waivers are used by M04 and M22 |
 | Test `reset_short_pulse` fails | an `rst_ni` pulse that spans no rising edge is outside the reset contract of the specification. The flops clear, but the register file's assertion `locked_program_stable` compares with values sampled before the pulse |
