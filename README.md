@@ -129,9 +129,10 @@ that measured it.
 | Formal proofs | complete proofs of the unit invariants | 20 of 20 proved by k-induction or abc pdr at small builds (`doc/formal.rst`), each also shown to fail on a broken copy | `make formal`, `make formal-mutants` |
 | Mutants | every one killed or proved equivalent, at most two waived | 94 rows: 85 killed, 9 proved equivalent by SymbiYosys miters, no waiver | `make mutants`, `make mutants-proofs` |
 | 320 MHz on ASAP7, full-size build, before placement | no negative slack | worst setup slack +1,791 ps at the slow corner, every unit above +1,790 ps; 88,109 cells and 32 macros, 24,093 um2 | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
-| 320 MHz on ASAP7, default build, routed | every net routed, no DRC or antenna violation, no negative setup or hold slack at WC and BC | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,297 ps (WC) and +1,830 ps (BC); hold slack +58.1 ps (WC) and -20.0 ps (BC, 653 endpoints). 15,735 um2 at 44.8% utilization, 48,068 cells and 4 macros, 10.8 mW (WC, default activity), 140 minutes and 15.1 GB | `make pnr`, `make pnr-report` (hold at BC missed, see known issues) |
-| Routed netlist simulation | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
-| Routed netlist from X | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
+| 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,666 ps at the slow corner, every unit above +1,660 ps; 38,191 cells and four macros | `make synth`, `make synth-timing` |
+| 320 MHz on ASAP7, default build, routed (RTL before the top-up running sum, the programmed-count injectors and the hold and drain fixes of this release) | every net routed, no DRC or antenna violation, no negative setup or hold slack at WC and BC | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,297 ps (WC) and +1,830 ps (BC); hold slack +58.1 ps (WC) and -20.0 ps (BC, 653 endpoints). 15,735 um2 at 44.8% utilization, 48,068 cells and 4 macros, 10.8 mW (WC, default activity), 140 minutes and 15.1 GB | `make pnr`, `make pnr-report` (hold at BC missed, see known issues) |
+| Routed netlist simulation (same RTL as the routed row) | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
+| Routed netlist from X (same RTL as the routed row) | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
 
 Three reachable coverage holes are left, each in a file above the limits:
 the grant withdrawn while a late prefetch is still pending (`amb_seq.sv`
@@ -157,6 +158,7 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 
 | Issue | Reason |
 |---|---|
+| Layout of this release's RTL not run | the routed figures are of the RTL before the top-up running sum, the programmed-count injectors and the hold and drain fixes. The RTL of this release was synthesized and timed before placement only, and its netlist was not simulated |
 | Hold at the fast corner on the routed default build | after detailed routing 653 endpoints have hold slack down to -20.0 ps at BC, spread over every unit and the store macro pins. Global routing showed no violation. Hold is now repaired with a 50 ps margin (`HOLD_SLACK_MARGIN` in `syn/config.mk`), but that layout has not been run to its end |
 | Layout of `amb_xmask` at full size not done | the `xmask_full` row was synthesized (26,065 cells, +892 ps before placement) and its layout started, but was not run to its end. The full-size figures above are before placement and have no wire delay |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
