@@ -34,6 +34,7 @@ lists each review finding with the test that covers it.
    │                          └────────► amb_status ─────────► sm_*, irq_o
    └──────────────────────────┘
 ```
+
 ## Features
 
 The status of each feature is listed below. This is release 1.0, which the
