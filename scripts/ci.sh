@@ -67,6 +67,6 @@ show lint elab formal test coverage mutants
 passed=$(grep -c '^PASS ' "$summary")
 failed=$(grep -c '^FAIL ' "$summary")
 known=$(grep -c '^KNOWN ' "$summary")
-echo "known issues still failing: $known (listed in dv/tests/known_issues.txt)"
+echo "known: $known (tests listed in dv/tests/known_issues.txt, and mutant proofs that run outside CI)"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

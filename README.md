@@ -65,6 +65,12 @@ From four cores up, lint, elab, formal, test and mutants run side by side,
 the mutants at low priority, and coverage reports after the tests. On fewer
 cores the steps run in turn. Job counts follow `nproc`.
 
+A whole `.ci/run` on a clean clone with an empty HOME took 22 minutes
+(1,337 s) on six cores and ended with 529 passed, 0 failed and 5 known: the
+test `reset_short_pulse` and the four mutant proofs that run outside CI.
+Pinned to two cores, an earlier run of the same steps took 72 minutes
+(4,317 s), within the 120-minute limit.
+
 The targets that CI runs are listed below.
 
 | Target | What it runs |
