@@ -385,6 +385,15 @@ def run_one(row):
 
 
 def run_row(row, work):
+    # A proved row needs no copy of the tree, only its line in place
+    if proof_of(row):
+        lines = (ROOT / "rtl" / row["file"]).read_text().splitlines()
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            return "FAIL", "line gone"
+        if proof_of(row) in CI_PROOFS:
+            return prove(row, proof_of(row))
+        return "KNOWN", f"{row['waiver']}, re-run outside CI by make mutants-proofs"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for item in ("rtl", "dv", "scripts", "syn"):
@@ -395,10 +404,6 @@ def run_row(row, work):
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         return "FAIL", "line gone"
-    if proof_of(row):
-        if proof_of(row) in CI_PROOFS:
-            return prove(row, proof_of(row))
-        return "KNOWN", f"{row['waiver']}, re-run outside CI by make mutants-proofs"
     lines[index] = lines[index].replace(row["old"], row["new"])
     path.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, BUILD_DIR=str(work / "build"))
