@@ -79,6 +79,10 @@ of its range.
      - ascending, group 0 at chain 0
      - ``even_group_first``
      - first chain of each capture group
+   * - ``SE_PIPE``
+     - 0 to 4
+     - 2
+     - scan-enable pipeline stages in the tile (section 2.1)
 
 Capture groups are contiguous ranges of chains. Group ``g`` covers chains
 ``GROUP_FIRST_CHAIN[g]`` up to ``GROUP_FIRST_CHAIN[g+1]-1`` (the last group up
@@ -178,7 +182,7 @@ inside the block. The port list of ``amb_top`` is given below.
    * - ``scan_en_o``
      - out
      - 1
-     - scan enable of every chain
+     - scan enable of every chain, ``SE_PIPE`` cycles ahead of the scan cells
    * - ``scan_in_o``
      - out
      - ``CHAINS``
@@ -252,11 +256,24 @@ inside the block. The port list of ``amb_top`` is given below.
 --------------------
 
 The tile ORs ``chain_shift_en_o[c]`` with ``capture_en_o[group(c)]`` into the
-enable of the clock gate of chain ``c``. ``scan_en_o`` selects the scan path
-in every scan cell. A chain therefore shifts at a clock edge when its shift
-enable was high in the cycle ending at that edge and ``scan_en_o`` was high,
-and captures when its group's capture enable was high and ``scan_en_o`` was
-low. ``rst_ni`` clears every output, so the SoC must reset the tile together
+enable of the clock gate of chain ``c``. ``scan_en_o`` passes through
+``SE_PIPE`` flops in the tile, clocked by the ungated ``clk_i``, and then
+selects the scan path in every scan cell, so that the last hop switches
+within one cycle. The scan enable at the scan cells, called ``se`` in this
+specification, is ``scan_en_o`` delayed by ``SE_PIPE`` cycles (``se`` is
+``scan_en_o`` when ``SE_PIPE`` is 0). The shift and capture enables are not
+delayed. A chain therefore shifts at a clock edge when its shift enable was
+high in the cycle ending at that edge and ``se`` was high, and captures when
+its group's capture enable was high and ``se`` was low.
+
+The block drives ``scan_en_o`` ``SE_PIPE`` cycles ahead of the level that
+``se`` must have. Every rule of sections 3 and 4 that names ``se`` therefore
+holds at the scan cells for every ``SE_PIPE``, the capture windows of
+stuck-at and launch-on-capture are the same at ``se`` for every ``SE_PIPE``,
+and the per-pattern overhead does not depend on ``SE_PIPE``. The timing of
+the last stage's hop is the tile's and is covered by its timing analysis.
+
+``rst_ni`` clears every output, so the SoC must reset the tile together
 with the block.
 
 3 Session flow
@@ -293,10 +310,12 @@ The sequencer then performs the steps below in order.
    ``quiesce_ack_i``.
 4. It asserts ``isolate_o``, and ``test_mode_o`` in the next cycle. It loads
    the static mask and seed 0 from the store, fills the CSR, raises
-   ``scan_en_o`` and starts the pattern loop after ``SETTLE`` cycles.
+   ``scan_en_o`` and starts the pattern loop ``SETTLE`` cycles after ``se``
+   rises.
 5. It runs the pattern loop (section 4).
-6. It drops ``scan_en_o`` ``d`` cycles after the last tick of the final
-   unload. Once the last interval has been compared and dumped, it drops
+6. ``se`` falls ``d`` cycles after the last tick of the final unload
+   (``scan_en_o`` ``SE_PIPE`` cycles earlier). Once the last interval has
+   been compared and dumped, it drops
    ``test_mode_o``, raises ``tile_reset_req_o``, waits for
    ``tile_reset_ack_i``, and drops ``tile_reset_req_o`` and ``isolate_o`` in
    the same cycle.
@@ -385,6 +404,14 @@ table, is reported as the detail of ``ERR_CONFIG``.
      - top-up from the store only: ``STREAM_WORDS >= 1`` and ``STREAM_BASE + STREAM_WORDS <= STORE_WORDS``
    * - 17
      - top-up from the store with dumping enabled: the stream region and the dump region do not overlap
+   * - 18
+     - MODE ``DOUBLE_PULSE`` and ``LAUNCH_ON_SHIFT`` not both set
+   * - 19
+     - launch-on-shift only: ``SE_PIPE >= 1``
+   * - 20
+     - launch-on-shift only: ``SETTLE <= SE_PIPE``
+   * - 21
+     - launch-on-shift only: ``STAGGER`` clear
 
 ``SW = ceil(PRPG_W/64)``, ``MW = ceil(MISR_W/64)`` and ``CW = ceil(CHAINS/64)``
 are the store words of a seed, a signature and a chain mask.
@@ -410,7 +437,7 @@ and 0 disables it. The action for each event is listed below.
    * - abort (CTRL, TDR, ``sm_abort_i``) or watchdog before ``isolate_o``
      - requests left to complete in the background, no tile reset, idle, incomplete
    * - abort or watchdog after ``isolate_o``
-     - ``scan_en_o``, ``chain_shift_en_o`` and ``capture_en_o`` low from the second cycle after the request, also inside a double pulse, then steps 6 and 7, incomplete
+     - ``scan_en_o``, ``chain_shift_en_o`` and ``capture_en_o`` low from the second cycle after the request, also inside a double pulse or a launch-on-shift window, then steps 6 and 7, incomplete
    * - abort or watchdog during steps 6 and 7
      - ignored, the sequence completes
    * - abort while idle or in the cycle the result is posted
@@ -425,6 +452,11 @@ result. A start while halted is refused.
 
 An abort and a start in one CTRL write abort the new session. The power
 grant is checked before every load, load 0 and the final unload included.
+
+After an abort the tile's stages still hold the earlier levels of
+``scan_en_o``, so ``se`` follows ``scan_en_o`` down ``SE_PIPE`` cycles later.
+Every shift and capture enable is already low from the cycle in which
+``scan_en_o`` falls, so no chain is clocked while ``se`` settles.
 
 An abort reaches idle within 64 cycles of the request when the tile
 acknowledges reset within 16 cycles and the power and quiesce
@@ -472,18 +504,37 @@ section 7, the second (inner) pass shifts the chains inside it, and the
 second pass follows the first with no gap (``d`` cycles from its last tick).
 Otherwise every load is one pass of ``L`` ticks.
 
+With ``SE_PIPE > 0`` the end of a load is known ``SE_PIPE`` cycles before
+``se`` falls, when ``scan_en_o`` falls. The ticks that are due in the
+``SE_PIPE`` cycles before ``se`` falls (counting with no further tick held
+back) are committed and are never held back. There are
+``r = floor(SE_PIPE/d)`` of them in a stuck-at or launch-on-capture load
+and in the final unload, and ``r = floor((SE_PIPE-1)/d) + 1`` in a
+launch-on-shift load, whose ``se`` falls one cycle after the last tick. The
+tick just before the committed ones takes their hold-back conditions: it is
+issued only when the buffer holds the channel words of itself and of the
+``r`` committed ticks (top-up sessions, section 9.4), and, when the last
+tick of the load ends an interval with ``SIG_UNLOAD`` set, only when the
+signature queue has room (section 9.6). When ``r`` is 0 nothing is
+committed and every tick waits for its own conditions.
+
 4.3 Capture window
 ------------------
 
-The cycles from one load to the next are shown below for a load whose
-first tick is in cycle ``F``. ``S`` is ``SETTLE``, ``D`` is ``DEAD`` and
-``G`` is ``GAP``.
+The capture mode is stuck-at when neither MODE ``DOUBLE_PULSE`` nor
+``LAUNCH_ON_SHIFT`` is set, launch-on-capture with ``DOUBLE_PULSE`` and
+launch-on-shift with ``LAUNCH_ON_SHIFT``. The windows below are given at the
+scan cells (``se``). ``scan_en_o`` makes every change ``SE_PIPE`` cycles
+earlier. ``S`` is ``SETTLE``, ``D`` is ``DEAD`` and ``G`` is ``GAP``.
+
+The cycles from one stuck-at or launch-on-capture load to the next are
+shown below for a load whose first tick is in cycle ``F``.
 
 .. list-table::
    :header-rows: 1
 
    * - Cycles
-     - ``scan_en_o``
+     - ``se``
      - Activity
    * - ``F`` to ``F + (L-1)*d``
      - 1
@@ -517,19 +568,66 @@ cycles and ``span`` is the pulse count. With staggered groups the enabled
 groups take their pulses in ascending group order with ``G`` cycles between
 one group's last pulse and the next group's first, so
 ``span = n*pulses + (n-1)*G`` for ``n`` enabled groups. Groups not enabled
-never see ``capture_en_o``. No ``capture_en_o`` bit is high while
-``scan_en_o`` is high or within ``S`` cycles of a change of ``scan_en_o``.
+never see ``capture_en_o``. No ``capture_en_o`` bit is high while ``se`` is
+high or within ``S`` cycles of a change of ``se``.
 
-The per-pattern overhead is the number of cycles from the first tick of one
-load to the first tick of the next, minus ``L*d`` (``2*L*d`` for a split
-load), minus ``2*S + D + span``. It is 2 at every boundary (reseed, interval
-end and masked patterns included) unless a prefetch is late, the grant is
-withdrawn or a tick is held back (sections 9.4 and 9.6). Every extra cycle
-counts once in ``STALLS``. The requirement limit is 6 cycles, for loads
-without such extra cycles.
+A launch-on-shift capture is one pulse on every enabled group at once, in
+the cycle after the last tick of the load, whatever ``d`` is. The last tick
+is the launch. The cycles are shown below for a load whose last tick is in
+cycle ``t``.
 
-The final unload is followed by the end of the session: ``scan_en_o`` falls
-``d`` cycles after its last tick and no capture follows.
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - ``se``
+     - Activity
+   * - up to ``t``
+     - 1
+     - ticks, the last one (the launch) in cycle ``t``
+   * - ``t + 1``
+     - 0
+     - capture pulse on every enabled group
+   * - next ``D`` cycles
+     - 0
+     - dead, no enable
+   * - next ``S`` cycles
+     - 1
+     - settle, no enable
+   * - next ``2`` cycles
+     - 1
+     - boundary overhead
+   * - next cycle
+     - 1
+     - first tick of the next load
+
+At the scan cells ``se`` falls at the launch edge (the edge that ends cycle
+``t``) and the capture enable is high in the next cycle, which is the
+one-cycle hop that the pipeline exists for. The settle of a launch-on-shift
+capture is kept at ``scan_en_o`` instead. ``scan_en_o`` falls in cycle
+``t + 1 - SE_PIPE``, and no ``capture_en_o`` bit is high within ``S``
+cycles after that fall, which the configuration check guarantees by
+refusing ``SE_PIPE = 0`` and ``S > SE_PIPE`` (section 3.5). After the
+capture the rule of the other modes holds at ``se``: no ``capture_en_o``
+bit is high while ``se`` is high or within ``S`` cycles of its rise. The
+rest of the last tick slot (``d-1`` cycles) is not waited for. Chains
+outside the enabled groups take the last tick with the launch and do not
+capture. Held chains do not shift in the load, so they launch nothing.
+Staggered groups are refused with launch-on-shift, because a later group's
+launch would fall inside the earlier group's dead and settle cycles.
+
+The per-pattern overhead of a stuck-at or launch-on-capture load is the
+number of cycles from the first tick of one load to the first tick of the
+next, minus ``L*d`` (``2*L*d`` for a split load), minus ``2*S + D + span``.
+For a launch-on-shift load it is that number minus ``(L-1)*d + 1``
+(``(2*L-1)*d + 1`` for a split load), minus ``1 + D + S``. It is 2 in every
+mode at every boundary (reseed, interval end and masked patterns included)
+unless a prefetch is late, the grant is withdrawn or a tick is held back
+(sections 9.4 and 9.6). Every extra cycle counts once in ``STALLS``. The
+requirement limit is 6 cycles, for loads without such extra cycles.
+
+The final unload is followed by the end of the session in every mode:
+``se`` falls ``d`` cycles after its last tick and no capture follows.
 
 5 Ring generator and phase shifter
 ==================================
@@ -924,7 +1022,10 @@ bits each, from bit 0 upward, and its remaining upper bits are unused.
 
 A tick of a top-up session, warm-up or shift, is issued only when its
 channel word is in the buffer. Otherwise the tick is held back, which delays
-it and every later tick of the load by one cycle. Every cycle by which a
+it and every later tick of the load by one cycle. With ``SE_PIPE > 0`` the
+committed ticks at the end of a load are never held back, and the tick
+before them waits until the words of all of them are in the buffer (section
+4.2). Every cycle by which a
 tick is later than the timing of section 4.3 counts once in ``STALLS``,
 whatever held it back, the first tick of load 0 included. The data is
 unchanged. The pins and the store both
@@ -960,7 +1061,8 @@ occupies ``chan_out_o``, so slices keep their fixed latency.
 The queue holds two signatures. The last tick of a load that ends an
 interval is held back while the two entries are taken by signatures not
 fully sent or still in the observe pipeline, and each held cycle counts in
-``STALLS``. No word is therefore dropped, duplicated or reordered. The last
+``STALLS``. When that tick is committed (section 4.2), the tick before the
+committed ticks is held back instead. No word is therefore dropped, duplicated or reordered. The last
 word leaves before ``test_mode_o`` falls at step 6 of section 3.2. In a BIST
 session every cycle is free of slices, so the words of a signature leave in
 consecutive cycles and ticks are held back only when an interval lasts
@@ -1131,7 +1233,7 @@ The register map is listed below.
    * - 0x00C
      - BUILD2
      - RO
-     - 8:0 SEEDS, 24:16 INTERVALS, 31:28 log2(STORE_WORDS)
+     - 8:0 SEEDS, 24:16 INTERVALS, 27:25 SE_PIPE, 31:28 log2(STORE_WORDS)
      - build
    * - 0x010
      - CTRL
@@ -1186,7 +1288,7 @@ The register map is listed below.
    * - 0x080
      - MODE
      - RW, locked
-     - 0: TOPUP, 1: PLAIN, 3:2 DIVIDER (d = 2^value), 4: DOUBLE_PULSE, 5: STAGGER, 8: STATIC_MASK_ENABLE, 9: PATTERN_MASK_ENABLE, 10: DUMP_ENABLE, 11: STREAM_FROM_STORE, 12: SIG_UNLOAD, 23:16 GROUP_ENABLE
+     - 0: TOPUP, 1: PLAIN, 3:2 DIVIDER (d = 2^value), 4: DOUBLE_PULSE, 5: STAGGER, 6: LAUNCH_ON_SHIFT, 8: STATIC_MASK_ENABLE, 9: PATTERN_MASK_ENABLE, 10: DUMP_ENABLE, 11: STREAM_FROM_STORE, 12: SIG_UNLOAD, 23:16 GROUP_ENABLE
      - GROUP_ENABLE all existing groups, rest 0
    * - 0x084
      - LENGTH
@@ -1463,7 +1565,11 @@ a reset synchronizer guarantees. It returns every output to zero (``test_mode_o`
 ``scan_en_o``, every enable, every request) and clears every control state,
 the registers and the error log. The store keeps its contents. While
 ``rst_ni`` is low ``pready_o`` is low, so no APB transfer completes, and the
-TDR ignores the TAP. Acknowledges that are high when ``rst_ni`` rises are
+TDR ignores the TAP. The tile's scan-enable stages are not cleared by
+``rst_ni`` unless the tile resets them, so ``se`` may keep earlier levels of
+``scan_en_o`` for up to ``SE_PIPE`` cycles after ``rst_ni`` falls. Every
+shift and capture enable is low from the first cycle of the reset, so no
+chain is clocked in those cycles. Acknowledges that are high when ``rst_ni`` rises are
 treated as handshakes in progress (section 3.3). The first APB access after
 ``rst_ni`` rises is served normally.
 
@@ -1535,6 +1641,10 @@ ones are listed below.
      - logic
      - amb_decomp to amb_seq
      - a channel word is buffered for the next top-up tick
+   * - ``word_count``
+     - logic [4]
+     - amb_decomp to amb_seq
+     - channel words buffered for ticks not yet issued, 0 to 8, with the same accounting as ``word_ready``
    * - ``inject``
      - logic [CHANNELS]
      - amb_decomp to amb_prpg
@@ -1550,7 +1660,11 @@ ones are listed below.
    * - ``occ_start``, ``occ_done``
      - logic
      - amb_seq, amb_occ
-     - capture window begins, next tick may issue
+     - capture window begins, issued ``SE_PIPE`` cycles ahead of ``se``; the settle after the rise of ``se`` has ended and the next tick may issue
+   * - ``scan_on``
+     - logic
+     - amb_seq to amb_occ
+     - scan enable wanted, falls ``SE_PIPE`` cycles ahead of ``se`` at the end of the final unload
    * - ``sig_report``
      - ``sig_report_t``
      - amb_misr to amb_status, amb_seq

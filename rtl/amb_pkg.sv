@@ -17,6 +17,7 @@ package amb_pkg;
   localparam int unsigned MAX_SEEDS       = 256;
   localparam int unsigned MAX_INTERVALS   = 256;
   localparam int unsigned MAX_K           = 4;
+  localparam int unsigned MAX_SE_PIPE     = 4;
 
   // ==========================================================================
   // Field widths
@@ -142,7 +143,11 @@ package amb_pkg;
     CHECK_POLY         = 5'd14,
     CHECK_CHANNELS     = 5'd15,
     CHECK_STREAM       = 5'd16,
-    CHECK_STREAM_DUMP  = 5'd17
+    CHECK_STREAM_DUMP  = 5'd17,
+    CHECK_CAPTURE_MODE = 5'd18,
+    CHECK_LOS_PIPE     = 5'd19,
+    CHECK_LOS_SETTLE   = 5'd20,
+    CHECK_LOS_STAGGER  = 5'd21
   } check_e;
 
   typedef enum logic [4:0] {
@@ -184,6 +189,7 @@ package amb_pkg;
     logic [1:0]                             divider;
     logic                                   double_pulse;
     logic                                   stagger;
+    logic                                   launch_on_shift;
     logic [MAX_GROUPS-1:0]                  group_enable;
     logic                                   static_mask_enable;
     logic                                   pattern_mask_enable;

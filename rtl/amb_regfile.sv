@@ -223,6 +223,7 @@ module amb_regfile
         image[3:2]   = settings.divider;
         image[4]     = settings.double_pulse;
         image[5]     = settings.stagger;
+        image[6]     = settings.launch_on_shift;
         image[8]     = settings.static_mask_enable;
         image[9]     = settings.pattern_mask_enable;
         image[10]    = settings.dump_enable;
@@ -282,6 +283,7 @@ module amb_regfile
         value.divider             = image[3:2];
         value.double_pulse        = image[4];
         value.stagger             = image[5];
+        value.launch_on_shift     = image[6];
         value.static_mask_enable  = image[8];
         value.pattern_mask_enable = image[9];
         value.dump_enable         = image[10];
