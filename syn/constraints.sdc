@@ -7,7 +7,12 @@ set io_max     [expr {$clk_period * 0.30}]
 set io_min     400.0
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 60.0 [get_clocks clk]
+
+# Setup keeps 60 ps for jitter and skew. A hold check launches and captures
+# on the same edge, so jitter drops out, and after clock tree synthesis the
+# skew is timed on the propagated clock, so hold keeps 20 ps for variation.
+set_clock_uncertainty -setup 60.0 [get_clocks clk]
+set_clock_uncertainty -hold  20.0 [get_clocks clk]
 
 # The minimum delays stand for neighbours clocked from the same tree, whose
 # insertion delay is about that of this block, so they are not zero

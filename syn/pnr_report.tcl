@@ -140,6 +140,32 @@ foreach corner $corners {
   }
 }
 
+# Failing hold paths by the kind of their start and end, so that port
+# delays, store macro pins and flop-to-flop paths can be told apart
+proc pin_kind { pin } {
+  if { [get_ports -quiet [get_full_name $pin]] != "" } {
+    return port
+  }
+  set cell [get_property [get_cells -of_objects $pin] ref_name]
+  if { [string match fakeram* $cell] } {
+    return macro
+  }
+  return flop
+}
+
+set hold_kinds [dict create]
+foreach corner $corners {
+  if { [dict get $slack $corner hold] >= 0 } {
+    continue
+  }
+  set paths [find_timing_paths -path_delay min -scene $corner -slack_max 0.0 \
+               -group_path_count 100000 -endpoint_path_count 1]
+  foreach path $paths {
+    set key "$corner [pin_kind [get_property $path startpoint]] to [pin_kind [get_property $path endpoint]]"
+    dict incr hold_kinds $key
+  }
+}
+
 # ============================================================================
 # Unconstrained endpoints
 # ============================================================================
@@ -153,6 +179,32 @@ foreach line [split $sdc_text "\n"] {
       lappend exempt $port
     }
   }
+}
+
+# Every port but the clock has its own minimum and maximum delay
+set port_delays [dict create]
+foreach line [split $sdc_text "\n"] {
+  if { [regexp {^set_(input|output)_delay\s.*-(min|max)\s.*get_ports \{([^\}]+)\}} $line -> -> bound port] } {
+    dict set port_delays $port $bound 1
+  }
+}
+set clock_ports [get_full_name [get_ports -quiet clk_i]]
+set ports_checked 0
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if { [lsearch -exact $clock_ports $name] >= 0 } {
+    continue
+  }
+  incr ports_checked
+  foreach bound {min max} {
+    if { ![dict exists $port_delays $name $bound] } {
+      fault "port $name has no $bound delay"
+    }
+  }
+}
+if { $ports_checked == 0 } {
+  puts stderr "FAIL no ports found for the delay check"
+  exit 1
 }
 
 # Every exception of the source SDC sits in a paragraph that opens with a
@@ -234,6 +286,10 @@ foreach corner $corners {
   lappend lines [format "%-28s %.1f ps" "worst setup slack $corner" [dict get $slack $corner setup]]
   lappend lines [format "%-28s %.1f ps" "worst hold slack $corner" [dict get $slack $corner hold]]
 }
+dict for {key count} $hold_kinds {
+  lappend lines [format "%-28s %d endpoints" "hold failing, $key" $count]
+}
+lappend lines [format "%-28s %d" "ports with min and max delay" [expr { $ports_checked - [llength [lsearch -all -glob $faults "port * has no *"]] }]]
 lappend lines [format "%-28s %s" "all nets routed" [expr { $routed ? "yes" : "no" }]]
 lappend lines [format "%-28s %d" "router DRC violations" $drc]
 lappend lines [format "%-28s %d nets, %d pins" "antenna violations" $antenna_net $antenna_pin]
