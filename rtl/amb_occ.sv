@@ -7,7 +7,8 @@
 module amb_occ
   import amb_pkg::*;
 #(
-  parameter int unsigned GROUPS = 8
+  parameter int unsigned GROUPS  = 8,
+  parameter int unsigned SE_PIPE = 2
 ) (
   input  logic              clk_i,
   // Reset also gates the assertions, which Verilator takes for a synchronous use
@@ -28,6 +29,10 @@ module amb_occ
 
   if (GROUPS < 1 || GROUPS > MAX_GROUPS) begin : g_bad_groups
     $error("GROUPS out of range");
+  end
+
+  if (SE_PIPE > MAX_SE_PIPE) begin : g_bad_se_pipe
+    $error("SE_PIPE out of range");
   end
 
   // ==========================================================================
@@ -120,6 +125,9 @@ module amb_occ
   // Window sequencing
   // ==========================================================================
 
+  // The window runs SE_PIPE cycles ahead of the scan cells. A launch-on-shift
+  // window starts with its pulse in the first cycle of scan_en_o low, so the
+  // tile's stages give the settle at scan_en_o before se falls.
   logic scan_rise;
   assign scan_rise = scan_on_i && !scan_on_q;
 
@@ -141,7 +149,7 @@ module amb_occ
       OCC_DONE, OCC_SCAN: begin
         step_d.state = OCC_SCAN;
         if (occ_start_i) begin
-          step_d      = step_settle_off;
+          step_d      = cfg_i.launch_on_shift ? step_pulse : step_settle_off;
           current_d   = cfg_i.stagger ? first_group : enabled;
           remaining_d = cfg_i.stagger ? (enabled & ~first_group) : '0;
         end
@@ -212,48 +220,165 @@ module amb_occ
     end
   end
 
-  assign scan_en_o    = scan_en_q;
-  assign capture_en_o = capture_en_q;
-  assign occ_done_o   = occ_done_q;
+  assign scan_en_o = scan_en_q;
+
+  // ==========================================================================
+  // Scan-enable pipeline delay
+  // ==========================================================================
+
+  // The capture enables and occ_done follow the window SE_PIPE cycles later,
+  // in step with se. An abort or a lowered scan_on empties the delay at once,
+  // so nothing already in it reaches the ports.
+  if (SE_PIPE == 0) begin : g_no_delay
+    assign capture_en_o = capture_en_q;
+    assign occ_done_o   = occ_done_q;
+  end else begin : g_delay
+    logic [SE_PIPE-1:0][GROUPS-1:0] capture_delay_q;
+    logic [SE_PIPE-1:0]             done_delay_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        capture_delay_q <= '0;
+        done_delay_q    <= '0;
+      end else if (abort_i || !scan_on_i) begin
+        capture_delay_q <= '0;
+        done_delay_q    <= '0;
+      end else begin
+        capture_delay_q[0] <= capture_en_q;
+        done_delay_q[0]    <= occ_done_q;
+        for (int unsigned s = 1; s < SE_PIPE; s++) begin
+          capture_delay_q[s] <= capture_delay_q[s-1];
+          done_delay_q[s]    <= done_delay_q[s-1];
+        end
+      end
+    end
+
+    assign capture_en_o = capture_delay_q[SE_PIPE-1];
+    assign occ_done_o   = done_delay_q[SE_PIPE-1];
+  end
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  localparam int unsigned QUIET_W = NIBBLE_W + 1;
+  localparam int unsigned AGE_W = NIBBLE_W + 1;
 
-  logic [QUIET_W-1:0] scan_quiet_q;
-  logic               done_seen_q;
-  logic [        1:0] pulse_limit;
-  logic               scan_ready;
-  logic               staggered_pulse;
-  logic               first_of_two;
+  logic [         1:0] pulse_limit;
+  logic                scan_ready;
+  logic                staggered_pulse;
+  logic                los;
+  logic                capturing;
+  logic [NIBBLE_W-1:0] se_pipe_cycles;
+  logic [   AGE_W-1:0] settle_cycles;
+  logic                los_pulse_legal;
+  logic                los_pipe_legal;
+  logic                outputs_quiet;
 
   assign pulse_limit     = cfg_i.double_pulse ? 2'd2 : 2'd1;
   assign scan_ready      = step_q.state inside {OCC_DONE, OCC_SCAN};
   assign staggered_pulse = step_q.state == OCC_PULSE && cfg_i.stagger;
-  assign first_of_two    = step_q.state == OCC_PULSE && step_q.count != '0;
+  assign outputs_quiet   = !scan_en_o && !capturing && !occ_done_o;
+  assign los             = cfg_i.launch_on_shift;
+  assign capturing       = capture_en_o != '0;
+  assign settle_cycles   = AGE_W'(cfg_i.settle);
+  assign se_pipe_cycles  = NIBBLE_W'(SE_PIPE);
 
-  // Cycles since scan_en_o last changed, zero in the first cycle of a new level
+  // Configuration checks 18 to 21
+  assign los_pulse_legal = !cfg_i.double_pulse && !cfg_i.stagger;
+  assign los_pipe_legal  = SE_PIPE >= 1 && cfg_i.settle <= se_pipe_cycles;
+
+  // Levels of scan_en_o by age, so that se is index SE_PIPE
+  logic [SE_PIPE+1:0] scan_history;
+  logic [  SE_PIPE:0] scan_history_q;
+  logic               se;
+  logic               se_before;
+
+  assign scan_history = {scan_history_q, scan_en_q};
+  assign se           = scan_history[SE_PIPE];
+  assign se_before    = scan_history[SE_PIPE+1];
+
+  // Cycles since a change, zero in the first cycle of the new level
+  logic [AGE_W-1:0] se_quiet;
+  logic [AGE_W-1:0] se_quiet_q;
+  logic [AGE_W-1:0] se_rise_age;
+  logic [AGE_W-1:0] se_rise_age_q;
+  logic [AGE_W-1:0] scan_fall_age;
+  logic [AGE_W-1:0] scan_fall_age_q;
+
+  function automatic logic [AGE_W-1:0] age_step(logic restart, logic [AGE_W-1:0] age);
+    if (restart) return '0;
+    return (age == '1) ? age : age + AGE_W'(1);
+  endfunction
+
+  assign se_quiet      = age_step(se != se_before, se_quiet_q);
+  assign se_rise_age   = age_step(se && !se_before, se_rise_age_q);
+  assign scan_fall_age = age_step(!scan_history[0] && scan_history[1], scan_fall_age_q);
+
+  logic done_seen_q;
+  logic done_out_q;
+  logic started_q;
+  logic aborted_q;
+  logic captured_q;
+  logic start_taken;
+
+  assign start_taken = occ_start_i && scan_on_i && !abort_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_quiet_q <= '0;
-      done_seen_q  <= 1'b0;
+      scan_history_q  <= '0;
+      se_quiet_q      <= '0;
+      se_rise_age_q   <= '0;
+      scan_fall_age_q <= '0;
+      done_seen_q     <= 1'b0;
+      done_out_q      <= 1'b0;
+      started_q       <= 1'b0;
+      aborted_q       <= 1'b0;
+      captured_q      <= 1'b0;
     end else begin
-      if (scan_en_d != scan_en_q) scan_quiet_q <= '0;
-      else if (scan_quiet_q != '1) scan_quiet_q <= scan_quiet_q + QUIET_W'(1);
+      scan_history_q  <= scan_history[SE_PIPE:0];
+      se_quiet_q      <= se_quiet;
+      se_rise_age_q   <= se_rise_age;
+      scan_fall_age_q <= scan_fall_age;
+      captured_q      <= capturing;
 
-      if (!scan_en_o) done_seen_q <= 1'b0;
+      if (!se) done_seen_q <= 1'b0;
       else if (occ_done_o) done_seen_q <= 1'b1;
+
+      // The last settle has ended at the ports and no window has started since
+      if (start_taken || abort_i || !scan_on_i) done_out_q <= 1'b0;
+      else if (occ_done_o) done_out_q <= 1'b1;
+
+      // A window accepted since the last abort or fall of scan_on
+      if (abort_i || !scan_on_i) started_q <= 1'b0;
+      else if (start_taken) started_q <= 1'b1;
+
+      // An abort holds until scan_on rises again
+      if (abort_i) aborted_q <= 1'b1;
+      else if (scan_rise) aborted_q <= 1'b0;
     end
   end
 
-  `AMB_ASSERT(capture_only_after_settle,
-              (capture_en_o != '0) |-> (!scan_en_o && scan_quiet_q >= QUIET_W'(cfg_i.settle)))
-  `AMB_ASSERT(occ_done_once_per_window, occ_done_o |-> (scan_en_o && !done_seen_q))
-  `AMB_ASSERT(occ_start_when_ready, (occ_start_i && scan_on_i && !abort_i) |-> scan_ready)
-  `AMB_ASSERT(quiet_after_abort, $past(abort_i) |-> (!scan_en_o && capture_en_o == '0 && !occ_done_o))
+  // Stuck-at and launch-on-capture, at se
+  `AMB_ASSERT(capture_only_after_settle, (capturing && !los) |-> (!se && se_quiet >= settle_cycles))
+
+  // Launch-on-shift, se falls at the launch edge and the settle is kept at scan_en_o
+  `AMB_ASSERT(los_capture_after_launch, (capturing && los) |-> (!se && se_before))
+  `AMB_ASSERT(los_settle_at_scan_en, (capturing && los) |-> (scan_fall_age >= settle_cycles))
+  `AMB_ASSERT(los_settle_after_se_rise, (capturing && los) |-> (se_rise_age >= settle_cycles))
+  `AMB_ASSERT(los_groups_together, (capturing && los) |-> (capture_en_o == enabled))
+  `AMB_ASSERT(los_settings_checked, (scan_on_i && los) |-> (los_pulse_legal && los_pipe_legal))
+
+  // Window handshake
+  `AMB_ASSERT(occ_done_after_se_settle, occ_done_o |-> (se && se_quiet == settle_cycles))
+  `AMB_ASSERT(occ_done_once_per_window, occ_done_o |-> (se && !done_seen_q))
+  `AMB_ASSERT(occ_start_when_ready, start_taken |-> (scan_ready && (occ_done_o || done_out_q)))
+
+  // Abort
+  `AMB_ASSERT(quiet_after_abort, $past(abort_i) |-> outputs_quiet)
+  `AMB_ASSERT(quiet_until_restart, aborted_q |-> (!capturing && !occ_done_o))
+  `AMB_ASSERT(capture_after_start, capturing |-> started_q)
+
   `AMB_ASSERT(staggered_group_alone, staggered_pulse |-> $onehot0(current_q))
   `AMB_ASSERT_KNOWN(scan_en_known, scan_en_o)
   `AMB_ASSERT_KNOWN(capture_en_known, capture_en_o)
@@ -263,14 +388,14 @@ module amb_occ
     logic [1:0] run_q;
     logic       pulsed_q;
 
-    // Consecutive enable cycles before this one, and a finished pulse in this window
+    // Consecutive enable cycles before this one, and a finished pulse while se is low
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         run_q    <= '0;
         pulsed_q <= 1'b0;
       end else begin
         run_q <= (capture_en_o[g] && run_q != 2'd3) ? run_q + 2'd1 : 2'd0;
-        if (scan_en_o) pulsed_q <= 1'b0;
+        if (se) pulsed_q <= 1'b0;
         else if (run_q != '0 && !capture_en_o[g]) pulsed_q <= 1'b1;
       end
     end
@@ -283,9 +408,16 @@ module amb_occ
     `AMB_ASSERT(group_enabled, capture_en_o[g] |-> cfg_i.group_enable[g])
   end
 
+  // Capture modes and aborts inside their windows
   `AMB_COVER(double_pulse_staggered, cfg_i.double_pulse && cfg_i.stagger && step_q.state == OCC_GAP)
-  `AMB_COVER(abort_inside_double_pulse, abort_i && first_of_two)
-  `AMB_COVER(window_done, occ_done_o && $past(step_q.state == OCC_SETTLE_ON))
+  `AMB_COVER(abort_inside_double_pulse, abort_i && cfg_i.double_pulse && capturing && !captured_q)
+  `AMB_COVER(window_done, occ_done_o && started_q)
+  `AMB_COVER(los_capture, capturing && los)
+  `AMB_COVER(abort_at_los_start, abort_i && occ_start_i && scan_ready && los)
+  `AMB_COVER(abort_at_los_pulse, abort_i && step_q.state == OCC_PULSE && los)
+  `AMB_COVER(abort_at_los_capture, abort_i && capturing && los)
+  `AMB_COVER(abort_in_los_dead, abort_i && step_q.state == OCC_DEAD && los)
+  `AMB_COVER(abort_in_los_settle, abort_i && step_q.state == OCC_SETTLE_ON && started_q && los)
 `endif
 
 endmodule

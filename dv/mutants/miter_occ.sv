@@ -15,37 +15,44 @@ module miter_occ
   input logic abort_i
 );
 
-  logic              scan_en    [2];
-  logic [GROUPS-1:0] capture_en [2];
-  logic              occ_done   [2];
+  // One pair at every SE_PIPE
+  localparam int unsigned PAIRS = MAX_SE_PIPE + 1;
 
-  amb_occ #(
-    .GROUPS(GROUPS)
-  ) u_original (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .cfg_i       (cfg_i),
-    .scan_on_i   (scan_on_i),
-    .occ_start_i (occ_start_i),
-    .abort_i     (abort_i),
-    .scan_en_o   (scan_en[0]),
-    .capture_en_o(capture_en[0]),
-    .occ_done_o  (occ_done[0])
-  );
+  logic              scan_en    [PAIRS][2];
+  logic [GROUPS-1:0] capture_en [PAIRS][2];
+  logic              occ_done   [PAIRS][2];
 
-  amb_occ_mutant #(
-    .GROUPS(GROUPS)
-  ) u_mutant (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .cfg_i       (cfg_i),
-    .scan_on_i   (scan_on_i),
-    .occ_start_i (occ_start_i),
-    .abort_i     (abort_i),
-    .scan_en_o   (scan_en[1]),
-    .capture_en_o(capture_en[1]),
-    .occ_done_o  (occ_done[1])
-  );
+  for (genvar p = 0; p < PAIRS; p++) begin : g_pair
+    amb_occ #(
+      .GROUPS (GROUPS),
+      .SE_PIPE(p)
+    ) u_original (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .scan_on_i   (scan_on_i),
+      .occ_start_i (occ_start_i),
+      .abort_i     (abort_i),
+      .scan_en_o   (scan_en[p][0]),
+      .capture_en_o(capture_en[p][0]),
+      .occ_done_o  (occ_done[p][0])
+    );
+
+    amb_occ_mutant #(
+      .GROUPS (GROUPS),
+      .SE_PIPE(p)
+    ) u_mutant (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .scan_on_i   (scan_on_i),
+      .occ_start_i (occ_start_i),
+      .abort_i     (abort_i),
+      .scan_en_o   (scan_en[p][1]),
+      .capture_en_o(capture_en[p][1]),
+      .occ_done_o  (occ_done[p][1])
+    );
+  end
 
   // ==========================================================================
   // Equal outputs from the first reset on
@@ -59,9 +66,11 @@ module miter_occ
 
   always_comb begin
     if (reset_seen) begin
-      assert (scan_en[0] == scan_en[1]);
-      assert (capture_en[0] == capture_en[1]);
-      assert (occ_done[0] == occ_done[1]);
+      for (int p = 0; p < PAIRS; p++) begin
+        assert (scan_en[p][0] == scan_en[p][1]);
+        assert (capture_en[p][0] == capture_en[p][1]);
+        assert (occ_done[p][0] == occ_done[p][1]);
+      end
     end
   end
 

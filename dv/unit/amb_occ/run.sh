@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run.sh : amb_occ unit test at three group counts
+# run.sh : amb_occ unit test over group counts and SE_PIPE
 # ============================================================================
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -13,16 +13,17 @@ coverage_args() {
   [ -n "${AMB_COVERAGE_DIR:-}" ] && echo "+verilator+coverage+file+$AMB_COVERAGE_DIR/$1.dat"
 }
 
-# group count and seed of each build
-for run in "1 11" "3 23" "8 37"; do
+# group count, SE_PIPE and seed of each build
+for run in "1 0 11" "3 2 23" "8 4 37" "3 1 41" "8 0 53" "2 2 67"; do
   set -- $run
-  name=amb_occ_g$1
-  dir=$out/g$1
+  name=amb_occ_g$1_p$2
+  dir=$out/g$1_p$2
   log=$out/$name.log
   rm -rf "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -j 2 -I"$root/rtl" -I"$root/dv/unit" \
       "$root/rtl/amb_pkg.sv" "$root/rtl/amb_occ.sv" "$root/dv/unit/amb_occ/tb_amb_occ.sv" \
-      ${AMB_UNIT_VFLAGS:-} --top-module tb_amb_occ -GGROUPS="$1" -GSEED="$2" --Mdir "$dir" -o sim >"$log" 2>&1; then
+      ${AMB_UNIT_VFLAGS:-} --top-module tb_amb_occ -GGROUPS="$1" -GSE_PIPE="$2" -GSEED="$3" \
+      --Mdir "$dir" -o sim >"$log" 2>&1; then
     echo "FAIL $name (build, see $log)"
     status=1
     continue

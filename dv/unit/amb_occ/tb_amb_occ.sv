@@ -6,6 +6,7 @@ module tb_amb_occ;
   import amb_pkg::*;
 
   parameter int unsigned GROUPS = 8;
+  parameter int unsigned SE_PIPE = 2;
   parameter int SEED = 1;
 
   // ==========================================================================
@@ -25,7 +26,8 @@ module tb_amb_occ;
   logic              occ_done;
 
   amb_occ #(
-      .GROUPS(GROUPS)
+      .GROUPS (GROUPS),
+      .SE_PIPE(SE_PIPE)
   ) dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -61,12 +63,15 @@ module tb_amb_occ;
   int              gap;
   int              pulses;
   bit              stagger;
+  bit              los;
   bit [GROUPS-1:0] enabled;
 
   int              errors;
   int              windows_checked;
   int              aborts_checked;
   int              pulses_seen;
+  int              los_aborts;
+  int              pulse_windows[3];
 
   function automatic int enabled_count();
     int n = 0;
@@ -79,15 +84,26 @@ module tb_amb_occ;
     return stagger ? n * pulses + (n - 1) * gap : pulses;
   endfunction
 
-  // Offset from the accepted occ_start to the occ_done cycle
+  // Offsets from the accepted occ_start, at scan_en_o: the settle before the
+  // pulses (none in launch-on-shift) and the cycles with scan_en_o low
+  function automatic int settle_off();
+    return los ? 0 : settle;
+  endfunction
+
+  function automatic int low_cycles();
+    return settle_off() + span() + dead;
+  endfunction
+
+  // Offset from the accepted occ_start to the occ_done cycle, which comes
+  // SE_PIPE cycles after the window at scan_en_o ends
   function automatic int window_length();
-    return 2 * settle + span() + dead + 1;
+    return low_cycles() + settle + 1 + SE_PIPE;
   endfunction
 
   function automatic int done_cycle();
     if (!model_on) return -1;
     if (window_at >= 0) return window_at + window_length();
-    return rise_at + settle + 1;
+    return rise_at + settle + 1 + SE_PIPE;
   endfunction
 
   function automatic void expected(input int at, output bit exp_scan_en,
@@ -103,11 +119,11 @@ module tb_amb_occ;
       exp_scan_en = 1'b1;
       if (window_at >= 0) begin
         offset = at - window_at;
-        if (offset >= 1 && offset <= settle + span() + dead) exp_scan_en = 1'b0;
+        if (offset >= 1 && offset <= low_cycles()) exp_scan_en = 1'b0;
         order = 0;
         for (int g = 0; g < GROUPS; g++) begin
           if (enabled[g]) begin
-            first = settle + 1 + (stagger ? order * (pulses + gap) : 0);
+            first = settle_off() + 1 + SE_PIPE + (stagger ? order * (pulses + gap) : 0);
             if (offset >= first && offset < first + pulses) exp_capture[g] = 1'b1;
             order++;
           end
@@ -138,6 +154,65 @@ module tb_amb_occ;
   endfunction
 
   // ==========================================================================
+  // Capture-window rules at the scan cells
+  // ==========================================================================
+
+  // scan_en_o of past cycles, and se as the tile's stages deliver it. The
+  // stages are taken as low after reset.
+  localparam int LOG = 64;
+  localparam int LOOKBACK = 40;
+
+  bit scan_log[LOG];
+
+  function automatic bit scan_at(int at);
+    return (at >= 0) ? scan_log[at%LOG] : 1'b0;
+  endfunction
+
+  function automatic bit se_at(int at);
+    return scan_at(at - int'(SE_PIPE));
+  endfunction
+
+  // Cycles since the last change of se, zero in the first cycle of a level
+  function automatic int se_age(int at);
+    int age = 0;
+    while (age < LOOKBACK && se_at(at - age - 1) == se_at(at)) age++;
+    return age;
+  endfunction
+
+  // Cycles since the last fall of scan_en_o
+  function automatic int scan_fall_age(int at);
+    for (int age = 0; age < LOOKBACK; age++) begin
+      if (!scan_at(at - age) && scan_at(at - age - 1)) return age;
+    end
+    return LOOKBACK;
+  endfunction
+
+  function automatic void rule_error(string text);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s (S=%0d D=%0d los=%0d SE_PIPE=%0d)", cycle, text, settle, dead,
+               los, SE_PIPE);
+    end
+  endfunction
+
+  // Section 4.3: stuck-at and launch-on-capture settle at se, launch-on-shift
+  // captures one cycle after the launch edge with its settle at scan_en_o
+  function automatic void check_rules();
+    if (capture_en != '0 && !los) begin
+      if (se_at(cycle) || se_age(cycle) < settle) rule_error("capture within the settle of se");
+    end
+    if (capture_en != '0 && los) begin
+      if (se_at(cycle) || !se_at(cycle - 1)) rule_error("capture not right after the launch edge");
+      if (scan_fall_age(cycle) < settle) rule_error("capture within the settle of scan_en_o");
+      if (se_age(cycle - 1) + 1 < settle) rule_error("capture within the settle after se rose");
+      if (capture_en != enabled) rule_error("launch-on-shift groups not together");
+    end
+    if (occ_done && (!se_at(cycle) || se_age(cycle) != settle)) begin
+      rule_error("occ_done not at the end of the settle after se rose");
+    end
+  endfunction
+
+  // ==========================================================================
   // Cycle stepping
   // ==========================================================================
 
@@ -145,14 +220,17 @@ module tb_amb_occ;
     bit              exp_scan_en;
     bit [GROUPS-1:0] exp_capture;
     bit              exp_done;
+    scan_log[cycle%LOG] = scan_en;
+    check_rules();
     expected(cycle, exp_scan_en, exp_capture, exp_done);
     if (scan_en !== exp_scan_en || capture_en !== exp_capture || occ_done !== exp_done) begin
       errors++;
       if (errors <= 20) begin
         $display("ERROR cycle %0d: scan_en %b/%b capture_en %b/%b occ_done %b/%b (got/expected)",
                  cycle, scan_en, exp_scan_en, capture_en, exp_capture, occ_done, exp_done);
-        $display("      S=%0d D=%0d G=%0d pulses=%0d stagger=%0d enabled=%b rise=%0d window=%0d",
-                 settle, dead, gap, pulses, stagger, enabled, rise_at, window_at);
+        $display("      S=%0d D=%0d G=%0d pulses=%0d stagger=%0d los=%0d enabled=%b", settle,
+                 dead, gap, pulses, stagger, los, enabled);
+        $display("      rise=%0d window=%0d", rise_at, window_at);
       end
     end
     if (capture_en != '0) pulses_seen++;
@@ -198,34 +276,57 @@ module tb_amb_occ;
   // Configuration
   // ==========================================================================
 
-  function automatic void apply_config(int s, int d, int g, bit double_pulse, bit staggered,
+  // Capture modes
+  typedef enum int {
+    MODE_STUCK_AT,
+    MODE_LOC,
+    MODE_LOS
+  } mode_e;
+
+  mode_e mode;
+
+  function automatic void apply_config(int s, int d, int g, mode_e capture_mode, bit staggered,
                                        bit [MAX_GROUPS-1:0] group_enable);
     for (int i = 0; i < $bits(cfg); i++) cfg[i] = rnd(2) != 0;
-    cfg.settle       = NIBBLE_W'(s);
-    cfg.dead         = NIBBLE_W'(d);
-    cfg.gap          = NIBBLE_W'(g);
-    cfg.double_pulse = double_pulse;
-    cfg.stagger      = staggered;
-    cfg.group_enable = group_enable;
-    settle           = s;
-    dead             = d;
-    gap              = g;
-    pulses           = double_pulse ? 2 : 1;
-    stagger          = staggered;
-    enabled          = group_enable[GROUPS-1:0];
+    cfg.settle          = NIBBLE_W'(s);
+    cfg.dead            = NIBBLE_W'(d);
+    cfg.gap             = NIBBLE_W'(g);
+    cfg.double_pulse    = capture_mode == MODE_LOC;
+    cfg.launch_on_shift = capture_mode == MODE_LOS;
+    cfg.stagger         = staggered;
+    cfg.group_enable    = group_enable;
+    mode                = capture_mode;
+    settle              = s;
+    dead                = d;
+    gap                 = g;
+    pulses              = (capture_mode == MODE_LOC) ? 2 : 1;
+    stagger             = staggered;
+    los                 = capture_mode == MODE_LOS;
+    enabled             = group_enable[GROUPS-1:0];
   endfunction
 
-  // The start check keeps SETTLE >= 1 and at least one existing group enabled
+  // The start check keeps SETTLE >= 1 and at least one existing group
+  // enabled, and launch-on-shift with SE_PIPE >= 1, SETTLE <= SE_PIPE and
+  // simultaneous groups
   function automatic void random_config();
     bit [MAX_GROUPS-1:0] group_enable;
+    mode_e               capture_mode;
+    int                  settle_max;
     do begin
       group_enable = MAX_GROUPS'(rnd(1 << MAX_GROUPS));
       if (rnd(4) == 0) group_enable[GROUPS-1:0] = '1;
     end while (group_enable[GROUPS-1:0] == '0);
-    apply_config(rnd_between(1, 15), rnd(16), rnd(16), rnd(2) != 0, rnd(2) != 0, group_enable);
+    capture_mode = mode_e'(rnd(SE_PIPE >= 1 ? 3 : 2));
+    settle_max   = (capture_mode == MODE_LOS) ? int'(SE_PIPE) : 15;
+    apply_config(rnd_between(1, settle_max), rnd(16), rnd(16), capture_mode,
+                 capture_mode != MODE_LOS && rnd(2) != 0, group_enable);
     if (rnd(6) == 0) begin
       cfg.settle = NIBBLE_W'(1);
       settle     = 1;
+    end
+    if (capture_mode == MODE_LOS && rnd(3) == 0) begin
+      cfg.settle = NIBBLE_W'(SE_PIPE);
+      settle     = int'(SE_PIPE);
     end
     if (rnd(6) == 0) begin
       cfg.dead = '0;
@@ -253,6 +354,7 @@ module tb_amb_occ;
     step();
     while (cycle <= done_cycle()) step();
     windows_checked++;
+    pulse_windows[mode]++;
   endtask
 
   task automatic session(int windows);
@@ -294,6 +396,7 @@ module tb_amb_occ;
     end
     steps(length);
     abort = 1'b0;
+    if (los) los_aborts++;
 
     // Idle while scan_on stays high
     steps(rnd_between(2, 6));
@@ -306,16 +409,23 @@ module tb_amb_occ;
     aborts_checked++;
   endtask
 
-  // The first sweeps are double pulses, staggered or not, and a single last group
+  // The first sweeps are double pulses, staggered or not, a single last
+  // group, and launch-on-shift at the longest and shortest settle
   task automatic abort_sweep(int index);
     int length;
     unique case (index)
-      0: apply_config(2, 1, 1, 1'b1, 1'b1, all_groups);
-      1: apply_config(1, 0, 0, 1'b1, 1'b0, all_groups);
-      2: apply_config(3, 2, 0, 1'b1, 1'b1, all_groups);
-      3: apply_config(1, 3, 2, 1'b0, 1'b1, one_group);
+      0: apply_config(2, 1, 1, MODE_LOC, 1'b1, all_groups);
+      1: apply_config(1, 0, 0, MODE_LOC, 1'b0, all_groups);
+      2: apply_config(3, 2, 0, MODE_LOC, 1'b1, all_groups);
+      3: apply_config(1, 3, 2, MODE_STUCK_AT, 1'b1, one_group);
+      4: apply_config(1, 1, 0, MODE_STUCK_AT, 1'b0, all_groups);
       default: random_config();
     endcase
+    if (SE_PIPE >= 1) begin
+      if (index == 5) apply_config(int'(SE_PIPE), 1, 0, MODE_LOS, 1'b0, all_groups);
+      if (index == 6) apply_config(1, 0, 3, MODE_LOS, 1'b0, one_group);
+      if (index == 7) apply_config(1, 2, 0, MODE_LOS, 1'b0, all_groups);
+    end
     scan_on = 1'b0;
     steps(2);
     raise_scan_on();
@@ -389,7 +499,9 @@ module tb_amb_occ;
     all_groups             = '0;
     all_groups[GROUPS-1:0] = '1;
     one_group              = MAX_GROUPS'(1) << (GROUPS - 1);
-    apply_config(2, 1, 1, 1'b0, 1'b0, all_groups);
+    los_aborts             = 0;
+    pulse_windows          = '{default: 0};
+    apply_config(2, 1, 1, MODE_STUCK_AT, 1'b0, all_groups);
 
     @(negedge clk);
     reset_pulse(3);
@@ -399,25 +511,34 @@ module tb_amb_occ;
     for (int i = 0; i < 30; i++) session_dropped();
 
     // Abort at every offset of a window, double pulses included
-    for (int i = 0; i < 10; i++) abort_sweep(i);
+    for (int i = 0; i < 14; i++) abort_sweep(i);
     for (int i = 0; i < 6; i++) abort_near_rise();
 
     // Reset in mid-traffic
     for (int i = 0; i < 20; i++) reset_in_window();
 
     steps(4);
-    if (windows_checked < 300 || aborts_checked < 100 || pulses_seen == 0) begin
+    if (windows_checked < 300 || aborts_checked < 100 || pulses_seen == 0 ||
+        pulse_windows[MODE_STUCK_AT] < 50 || pulse_windows[MODE_LOC] < 50) begin
       errors++;
       $display("ERROR too little checked: %0d windows, %0d aborts", windows_checked,
                aborts_checked);
     end
-    $display("amb_occ GROUPS=%0d: %0d cycles, %0d windows, %0d aborts, %0d errors", GROUPS, cycle,
-             windows_checked, aborts_checked, errors);
+    if (SE_PIPE >= 1 && (pulse_windows[MODE_LOS] < 50 || los_aborts < 30)) begin
+      errors++;
+      $display("ERROR too little launch-on-shift checked: %0d windows, %0d aborts",
+               pulse_windows[MODE_LOS], los_aborts);
+    end
+    $display("amb_occ GROUPS=%0d SE_PIPE=%0d: %0d cycles, %0d errors", GROUPS, SE_PIPE, cycle,
+             errors);
+    $display("  windows: %0d stuck-at, %0d LOC, %0d LOS; aborts: %0d, %0d in LOS windows",
+             pulse_windows[MODE_STUCK_AT], pulse_windows[MODE_LOC], pulse_windows[MODE_LOS],
+             aborts_checked, los_aborts);
     if (errors == 0) begin
-      $display("PASS amb_occ_g%0d", GROUPS);
+      $display("PASS amb_occ_g%0d_p%0d", GROUPS, SE_PIPE);
       $finish;
     end else begin
-      $display("FAIL amb_occ_g%0d", GROUPS);
+      $display("FAIL amb_occ_g%0d_p%0d", GROUPS, SE_PIPE);
       $fatal(1);
     end
   end
