@@ -15,7 +15,8 @@ module amb_regfile
   parameter int unsigned CHANNELS    = 8,
   parameter int unsigned SEEDS       = 64,
   parameter int unsigned INTERVALS   = 64,
-  parameter int unsigned STORE_WORDS = 512
+  parameter int unsigned STORE_WORDS = 512,
+  parameter int unsigned SE_PIPE     = 2
 ) (
   input logic clk_i,
   // Reset also gates the assertions, which Verilator takes for a synchronous use
@@ -58,6 +59,10 @@ module amb_regfile
   output logic    [IRQS-1:0] irq_enable_o
 );
 
+  if (SE_PIPE > MAX_SE_PIPE) begin : g_bad_se_pipe
+    $error("SE_PIPE out of range");
+  end
+
   // ==========================================================================
   // Build constants
   // ==========================================================================
@@ -70,7 +75,7 @@ module amb_regfile
     7'd0, 5'(CHANNELS), 4'(GROUPS), 8'(MISR_W), 8'(PRPG_W)
   };
   localparam logic [APB_DW-1:0] BUILD2_VALUE = {
-    4'(STORE_LOG2), 3'd0, 9'(INTERVALS), 7'd0, 9'(SEEDS)
+    4'(STORE_LOG2), 3'(SE_PIPE), 9'(INTERVALS), 7'd0, 9'(SEEDS)
   };
 
   localparam logic [MAX_PRPG_W-1:0] POLY_MASK = {MAX_PRPG_W{1'b1}} >> (MAX_PRPG_W - PRPG_W);

@@ -15,7 +15,8 @@ module amb_regs
   parameter int unsigned CHANNELS    = 8,
   parameter int unsigned SEEDS       = 64,
   parameter int unsigned INTERVALS   = 64,
-  parameter int unsigned STORE_WORDS = 512
+  parameter int unsigned STORE_WORDS = 512,
+  parameter int unsigned SE_PIPE     = 2
 ) (
   input logic clk_i,
   // Reset also gates the assertions, which Verilator takes for a synchronous use
@@ -114,7 +115,8 @@ module amb_regs
     .CHANNELS   (CHANNELS),
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
-    .STORE_WORDS(STORE_WORDS)
+    .STORE_WORDS(STORE_WORDS),
+    .SE_PIPE    (SE_PIPE)
   ) u_regfile (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

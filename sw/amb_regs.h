@@ -110,6 +110,8 @@
 #define AMB_BUILD2_SEEDS_MASK          0x000001FFu
 #define AMB_BUILD2_INTERVALS_SHIFT     16u
 #define AMB_BUILD2_INTERVALS_MASK      0x01FF0000u
+#define AMB_BUILD2_SE_PIPE_SHIFT       25u
+#define AMB_BUILD2_SE_PIPE_MASK        0x0E000000u
 #define AMB_BUILD2_STORE_LOG2_SHIFT    28u
 #define AMB_BUILD2_STORE_LOG2_MASK     0xF0000000u
 
@@ -229,6 +231,10 @@
 #define AMB_CHECK_POLY                 14u
 #define AMB_CHECK_CHANNELS             15u
 #define AMB_CHECK_STREAM               16u
+#define AMB_CHECK_CAPTURE_MODE         18u
+#define AMB_CHECK_LOS_PIPE             19u
+#define AMB_CHECK_LOS_SETTLE           20u
+#define AMB_CHECK_LOS_STAGGER          21u
 
 /* ============================================================================
  * Programming registers
@@ -240,6 +246,7 @@
 #define AMB_MODE_DIVIDER_MASK          0x0000000Cu
 #define AMB_MODE_DOUBLE_PULSE          0x00000010u
 #define AMB_MODE_STAGGER               0x00000020u
+#define AMB_MODE_LAUNCH_ON_SHIFT       0x00000040u
 #define AMB_MODE_STATIC_MASK_ENABLE    0x00000100u
 #define AMB_MODE_PATTERN_MASK_ENABLE   0x00000200u
 #define AMB_MODE_DUMP_ENABLE           0x00000400u

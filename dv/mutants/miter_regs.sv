@@ -14,7 +14,8 @@ module miter_regs
   parameter int unsigned CHANNELS    = 1,
   parameter int unsigned SEEDS       = 1,
   parameter int unsigned INTERVALS   = 1,
-  parameter int unsigned STORE_WORDS = 512
+  parameter int unsigned STORE_WORDS = 512,
+  parameter int unsigned SE_PIPE     = 0
 ) (
   input logic                clk_i,
   input logic                rst_ni,
@@ -55,7 +56,8 @@ module miter_regs
         .CHANNELS   (CHANNELS),
         .SEEDS      (SEEDS),
         .INTERVALS  (INTERVALS),
-        .STORE_WORDS(STORE_WORDS)
+        .STORE_WORDS(STORE_WORDS),
+        .SE_PIPE    (SE_PIPE)
       ) u_regs (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -93,7 +95,8 @@ module miter_regs
         .CHANNELS   (CHANNELS),
         .SEEDS      (SEEDS),
         .INTERVALS  (INTERVALS),
-        .STORE_WORDS(STORE_WORDS)
+        .STORE_WORDS(STORE_WORDS),
+        .SE_PIPE    (SE_PIPE)
       ) u_regs (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),

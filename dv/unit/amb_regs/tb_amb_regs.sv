@@ -16,6 +16,7 @@ module tb_amb_regs;
   parameter int unsigned SEEDS = 64;
   parameter int unsigned INTERVALS = 64;
   parameter int unsigned STORE_WORDS = 512;
+  parameter int unsigned SE_PIPE = 2;
   parameter int unsigned CYCLES = 200000;
 
   // ==========================================================================
@@ -75,7 +76,8 @@ module tb_amb_regs;
     .CHANNELS   (CHANNELS),
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
-    .STORE_WORDS(STORE_WORDS)
+    .STORE_WORDS(STORE_WORDS),
+    .SE_PIPE    (SE_PIPE)
   ) dut (
     .clk_i          (clk),
     .rst_ni         (rst_n),
@@ -168,7 +170,7 @@ module tb_amb_regs;
     define_reg('h02C, ACC_RO, '0, '0);
     for (int unsigned n = 0; n < 8; n++) define_reg('h030 + 4 * n, ACC_RO, '0, '0);
     for (int unsigned n = 0; n < 8; n++) define_reg('h050 + 4 * n, ACC_RO, '0, '0);
-    define_reg('h080, ACC_PROGRAM, (GROUP_MASK << 16) | 32'h0000_1F3F, GROUP_MASK << 16);
+    define_reg('h080, ACC_PROGRAM, (GROUP_MASK << 16) | 32'h0000_1F7F, GROUP_MASK << 16);
     define_reg('h084, ACC_PROGRAM, 32'h0000_1FFF, 32'h0000_0010);
     define_reg('h088, ACC_PROGRAM, 32'h0000_0FFF, 32'h0000_0112);
     define_reg('h08C, ACC_PROGRAM, SHAPE_MASK, 32'h0024_9249 & SHAPE_MASK);
@@ -207,7 +209,10 @@ module tb_amb_regs;
       'h000: value = 32'h414D_4210;
       'h004: value = (32'(MAX_LEN) << 16) | 32'(CHAINS);
       'h008: value = (32'(CHANNELS) << 20) | (32'(GROUPS) << 16) | (32'(MISR_W) << 8) | 32'(PRPG_W);
-      'h00C: value = (32'(log2_store()) << 28) | (32'(INTERVALS) << 16) | 32'(SEEDS);
+      'h00C: begin
+        value = (32'(log2_store()) << 28) | (32'(SE_PIPE) << 25) | (32'(INTERVALS) << 16) |
+            32'(SEEDS);
+      end
       'h014: begin
         value[0]     = status.busy;
         value[1]     = status.done;
@@ -274,6 +279,7 @@ module tb_amb_regs;
     value.divider             = mode[3:2];
     value.double_pulse        = mode[4];
     value.stagger             = mode[5];
+    value.launch_on_shift     = mode[6];
     value.static_mask_enable  = mode[8];
     value.pattern_mask_enable = mode[9];
     value.dump_enable         = mode[10];
@@ -354,6 +360,10 @@ module tb_amb_regs;
     COV_W1C,
     COV_SHADOW_LOAD,
     COV_SHADOW_WITH_WRITE,
+    COV_LOS_WRITTEN,
+    COV_LOS_LANE_KEPT,
+    COV_LOS_LOCKED,
+    COV_LOS_SHADOW,
     COV_COUNT
   } cover_e;
 
@@ -440,6 +450,12 @@ module tb_amb_regs;
     int unsigned offset = {op.addr[15:2], 2'b00};
     logic [31:0] mask;
     bit error = model_error(op.addr, op.write, busy);
+    bit los_change = op.wdata[6] != reg_value['h080/4][6];
+    if (offset == 'h080 && op.write && los_change) begin
+      if (error) covered[COV_LOS_LOCKED]++;
+      else if (op.strb[0]) covered[COV_LOS_WRITTEN]++;
+      else covered[COV_LOS_LANE_KEPT]++;
+    end
     if (error || !op.write) return error;
     mask = strobe_mask(op.strb);
     case (access_of(
@@ -714,6 +730,7 @@ module tb_amb_regs;
         covered[COV_SHADOW_WITH_WRITE]++;
       end
       if (next != shadow) covered[COV_SHADOW_LOAD]++;
+      if (next.launch_on_shift) covered[COV_LOS_SHADOW]++;
       shadow = next;
     end
 
