@@ -39,7 +39,8 @@ The builds used are listed below.
    * - amb_hold
      - ``CHAINS = 8``, and 13 for ``shift_within_chains_c13``
    * - amb_occ
-     - ``GROUPS = 2``
+     - ``GROUPS = 2``, and ``SE_PIPE`` as named by the suffix of the task
+       (``_p1``, ``_p2``, ``_p4``), 0 without one
    * - amb_xmask
      - ``CHAINS = 8``, ``MISR_W = 16``, ``CHANNELS = 2``
    * - amb_decomp
@@ -85,7 +86,8 @@ next when the machine is loaded (the signature ``word_order`` proof took
 between 81 s and 344 s). ``make formal-ci`` leaves out that proof and
 ``shift_within_chains_c13``, which took between 76 s and 703 s, and keeps
 the 8-chain rotation proof. With the 13-chain proof still in it, it took 1 min
-17 s on an idle machine.
+17 s on an idle machine. The amb_occ rows were timed in a later run of the
+twelve amb_occ proofs alone, one at a time (54 s).
 
 .. list-table::
    :header-rows: 1
@@ -138,14 +140,84 @@ the 8-chain rotation proof. With the 13-chain proof still in it, it took 1 min
      - abc pdr
      - inductive invariant
      - proved
-     - 4 s
+     - 9 s
+   * - amb_occ
+     - ``capture_after_settle_p2``
+     - ``capture_only_after_settle``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 10 s
+   * - amb_occ
+     - ``capture_after_settle_p4``
+     - ``capture_only_after_settle``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 16 s
    * - amb_occ
      - ``abort_quiet``
-     - ``quiet_after_abort``
+     - ``quiet_after_abort``, ``quiet_until_restart``, ``capture_after_start``
      - abc pdr
      - inductive invariant
      - proved
      - 1 s
+   * - amb_occ
+     - ``abort_quiet_p2``
+     - ``quiet_after_abort``, ``quiet_until_restart``, ``capture_after_start``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 1 s
+   * - amb_occ
+     - ``abort_quiet_p4``
+     - ``quiet_after_abort``, ``quiet_until_restart``, ``capture_after_start``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 2 s
+   * - amb_occ
+     - ``los_launch_edge_p1``
+     - ``los_capture_after_launch``, ``los_groups_together``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 2 s
+   * - amb_occ
+     - ``los_launch_edge_p2``
+     - ``los_capture_after_launch``, ``los_groups_together``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 1 s
+   * - amb_occ
+     - ``los_launch_edge_p4``
+     - ``los_capture_after_launch``, ``los_groups_together``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 2 s
+   * - amb_occ
+     - ``los_settle_p1``
+     - ``los_settle_at_scan_en``, ``los_settle_after_se_rise``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 1 s
+   * - amb_occ
+     - ``los_settle_p2``
+     - ``los_settle_at_scan_en``, ``los_settle_after_se_rise``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 2 s
+   * - amb_occ
+     - ``los_settle_p4``
+     - ``los_settle_at_scan_en``, ``los_settle_after_se_rise``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 6 s
    * - amb_xmask
      - ``dropped_chain_unseen``
      - ``dropped_chains_never_sampled``
@@ -275,14 +347,46 @@ HOLD = 0 with any STRIDE (section 6 of these notes).
 -----------
 
 The configuration is constant and passes the start check (SETTLE at least 1,
-one existing group enabled). ``scan_on_i``, ``occ_start_i`` and ``abort_i``
-are free in every cycle, which covers more than the sequencer drives.
-``capture_after_settle`` asserts that a capture enable is high only while
-``scan_en_o`` is low and has been low for at least SETTLE cycles.
-``abort_quiet`` asserts that from the cycle after ``abort_i`` no capture
-enable is high until ``scan_on_i`` rises again. The bound at the ports, the
-second cycle after the request, also needs the one-cycle command path of
-the register file, which is not part of this proof.
+one existing group enabled, and checks 18 to 21 when LAUNCH_ON_SHIFT is set).
+``scan_on_i``, ``occ_start_i`` and ``abort_i`` are free in every cycle, which
+covers more than the sequencer drives. With ``SE_PIPE > 0`` one limit
+applies: an ``occ_start_i`` that the unit would take comes only after
+``occ_done_o`` of the initial settle or of the last window, as the sequencer
+starts a window at the end of a load that follows ``occ_done_o``. The harness
+models ``se`` as ``scan_en_o`` delayed by ``SE_PIPE`` cycles, with the tile's
+stages low after reset.
+
+``capture_after_settle`` asserts that a stuck-at or launch-on-capture
+capture enable is high only while ``se`` is low and has been low for at
+least SETTLE cycles. ``abort_quiet`` asserts that from the cycle after
+``abort_i`` no capture enable is high until the next ``occ_start_i``, and
+that ``occ_done_o`` stays low until ``scan_on_i`` rises again.
+``los_launch_edge`` asserts that a launch-on-shift capture enable is high
+only in a cycle with ``se`` low after a cycle with ``se`` high, so the
+capture follows the launch edge by one cycle, and that it is high on every
+enabled group. ``los_settle`` asserts that a launch-on-shift capture enable
+is high at least SETTLE cycles after the last fall of ``scan_en_o`` and at
+least SETTLE cycles after the last rise of ``se``. The second half follows
+from the ``occ_done_o`` handshake: ``scan_en_o`` is high from the state
+machine's done until the window starts, at least ``SE_PIPE + 1`` cycles
+because ``occ_done_o`` comes ``SE_PIPE`` cycles after that done, and
+``SE_PIPE >= SETTLE``. A copy that skips the settle after the rise of
+``scan_on_i`` still passes, so the rows of section 5 break the first half.
+
+The proofs leave out the cases listed below.
+
+- ``SE_PIPE = 3``. The stuck-at and launch-on-capture proofs run at 0, 2
+  and 4, and the launch-on-shift proofs at 1, 2 and 4, because check 19
+  refuses launch-on-shift at 0.
+- An ``occ_start_i`` before ``occ_done_o`` with ``SE_PIPE > 0``. It would
+  start the next window while the last capture enable is still in the
+  delay, and the RTL assertion ``occ_start_when_ready`` flags it in
+  simulation.
+- Earlier levels of ``scan_en_o`` that the tile's stages keep across a
+  reset (section 14). No enable is high in those cycles.
+- The bound at the ports, the second cycle after the request, which also
+  needs the one-cycle command path of the register file.
+- Builds with more than two groups. The unit test runs 1, 2, 3 and 8.
 
 4.3 amb_xmask
 -------------
@@ -384,9 +488,10 @@ it at the ports with its abort checker.
 Every proof was run against a copy of the RTL with one line changed, and
 each of them failed with a counterexample of its own property. The changes
 are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
-``make formal-mutants`` (1 min 11 s). ``zero_hold_any_stride`` has no row,
-because it was first run against the RTL before the fix of section 6 and
-failed there.
+``make formal-mutants`` (1 min 11 s before the launch-on-shift rows were
+added, and 35 s for the twelve amb_occ rows alone). ``zero_hold_any_stride``
+has no row, because it was first run against the RTL before the fix of
+section 6 and failed there.
 
 .. list-table::
    :header-rows: 1
@@ -440,6 +545,76 @@ failed there.
      - ``if (!scan_on_i) begin``
      - -
      - fails ``abort_quiet``
+   * - amb_occ
+     - ``capture_after_settle_p2``
+     - amb_occ.sv
+     - ``assign capture_en_o = capture_delay_q[SE_PIPE-1];``
+     - ``assign capture_en_o = capture_delay_q[0];``
+     - -
+     - fails ``capture_after_settle``
+   * - amb_occ
+     - ``capture_after_settle_p4``
+     - amb_occ.sv
+     - ``assign capture_en_o = capture_delay_q[SE_PIPE-1];``
+     - ``assign capture_en_o = capture_delay_q[0];``
+     - -
+     - fails ``capture_after_settle``
+   * - amb_occ
+     - ``abort_quiet_p2``
+     - amb_occ.sv
+     - ``if (abort_i || !scan_on_i) begin``
+     - ``if (!scan_on_i) begin``
+     - -
+     - fails ``abort_quiet``
+   * - amb_occ
+     - ``abort_quiet_p4``
+     - amb_occ.sv
+     - ``if (abort_i || !scan_on_i) begin``
+     - ``if (!scan_on_i) begin``
+     - -
+     - fails ``abort_quiet``
+   * - amb_occ
+     - ``los_launch_edge_p1``
+     - amb_occ.sv
+     - ``step_d      = cfg_i.launch_on_shift ? step_pulse : step_settle_off;``
+     - ``step_d      = step_settle_off;``
+     - -
+     - fails ``los_launch_edge``
+   * - amb_occ
+     - ``los_launch_edge_p2``
+     - amb_occ.sv
+     - ``step_d      = cfg_i.launch_on_shift ? step_pulse : step_settle_off;``
+     - ``step_d      = step_settle_off;``
+     - -
+     - fails ``los_launch_edge``
+   * - amb_occ
+     - ``los_launch_edge_p4``
+     - amb_occ.sv
+     - ``step_d      = cfg_i.launch_on_shift ? step_pulse : step_settle_off;``
+     - ``step_d      = step_settle_off;``
+     - -
+     - fails ``los_launch_edge``
+   * - amb_occ
+     - ``los_settle_p1``
+     - amb_occ.sv
+     - ``assign scan_en_d    = step_d.state inside {OCC_SETTLE_ON, OCC_DONE, OCC_SCAN};``
+     - ``assign scan_en_d    = step_d.state inside {OCC_SETTLE_ON, OCC_DONE, OCC_SCAN, OCC_PULSE};``
+     - -
+     - fails ``los_settle``
+   * - amb_occ
+     - ``los_settle_p2``
+     - amb_occ.sv
+     - ``assign capture_en_o = capture_delay_q[SE_PIPE-1];``
+     - ``assign capture_en_o = capture_delay_q[0];``
+     - -
+     - fails ``los_settle``
+   * - amb_occ
+     - ``los_settle_p4``
+     - amb_occ.sv
+     - ``assign scan_en_d    = step_d.state inside {OCC_SETTLE_ON, OCC_DONE, OCC_SCAN};``
+     - ``assign scan_en_d    = step_d.state inside {OCC_SETTLE_ON, OCC_DONE, OCC_SCAN, OCC_PULSE};``
+     - -
+     - fails ``los_settle``
    * - amb_xmask
      - ``dropped_chain_unseen``
      - amb_xmask.sv

@@ -5,7 +5,8 @@
 module amb_occ_fv
   import amb_pkg::*;
 #(
-  parameter int unsigned GROUPS = 2
+  parameter int unsigned GROUPS  = 2,
+  parameter int unsigned SE_PIPE = 0
 ) (
   input logic                  clk_i,
   input logic [  NIBBLE_W-1:0] settle_i,
@@ -13,13 +14,14 @@ module amb_occ_fv
   input logic [  NIBBLE_W-1:0] gap_i,
   input logic                  double_pulse_i,
   input logic                  stagger_i,
+  input logic                  launch_on_shift_i,
   input logic [MAX_GROUPS-1:0] group_enable_i,
   input logic                  scan_on_i,
   input logic                  occ_start_i,
   input logic                  abort_i
 );
 
-  localparam int unsigned LOW_W = NIBBLE_W + 1;
+  localparam int unsigned AGE_W = NIBBLE_W + 1;
 
   // ==========================================================================
   // Reset and configuration
@@ -34,23 +36,28 @@ module amb_occ_fv
   assign rst_n = !init_q;
 
   always_comb begin
-    cfg              = '0;
-    cfg.settle       = settle_i;
-    cfg.dead         = dead_i;
-    cfg.gap          = gap_i;
-    cfg.double_pulse = double_pulse_i;
-    cfg.stagger      = stagger_i;
-    cfg.group_enable = group_enable_i;
+    cfg                 = '0;
+    cfg.settle          = settle_i;
+    cfg.dead            = dead_i;
+    cfg.gap             = gap_i;
+    cfg.double_pulse    = double_pulse_i;
+    cfg.stagger         = stagger_i;
+    cfg.launch_on_shift = launch_on_shift_i;
+    cfg.group_enable    = group_enable_i;
   end
 
   // One configuration per trace that passes the start check (SETTLE >= 1, one
-  // existing group enabled)
+  // existing group enabled, and checks 18 to 21 for launch-on-shift)
   always_ff @(posedge clk_i) cfg_q <= cfg;
 
   always_comb begin
     if (!init_q) assume (cfg == cfg_q);
     assume (settle_i != '0);
     assume (group_enable_i[GROUPS-1:0] != '0);
+    if (launch_on_shift_i) begin
+      assume (!double_pulse_i && !stagger_i);
+      assume (SE_PIPE >= 1 && settle_i <= NIBBLE_W'(SE_PIPE));
+    end
   end
 
   // ==========================================================================
@@ -62,7 +69,8 @@ module amb_occ_fv
   logic              occ_done;
 
   amb_occ #(
-    .GROUPS(GROUPS)
+    .GROUPS (GROUPS),
+    .SE_PIPE(SE_PIPE)
   ) u_occ (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
@@ -79,26 +87,83 @@ module amb_occ_fv
   // Observers
   // ==========================================================================
 
-  // Cycles for which scan_en_o has been low before this one, saturating
-  logic [LOW_W-1:0] low_q;
-  logic             scan_on_q;
-  logic             aborted_q;
+  // se is scan_en_o delayed by the tile's SE_PIPE stages, index SE_PIPE here
+  logic [SE_PIPE+1:0] scan_history;
+  logic [  SE_PIPE:0] scan_history_q;
+  logic               se;
+  logic               se_before;
+
+  assign scan_history = {scan_history_q, scan_en};
+  assign se           = scan_history[SE_PIPE];
+  assign se_before    = scan_history[SE_PIPE+1];
+
+  // Cycles since a change, zero in the first cycle of the new level
+  logic [AGE_W-1:0] se_quiet;
+  logic [AGE_W-1:0] se_quiet_q;
+  logic [AGE_W-1:0] se_rise_age;
+  logic [AGE_W-1:0] se_rise_age_q;
+  logic [AGE_W-1:0] scan_fall_age;
+  logic [AGE_W-1:0] scan_fall_age_q;
+
+  function automatic logic [AGE_W-1:0] age_step(logic restart, logic [AGE_W-1:0] age);
+    if (restart) return '0;
+    return (age == '1) ? age : age + AGE_W'(1);
+  endfunction
+
+  assign se_quiet      = age_step(se != se_before, se_quiet_q);
+  assign se_rise_age   = age_step(se && !se_before, se_rise_age_q);
+  assign scan_fall_age = age_step(!scan_history[0] && scan_history[1], scan_fall_age_q);
+
+  logic scan_on_q;
+  logic aborted_q;
+  logic blocked_q;
+  logic done_out_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      low_q     <= '0;
-      scan_on_q <= 1'b0;
-      aborted_q <= 1'b0;
+      scan_history_q  <= '0;
+      se_quiet_q      <= '0;
+      se_rise_age_q   <= '0;
+      scan_fall_age_q <= '0;
+      scan_on_q       <= 1'b0;
+      aborted_q       <= 1'b0;
+      blocked_q       <= 1'b0;
+      done_out_q      <= 1'b0;
     end else begin
-      if (scan_en) low_q <= '0;
-      else if (low_q != '1) low_q <= low_q + LOW_W'(1);
+      scan_history_q  <= scan_history[SE_PIPE:0];
+      se_quiet_q      <= se_quiet;
+      se_rise_age_q   <= se_rise_age;
+      scan_fall_age_q <= scan_fall_age;
 
-      // An abort holds until scan_on_i rises again
+      // An abort holds until scan_on_i rises again for occ_done, and until
+      // the next occ_start_i for the capture enables
       scan_on_q <= scan_on_i;
       if (abort_i) aborted_q <= 1'b1;
       else if (scan_on_i && !scan_on_q) aborted_q <= 1'b0;
+      if (abort_i) blocked_q <= 1'b1;
+      else if (occ_start_i && scan_on_i) blocked_q <= 1'b0;
+
+      // occ_done_o seen and no window started since
+      if (occ_start_i || abort_i || !scan_on_i) done_out_q <= 1'b0;
+      else if (occ_done) done_out_q <= 1'b1;
     end
   end
+
+  // With a pipeline the sequencer starts a window only after occ_done_o, as
+  // it starts it at the end of a load. Without one occ_start_i stays free.
+  always_comb begin
+    if (SE_PIPE > 0 && rst_n && occ_start_i && scan_on_i && !abort_i) begin
+      assume (occ_done || done_out_q);
+    end
+  end
+
+  logic capturing;
+  logic los_capture;
+  logic settled_capture;
+
+  assign capturing       = rst_n && capture_en != '0;
+  assign los_capture     = capturing && launch_on_shift_i;
+  assign settled_capture = capturing && !launch_on_shift_i;
 
   // ==========================================================================
   // Properties
@@ -107,12 +172,26 @@ module amb_occ_fv
 `ifdef CHECK_CAPTURE_AFTER_SETTLE
   capture_after_settle :
   assert property (@(posedge clk_i)
-      !(rst_n && capture_en != '0) || (!scan_en && low_q >= LOW_W'(settle_i)));
+      !settled_capture || (!se && se_quiet >= AGE_W'(settle_i)));
 `endif
 
 `ifdef CHECK_ABORT_QUIET
   abort_quiet :
-  assert property (@(posedge clk_i) !(rst_n && aborted_q) || capture_en == '0);
+  assert property (@(posedge clk_i)
+      !(rst_n && (aborted_q || blocked_q)) ||
+      (capture_en == '0 && !(aborted_q && occ_done)));
+`endif
+
+`ifdef CHECK_LOS_LAUNCH_EDGE
+  los_launch_edge :
+  assert property (@(posedge clk_i)
+      !los_capture || (!se && se_before && capture_en == group_enable_i[GROUPS-1:0]));
+`endif
+
+`ifdef CHECK_LOS_SETTLE
+  los_settle :
+  assert property (@(posedge clk_i)
+      !los_capture || (scan_fall_age >= AGE_W'(settle_i) && se_rise_age >= AGE_W'(settle_i)));
 `endif
 
 endmodule

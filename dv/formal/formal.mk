@@ -12,7 +12,17 @@ FORMAL_PROOFS := \
   amb_hold:held_dropped \
   amb_hold:zero_hold_any_stride \
   amb_occ:capture_after_settle \
+  amb_occ:capture_after_settle_p2 \
+  amb_occ:capture_after_settle_p4 \
   amb_occ:abort_quiet \
+  amb_occ:abort_quiet_p2 \
+  amb_occ:abort_quiet_p4 \
+  amb_occ:los_launch_edge_p1 \
+  amb_occ:los_launch_edge_p2 \
+  amb_occ:los_launch_edge_p4 \
+  amb_occ:los_settle_p1 \
+  amb_occ:los_settle_p2 \
+  amb_occ:los_settle_p4 \
   amb_xmask:dropped_chain_unseen \
   amb_decomp:no_overflow \
   amb_decomp:no_underflow \
