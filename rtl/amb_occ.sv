@@ -126,8 +126,8 @@ module amb_occ
   // ==========================================================================
 
   // The window runs SE_PIPE cycles ahead of the scan cells. A launch-on-shift
-  // window starts with its pulse in the first cycle of scan_en_o low, so the
-  // tile's stages give the settle at scan_en_o before se falls.
+  // window has no settle before its pulse, which reaches the ports SE_PIPE
+  // cycles after scan_en_o falls and one cycle after se falls.
   logic scan_rise;
   assign scan_rise = scan_on_i && !scan_on_q;
 

@@ -137,7 +137,7 @@ module amb_occ_fv
 
       // An abort holds until scan_on_i rises again for occ_done, and until
       // the next occ_start_i for the capture enables
-      scan_on_q <= scan_on_i;
+      scan_on_q       <= scan_on_i;
       if (abort_i) aborted_q <= 1'b1;
       else if (scan_on_i && !scan_on_q) aborted_q <= 1'b0;
       if (abort_i) blocked_q <= 1'b1;
@@ -171,8 +171,7 @@ module amb_occ_fv
 
 `ifdef CHECK_CAPTURE_AFTER_SETTLE
   capture_after_settle :
-  assert property (@(posedge clk_i)
-      !settled_capture || (!se && se_quiet >= AGE_W'(settle_i)));
+  assert property (@(posedge clk_i) !settled_capture || (!se && se_quiet >= AGE_W'(settle_i)));
 `endif
 
 `ifdef CHECK_ABORT_QUIET

@@ -18,9 +18,9 @@ module miter_occ
   // One pair at every SE_PIPE
   localparam int unsigned PAIRS = MAX_SE_PIPE + 1;
 
-  logic              scan_en    [PAIRS][2];
-  logic [GROUPS-1:0] capture_en [PAIRS][2];
-  logic              occ_done   [PAIRS][2];
+  logic              scan_en   [PAIRS][2];
+  logic [GROUPS-1:0] capture_en[PAIRS][2];
+  logic              occ_done  [PAIRS][2];
 
   for (genvar p = 0; p < PAIRS; p++) begin : g_pair
     amb_occ #(
