@@ -359,7 +359,9 @@ request falls only after its acknowledge has been seen high since it rose.
 
 The amb_seq proof uses a fixed legal configuration (16 ticks, one interval of
 one pattern, one seed, power and quiesce timeouts of one unit, watchdog off)
-with TOPUP and the tile-reset timeout free, and amb_seq_loop is included.
+with TOPUP and the tile-reset timeout free. The proof includes the
+submodules of the sequencer (amb_seq_wait with the three amb_hs4 instances,
+amb_seq_check, amb_seq_report and amb_seq_loop).
 The commands, ``occ_done_i``, the ready inputs, ``misr_idle_i`` and the
 signature reports are free. The three acknowledges follow the four-phase
 protocol, and the tile acknowledges a reset request within 18 cycles (16 at

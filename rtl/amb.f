@@ -10,6 +10,9 @@ amb_regs.sv
 amb_status.sv
 amb_mem_arb.sv
 amb_mem.sv
+amb_seq_check.sv
+amb_seq_wait.sv
+amb_seq_report.sv
 amb_seq_loop.sv
 amb_seq.sv
 amb_decomp.sv

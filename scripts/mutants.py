@@ -54,9 +54,9 @@ CI_PROOFS = {"dv/mutants/miter_prpg.sby", "dv/mutants/miter_occ.sby",
 # Files and their tests
 # ============================================================================
 
-CONTROL = ["amb_seq", "amb_seq_loop", "amb_hs4", "amb_occ", "amb_hold", "amb_regs",
-           "amb_regfile", "amb_status", "amb_mem", "amb_mem_arb", "amb_mask_fetch",
-           "amb_decomp", "amb_tdr", "amb_sync", "amb_top"]
+CONTROL = ["amb_seq", "amb_seq_loop", "amb_seq_check", "amb_seq_wait", "amb_seq_report",
+           "amb_hs4", "amb_occ", "amb_hold", "amb_regs", "amb_regfile", "amb_status", "amb_mem",
+           "amb_mem_arb", "amb_mask_fetch", "amb_decomp", "amb_tdr", "amb_sync", "amb_top"]
 DATA = ["amb_prpg", "amb_shape", "amb_xmask", "amb_misr", "amb_pkg", "amb_xor_tree",
         "amb_sram_sp"]
 
@@ -79,6 +79,9 @@ MEM = f"{UNIT} amb_mem -GSTORE_WORDS=512 +SEED=1"
 TESTS = {
     "amb_seq": SEQ,
     "amb_seq_loop": SEQ,
+    "amb_seq_check": SEQ,
+    "amb_seq_wait": SEQ,
+    "amb_seq_report": SEQ,
     "amb_hs4": SEQ,
     "amb_occ": f"{UNIT} amb_occ -GGROUPS=3 -GSEED=23",
     "amb_hold": f"{UNIT} amb_hold -GCHAINS=13 -GSEED=17 -GSESSIONS=60",

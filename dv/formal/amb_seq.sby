@@ -12,7 +12,7 @@ req_held_until_ack: abc pdr
 
 [script]
 --pycode-begin--
-output("read_slang -DSYNTHESIS -DCHECK_%s amb_pkg.sv amb_hs4.sv amb_seq_loop.sv amb_seq.sv amb_seq_fv.sv --top amb_seq_fv" % task.upper())
+output("read_slang -DSYNTHESIS -DCHECK_%s amb_pkg.sv amb_hs4.sv amb_seq_wait.sv amb_seq_check.sv amb_seq_report.sv amb_seq_loop.sv amb_seq.sv amb_seq_fv.sv --top amb_seq_fv" % task.upper())
 --pycode-end--
 prep -top amb_seq_fv
 
@@ -21,6 +21,9 @@ prep -top amb_seq_fv
 ../../rtl/amb_pkg.sv
 ../../rtl/amb_poly_table.svh
 ../../rtl/amb_hs4.sv
+../../rtl/amb_seq_wait.sv
+../../rtl/amb_seq_check.sv
+../../rtl/amb_seq_report.sv
 ../../rtl/amb_seq_loop.sv
 ../../rtl/amb_seq.sv
 amb_seq_fv.sv

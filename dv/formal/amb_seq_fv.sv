@@ -277,7 +277,7 @@ module amb_seq_fv
                                         SEQ_CAPTURE, SEQ_BOUNDARY, SEQ_PAUSE, SEQ_DRAIN, SEQ_ABORT,
                                         SEQ_TEST_OFF};
   assign reset_waiting = state inside {SEQ_RESET_WAIT, SEQ_RESET_HALT};
-  assign reset_hs_state = u_seq.u_reset_hs.state_q;
+  assign reset_hs_state = u_seq.u_wait.u_reset_hs.state_q;
 
   abort_step_isolated :
   assert property (@(posedge clk_i)

@@ -36,7 +36,9 @@ case $unit in
     flags+=(+define+SYNTHESIS)
     ;;
   amb_regs)   sources="rtl/amb_regfile.sv rtl/amb_regs.sv" ;;
-  amb_seq)    sources="rtl/amb_hs4.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv" ;;
+  amb_seq)
+    sources="rtl/amb_hs4.sv rtl/amb_seq_wait.sv rtl/amb_seq_check.sv rtl/amb_seq_report.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
+    ;;
   amb_tdr)
     sources="rtl/amb_sync.sv rtl/amb_tdr.sv"
     flags+=(--timescale 1ps/1ps --no-sched-zero-delay)

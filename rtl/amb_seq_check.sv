@@ -1,0 +1,173 @@
+// ============================================================================
+// amb_seq_check.sv : configuration check of an accepted start
+// ============================================================================
+
+module amb_seq_check
+  import amb_pkg::*;
+#(
+  parameter int unsigned CHAINS      = 256,
+  parameter int unsigned MAX_LEN     = 512,
+  parameter int unsigned PRPG_W      = 64,
+  parameter int unsigned MISR_W      = 64,
+  parameter int unsigned GROUPS      = 8,
+  parameter int unsigned CHANNELS    = 8,
+  parameter int unsigned SEEDS       = 64,
+  parameter int unsigned INTERVALS   = 64,
+  parameter int unsigned STORE_WORDS = 512
+) (
+  input logic clk_i,
+  /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  /* verilator lint_off UNUSEDSIGNAL */  // capture and shaper fields belong to other units
+  input cfg_t cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input  logic   checking_i,
+  output logic   decided_o,
+  output logic   bad_o,
+  output check_e first_o
+);
+
+  `include "amb_assert.svh"
+
+  // ==========================================================================
+  // Build constants
+  // ==========================================================================
+
+  localparam int unsigned SW = words_of(PRPG_W);
+  localparam int unsigned MW = words_of(MISR_W);
+  localparam int unsigned CW = words_of(CHAINS);
+  localparam int unsigned CHAN_LIMIT = (CHANNELS < PRPG_W - 16) ? CHANNELS : PRPG_W - 16;
+
+  localparam int unsigned REGION_W = 20;
+  localparam int unsigned CHECKS = 18;
+  localparam int unsigned CHECK_STEP_W = 3;
+
+  localparam logic [REGION_W-1:0] STORE_END = REGION_W'(STORE_WORDS);
+  localparam logic [MAX_GROUPS-1:0] GROUPS_PRESENT = MAX_GROUPS'((1 << GROUPS) - 1);
+  localparam logic [CHECK_STEP_W-1:0] CHECK_DECIDE = 3'd4;
+
+  // ==========================================================================
+  // Check flags
+  // ==========================================================================
+
+  // Four steps after the shadow copy: mask list size, region ends, check
+  // flags, first failure. The pipeline runs freely because cfg_i only
+  // changes at the shadow copy.
+  logic   [CHECK_STEP_W-1:0] check_step_q;
+  logic   [    REGION_W-1:0] pmask_words_q;
+  logic   [    REGION_W-1:0] seed_end_q;
+  logic   [    REGION_W-1:0] gold_end_q;
+  logic   [    REGION_W-1:0] dump_end_q;
+  logic   [    REGION_W-1:0] smask_end_q;
+  logic   [    REGION_W-1:0] pmask_end_q;
+  logic   [    REGION_W-1:0] stream_end_q;
+  logic   [      CHECKS-1:0] check_fail_d;
+  logic   [      CHECKS-1:0] check_fail_q;
+  logic                      check_bad;
+  check_e                    check_first;
+  logic                      k_bad;
+
+  always_comb begin
+    k_bad = 1'b0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (cfg_i.k[g] > K_W'(MAX_K)) begin
+        k_bad = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    check_fail_d = '0;
+    check_fail_d[CHECK_LENGTH] = (cfg_i.length < LEN_W'(16)) || (cfg_i.length > LEN_W'(MAX_LEN));
+    check_fail_d[CHECK_HOLD] = cfg_i.hold > CHAIN_W'(CHAINS / 2);
+    check_fail_d[CHECK_STRIDE] = (cfg_i.hold != '0) &&
+                                 ((cfg_i.stride == '0) || (cfg_i.stride > CHAIN_W'(CHAINS - 1)));
+    check_fail_d[CHECK_K] = k_bad;
+    check_fail_d[CHECK_INTERVAL_LEN] = cfg_i.interval_length == '0;
+    check_fail_d[CHECK_INTERVALS] = (cfg_i.intervals == '0) ||
+                                    (cfg_i.intervals > COUNT_W'(INTERVALS));
+    check_fail_d[CHECK_SEED_COUNT] = (cfg_i.seed_count == '0) ||
+                                     (cfg_i.seed_count > COUNT_W'(SEEDS));
+    check_fail_d[CHECK_SEED_REGION] = seed_end_q > STORE_END;
+    check_fail_d[CHECK_GOLD_REGION] = gold_end_q > STORE_END;
+    check_fail_d[CHECK_DUMP_REGION] = cfg_i.dump_enable && (dump_end_q > STORE_END);
+    check_fail_d[CHECK_SMASK_REGION] = cfg_i.static_mask_enable && (smask_end_q > STORE_END);
+    check_fail_d[CHECK_PMASK_REGION] = cfg_i.pattern_mask_enable && (pmask_end_q > STORE_END);
+    check_fail_d[CHECK_SETTLE] = cfg_i.settle == '0;
+    check_fail_d[CHECK_GROUPS] = (cfg_i.group_enable & GROUPS_PRESENT) == '0;
+    check_fail_d[CHECK_POLY] = !cfg_i.poly[PRPG_W-1];
+    check_fail_d[CHECK_CHANNELS] = cfg_i.topup &&
+                                   ((cfg_i.channels == '0) ||
+                                    (cfg_i.channels > CHANNEL_W'(CHAN_LIMIT)));
+    check_fail_d[CHECK_STREAM] = cfg_i.topup && cfg_i.stream_from_store &&
+                                 ((cfg_i.stream_words == '0) || (stream_end_q > STORE_END));
+    check_fail_d[CHECK_STREAM_DUMP] = cfg_i.topup && cfg_i.stream_from_store && cfg_i.dump_enable &&
+                                      (REGION_W'(cfg_i.stream_base) < dump_end_q) &&
+                                      (REGION_W'(cfg_i.dump_base) < stream_end_q);
+  end
+
+  // Lowest failing check wins
+  always_comb begin
+    check_bad   = check_fail_q != '0;
+    check_first = CHECK_LENGTH;
+    for (int i = CHECKS - 1; i >= 0; i--) begin
+      if (check_fail_q[i]) begin
+        check_first = check_e'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_end_q    <= '0;
+      gold_end_q    <= '0;
+      dump_end_q    <= '0;
+      smask_end_q   <= '0;
+      pmask_end_q   <= '0;
+      pmask_words_q <= '0;
+      stream_end_q  <= '0;
+      check_fail_q  <= '0;
+    end else begin
+      seed_end_q    <= REGION_W'(cfg_i.seed_base) + REGION_W'(cfg_i.seed_count) * REGION_W'(SW);
+      gold_end_q    <= REGION_W'(cfg_i.gold_base) + REGION_W'(cfg_i.intervals) * REGION_W'(MW);
+      dump_end_q    <= REGION_W'(cfg_i.dump_base) + REGION_W'(cfg_i.intervals) * REGION_W'(MW);
+      smask_end_q   <= REGION_W'(cfg_i.smask_base) + REGION_W'(CW);
+      pmask_words_q <= REGION_W'(cfg_i.pmask_count) * REGION_W'(CW + 1);
+      pmask_end_q   <= REGION_W'(cfg_i.pmask_base) + pmask_words_q;
+      stream_end_q  <= REGION_W'(cfg_i.stream_base) + REGION_W'(cfg_i.stream_words);
+      check_fail_q  <= check_fail_d;
+    end
+  end
+
+  // ==========================================================================
+  // Decision step
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_step_q <= '0;
+    end else if (checking_i) begin
+      check_step_q <= check_step_q + 1'b1;
+    end else begin
+      check_step_q <= '0;
+    end
+  end
+
+  assign decided_o = checking_i && (check_step_q == CHECK_DECIDE);
+  assign bad_o     = check_bad;
+  assign first_o   = check_first;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `AMB_ASSERT(check_decided_once, checking_i |-> (check_step_q <= CHECK_DECIDE))
+  `AMB_ASSERT(
+      check_first_is_lowest,
+      bad_o |-> (check_fail_q[first_o] && (check_fail_q & ((CHECKS'(1) << first_o) - 1'b1)) == '0))
+  `AMB_ASSERT_KNOWN(check_result_known, {decided_o, bad_o, first_o})
+
+endmodule
