@@ -53,7 +53,7 @@ The builds used are listed below.
    * - amb_seq
      - ``CHAINS = 8``, ``MAX_LEN = 16``, ``PRPG_W = 24``, ``MISR_W = 16``,
        ``GROUPS = 2``, ``CHANNELS = 2``, ``SEEDS = 1``, ``INTERVALS = 1``,
-       ``STORE_WORDS = 512``
+       ``STORE_WORDS = 512``, ``SE_PIPE = 2``
 
 2 Running
 =========
@@ -85,7 +85,9 @@ next when the machine is loaded (the signature ``word_order`` proof took
 between 81 s and 344 s). ``make formal-ci`` leaves out that proof and
 ``shift_within_chains_c13``, which took between 76 s and 703 s, and keeps
 the 8-chain rotation proof. With the 13-chain proof still in it, it took 1 min
-17 s on an idle machine.
+17 s on an idle machine. The amb_seq proofs ``no_hold_after_close`` and
+``refusal_quiet`` were added later and timed in a run of the four amb_seq
+proofs alone, one job at a time, so the totals above leave them out.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +239,20 @@ the 8-chain rotation proof. With the 13-chain proof still in it, it took 1 min
      - k-induction, k = 8
      - proved
      - 1 s
+   * - amb_seq
+     - ``no_hold_after_close``
+     - ``loop_no_hold_after_close``, ``loop_committed_never_held``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 71 s
+   * - amb_seq
+     - ``refusal_quiet``
+     - ``seq_refusal_raises_nothing``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 3 s
 
 4 Environments and abstractions
 ===============================
@@ -380,15 +396,35 @@ configuration. The bound has no concurrent assertion in amb_seq, because it
 holds only when the tile answers in time. The top-level testbench measures
 it at the ports with its abort checker.
 
+``no_hold_after_close`` frees the divider, the capture mode (stuck-at or
+launch-on-shift, with SETTLE 1) and SIG_UNLOAD, and leaves the buffered word
+count (at most 8, zero exactly when ``word_ready_i`` is low) and the
+signature room free in every cycle. It asserts that ``stall_o`` stays low
+from ``occ_start``, or from the fall of ``scan_on`` at the end of the final
+unload, up to the load's last tick. In LOAD ``stall_o`` reports only held
+ticks, so no tick is held back once the capture window or the end of the
+session has started (section 4.2). Because the word count and the room may
+drop in the proof, it also shows that the committed ticks do not depend on
+them.
+
+``refusal_quiet`` sets LAUNCH_ON_SHIFT with DOUBLE_PULSE, STAGGER, SETTLE and
+the divider free, under the assumption that check 18, 20 or 21 fails. It
+asserts that no request, ``isolate_o``, ``test_mode_o``, ``scan_on``,
+``loop_run``, ``occ_start``, tick or ``session_start`` is ever raised. Check
+19 fails only with ``SE_PIPE = 0``, where check 20 refuses the same
+configurations because SETTLE is at least 1, so it is left to the unit test.
+Both proofs keep the one-interval session of the other amb_seq proofs.
+
 5 Fault injection
 =================
 
 Every proof was run against a copy of the RTL with one line changed, and
 each of them failed with a counterexample of its own property. The changes
 are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
-``make formal-mutants`` (1 min 11 s). ``zero_hold_any_stride`` has no row,
-because it was first run against the RTL before the fix of section 6 and
-failed there.
+``make formal-mutants`` (1 min 11 s, before the two launch-on-shift rows of
+amb_seq were added and run with the other amb_seq rows).
+``zero_hold_any_stride`` has no row, because it was first run against the
+RTL before the fix of section 6 and failed there.
 
 .. list-table::
    :header-rows: 1
@@ -533,6 +569,20 @@ failed there.
      - ``if (reset_acked && wait_hit) begin``
      - 90
      - fails ``abort_to_idle``
+   * - amb_seq
+     - ``no_hold_after_close``
+     - amb_seq_loop.sv
+     - ``assign fire     = due && (committed_q || (word_ok && room_ok));``
+     - ``assign fire     = due && word_ok && room_ok;``
+     - -
+     - fails ``no_hold_after_close``
+   * - amb_seq
+     - ``refusal_quiet``
+     - amb_seq_check.sv
+     - ``check_fail_d[CHECK_LOS_STAGGER] = cfg_i.launch_on_shift && cfg_i.stagger;``
+     - ``check_fail_d[CHECK_LOS_STAGGER] = 1'b0;``
+     - -
+     - fails ``refusal_quiet``
 
 6 Findings
 ==========

@@ -26,7 +26,8 @@ module amb_decomp
   output bank_req_t                stream_req_o,
   input  bank_rsp_t                stream_rsp_i,
   output logic      [CHANNELS-1:0] inject_o,
-  output logic                     word_ready_o
+  output logic                     word_ready_o,
+  output logic      [         3:0] word_count_o
 );
 
   if (CHANNELS < 1 || CHANNELS > MAX_CHANNELS) begin : g_bad_channels
@@ -49,6 +50,10 @@ module amb_decomp
 
   localparam warmup_table_t WARMUP = warmup_table(PRPG_W, CHAINS);
   localparam subword_table_t SUBWORDS = subword_table();
+
+  if ($bits(word_count_o) != COUNT_BITS) begin : g_bad_count
+    $error("word_count_o does not match the buffer depth");
+  end
 
   // ==========================================================================
   // Session constants
@@ -379,6 +384,7 @@ module amb_decomp
   // this cycle is not counted.
   assign landing      = pins_on && sample_2_q;
   assign word_ready_o = (count_q + COUNT_BITS'(landing)) > COUNT_BITS'(pop);
+  assign word_count_o = count_q + COUNT_BITS'(landing) - COUNT_BITS'(pop);
   assign inject_o     = buffer_q[0];
 
   // ==========================================================================
@@ -389,6 +395,8 @@ module amb_decomp
   `AMB_ASSERT(buffer_no_underflow, pop |-> count_q != '0)
   `AMB_ASSERT(buffer_count_in_range, count_q <= COUNT_BITS'(DEPTH))
   `AMB_ASSERT(pins_ahead_in_range, ahead_q <= COUNT_BITS'(DEPTH))
+  `AMB_ASSERT(word_count_in_range, word_count_o <= COUNT_BITS'(DEPTH))
+  `AMB_ASSERT(word_count_agrees, word_ready_o == (word_count_o != '0))
   `AMB_ASSERT(buffer_pop_keeps_order, (pop && count_q > COUNT_BITS'(1)) |=> (inject_o == $past
                                       (buffer_q[1])))
   `AMB_ASSERT(buffer_push_at_tail, (push && !flush) |=> (buffer_q[$past(write_index)] == $past

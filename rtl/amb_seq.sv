@@ -13,7 +13,8 @@ module amb_seq
   parameter int unsigned CHANNELS    = 8,
   parameter int unsigned SEEDS       = 64,
   parameter int unsigned INTERVALS   = 64,
-  parameter int unsigned STORE_WORDS = 512
+  parameter int unsigned STORE_WORDS = 512,
+  parameter int unsigned SE_PIPE     = 2
 ) (
   input logic clk_i,
   /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
@@ -41,19 +42,20 @@ module amb_seq
   output logic shadow_load_o,
 
   // Pattern loop
-  output load_ctl_t   load_ctl_o,
-  output tick_t       tick_o,
-  output logic        abort_o,
-  output logic        scan_on_o,
-  output logic        loop_run_o,
-  output logic        occ_start_o,
-  input  logic        occ_done_i,
-  input  logic        prpg_ready_i,
-  input  logic        xmask_ready_i,
-  input  logic        word_ready_i,
-  input  logic        sig_room_i,
-  input  logic        misr_idle_i,
-  input  sig_report_t sig_report_i,
+  output load_ctl_t         load_ctl_o,
+  output tick_t             tick_o,
+  output logic              abort_o,
+  output logic              scan_on_o,
+  output logic              loop_run_o,
+  output logic              occ_start_o,
+  input  logic              occ_done_i,
+  input  logic              prpg_ready_i,
+  input  logic              xmask_ready_i,
+  input  logic              word_ready_i,
+  input  logic        [3:0] word_count_i,
+  input  logic              sig_room_i,
+  input  logic              misr_idle_i,
+  input  sig_report_t       sig_report_i,
 
   // Status
   output logic                         start_accepted_o,
@@ -141,6 +143,7 @@ module amb_seq
   load_ctl_t                  load_ctl;
   tick_t                      tick;
   logic                       issued;
+  logic                       load_close;
   logic                       slot_end;
   logic                       tick_held;
   logic                       loop_run;
@@ -181,7 +184,8 @@ module amb_seq
     .CHANNELS   (CHANNELS),
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
-    .STORE_WORDS(STORE_WORDS)
+    .STORE_WORDS(STORE_WORDS),
+    .SE_PIPE    (SE_PIPE)
   ) u_check (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -388,15 +392,18 @@ module amb_seq
           end
         end
 
+        // The capture window or the end of the session starts SE_PIPE
+        // cycles ahead of se, possibly before the last committed ticks
         SEQ_LOAD: begin
-          if (slot_end) begin
+          if (load_close) begin
             if (load_ctl.final_unload) begin
-              state_d   = SEQ_DRAIN;
               scan_on_d = 1'b0;
             end else begin
-              state_d     = SEQ_CAPTURE;
               occ_start_d = 1'b1;
             end
+          end
+          if (slot_end) begin
+            state_d = load_ctl.final_unload ? SEQ_DRAIN : SEQ_CAPTURE;
           end
         end
 
@@ -539,8 +546,9 @@ module amb_seq
   // ==========================================================================
 
   amb_seq_loop #(
-    .CHAINS(CHAINS),
-    .PRPG_W(PRPG_W)
+    .CHAINS (CHAINS),
+    .PRPG_W (PRPG_W),
+    .SE_PIPE(SE_PIPE)
   ) u_loop (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -552,10 +560,12 @@ module amb_seq
     .prpg_ready_i (prpg_ready_i),
     .xmask_ready_i(xmask_ready_i),
     .word_ready_i (word_ready_i),
+    .word_count_i (word_count_i),
     .sig_room_i   (sig_room_i),
     .load_ctl_o   (load_ctl),
     .tick_o       (tick),
     .issued_o     (issued),
+    .close_o      (load_close),
     .slot_end_o   (slot_end),
     .held_o       (tick_held)
   );
@@ -600,14 +610,28 @@ module amb_seq
   // Assertions
   // ==========================================================================
 
-  logic owed_q;
-  logic reset_seen_q;
+  logic       owed_q;
+  logic       reset_seen_q;
+  logic       refusing_q;
+  logic [2:0] requests_q;
+  logic [2:0] requests;
+  logic       raised;
+  logic       window_close;
+  logic       session_close;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q       <= 1'b0;
       reset_seen_q <= 1'b0;
+      refusing_q   <= 1'b0;
+      requests_q   <= '0;
     end else begin
+      requests_q <= requests;
+      if (check_decided && check_bad) begin
+        refusing_q <= 1'b1;
+      end else if (state_q == SEQ_IDLE) begin
+        refusing_q <= 1'b0;
+      end
       if (accept) begin
         owed_q <= 1'b1;
       end else if (result_post_o.valid) begin
@@ -620,6 +644,14 @@ module amb_seq
       end
     end
   end
+
+  // Levels that a refused session must never show, and requests that rise
+  assign requests = {pwr_req_o, quiesce_req_o, tile_reset_req_o};
+  assign raised   = isolate_o || test_mode_o || scan_on_o || loop_run_o || occ_start_o ||
+                    tick_o.tick || ((requests & ~requests_q) != '0);
+
+  assign window_close = load_close && !load_ctl.final_unload;
+  assign session_close = load_close && load_ctl.final_unload;
 
   logic state_legal;
 
@@ -644,6 +676,12 @@ module amb_seq
   `AMB_ASSERT(seq_occ_start_with_scan_on, occ_start_o |-> scan_on_o)
   `AMB_ASSERT(seq_tick_in_loop_run, tick_o.tick |-> loop_run_o)
   `AMB_ASSERT(seq_loop_run_isolated, loop_run_o |-> isolate_o)
+  `AMB_ASSERT(seq_refusal_raises_nothing, ((state_q == SEQ_CHECK) || refusing_q) |-> !raised)
+  `AMB_ASSERT(seq_close_in_load, load_close |-> (state_q == SEQ_LOAD))
+  `AMB_ASSERT(seq_occ_start_at_close, occ_start_o |-> $past(window_close))
+  `AMB_ASSERT(seq_close_starts_capture, (window_close && !abort_out) |=> (occ_start_o || abort_o))
+  `AMB_ASSERT(seq_scan_off_at_close, ($fell(scan_on_o) && !abort_q) |-> $past(session_close))
+  `AMB_ASSERT(seq_close_ends_scan, (session_close && !abort_out) |=> !scan_on_o)
   `AMB_ASSERT_KNOWN(seq_state_known, state_q)
   `AMB_ASSERT_KNOWN(seq_ports_known, {pwr_req_o, quiesce_req_o, tile_reset_req_o, isolate_o,
                                       test_mode_o, abort_o, scan_on_o, occ_start_o})

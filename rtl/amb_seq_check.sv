@@ -13,7 +13,8 @@ module amb_seq_check
   parameter int unsigned CHANNELS    = 8,
   parameter int unsigned SEEDS       = 64,
   parameter int unsigned INTERVALS   = 64,
-  parameter int unsigned STORE_WORDS = 512
+  parameter int unsigned STORE_WORDS = 512,
+  parameter int unsigned SE_PIPE     = 2
 ) (
   input logic clk_i,
   /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
@@ -42,7 +43,7 @@ module amb_seq_check
   localparam int unsigned CHAN_LIMIT = (CHANNELS < PRPG_W - 16) ? CHANNELS : PRPG_W - 16;
 
   localparam int unsigned REGION_W = 20;
-  localparam int unsigned CHECKS = 18;
+  localparam int unsigned CHECKS = 22;
   localparam int unsigned CHECK_STEP_W = 3;
 
   localparam logic [REGION_W-1:0] STORE_END = REGION_W'(STORE_WORDS);
@@ -107,6 +108,10 @@ module amb_seq_check
     check_fail_d[CHECK_STREAM_DUMP] = cfg_i.topup && cfg_i.stream_from_store && cfg_i.dump_enable &&
                                       (REGION_W'(cfg_i.stream_base) < dump_end_q) &&
                                       (REGION_W'(cfg_i.dump_base) < stream_end_q);
+    check_fail_d[CHECK_CAPTURE_MODE] = cfg_i.double_pulse && cfg_i.launch_on_shift;
+    check_fail_d[CHECK_LOS_PIPE] = cfg_i.launch_on_shift && (SE_PIPE == 0);
+    check_fail_d[CHECK_LOS_SETTLE] = cfg_i.launch_on_shift && (32'(cfg_i.settle) > SE_PIPE);
+    check_fail_d[CHECK_LOS_STAGGER] = cfg_i.launch_on_shift && cfg_i.stagger;
   end
 
   // Lowest failing check wins

@@ -5,8 +5,9 @@
 module amb_seq_loop
   import amb_pkg::*;
 #(
-  parameter int unsigned CHAINS = 256,
-  parameter int unsigned PRPG_W = 64
+  parameter int unsigned CHAINS  = 256,
+  parameter int unsigned PRPG_W  = 64,
+  parameter int unsigned SE_PIPE = 2
 ) (
   input logic clk_i,
   /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
@@ -28,12 +29,14 @@ module amb_seq_loop
   input logic xmask_ready_i,
 
   // Tick hold-back
-  input logic word_ready_i,
-  input logic sig_room_i,
+  input logic       word_ready_i,
+  input logic [3:0] word_count_i,
+  input logic       sig_room_i,
 
   output load_ctl_t load_ctl_o,
   output tick_t     tick_o,
   output logic      issued_o,
+  output logic      close_o,
   output logic      slot_end_o,
   output logic      held_o
 );
@@ -45,6 +48,8 @@ module amb_seq_loop
   // ==========================================================================
 
   localparam int unsigned PHASE_W = 3;
+  localparam int unsigned COMMIT_W = 3;
+  localparam int unsigned WORD_COUNT_W = $bits(word_count_i);
   localparam int unsigned ILEN_W = $bits(cfg_i.interval_length);
   localparam int unsigned PERIOD_W = $bits(cfg_i.reseed_period);
 
@@ -67,8 +72,17 @@ module amb_seq_loop
   logic                split_on_q;
   logic                topup_q;
   logic                sig_unload_q;
+  logic                los_q;
+  logic [COMMIT_W-1:0] commit_load_q;
+  logic [COMMIT_W-1:0] commit_final_q;
+  logic [ PHASE_W-1:0] close_load_q;
+  logic [ PHASE_W-1:0] close_final_q;
   logic [  WARM_W-1:0] warm_cfg;
   logic [ PHASE_W-1:0] phase_cfg;
+  logic [COMMIT_W-1:0] commit_load_cfg;
+  logic [COMMIT_W-1:0] commit_final_cfg;
+  logic [ PHASE_W-1:0] close_load_cfg;
+  logic [ PHASE_W-1:0] close_final_cfg;
 
   assign warm_cfg = WARMUP[cfg_i.channels];
 
@@ -79,6 +93,29 @@ module amb_seq_loop
       2'd2:    phase_cfg = 3'd3;
       default: phase_cfg = 3'd7;
     endcase
+  end
+
+  // The close (occ_start, or scan_on falling) must come SE_PIPE cycles before
+  // se falls, which is d cycles after the last tick of a stuck-at or
+  // launch-on-capture load and of the final unload, and one cycle after a
+  // launch. It lands in the slot after the tick that precedes the r committed
+  // ticks, at the phase worked out here. The occ_start and scan_on flops and
+  // the flop of scan_en_o in amb_occ then add two cycles, as the tick and
+  // shift-enable flops do for the tick.
+  always_comb begin
+    int unsigned shift;
+    int unsigned ticks;
+    shift            = 32'(cfg_i.divider);
+    ticks            = SE_PIPE >> shift;
+    commit_final_cfg = COMMIT_W'(ticks);
+    close_final_cfg  = PHASE_W'(((ticks + 1) << shift) - SE_PIPE - 1);
+    commit_load_cfg  = commit_final_cfg;
+    close_load_cfg   = close_final_cfg;
+    if (cfg_i.launch_on_shift && SE_PIPE > 0) begin
+      ticks           = ((SE_PIPE - 1) >> shift) + 1;
+      commit_load_cfg = COMMIT_W'(ticks);
+      close_load_cfg  = PHASE_W'((ticks << shift) - SE_PIPE);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -96,6 +133,11 @@ module amb_seq_loop
       split_on_q       <= 1'b0;
       topup_q          <= 1'b0;
       sig_unload_q     <= 1'b0;
+      los_q            <= 1'b0;
+      commit_load_q    <= '0;
+      commit_final_q   <= '0;
+      close_load_q     <= '0;
+      close_final_q    <= '0;
     end else if (begin_i) begin
       len_q            <= cfg_i.length;
       len_last_q       <= cfg_i.length - 1'b1;
@@ -110,6 +152,11 @@ module amb_seq_loop
       split_on_q       <= (cfg_i.hold != '0) && !cfg_i.topup;
       topup_q          <= cfg_i.topup;
       sig_unload_q     <= cfg_i.sig_unload;
+      los_q            <= cfg_i.launch_on_shift;
+      commit_load_q    <= commit_load_cfg;
+      commit_final_q   <= commit_final_cfg;
+      close_load_q     <= close_load_cfg;
+      close_final_q    <= close_final_cfg;
     end
   end
 
@@ -250,39 +297,62 @@ module amb_seq_loop
   // one pass of L ticks, or two for a split load, all d cycles apart. A due
   // tick that is held back keeps phase_q at its last value, so it stays due
   // and every later tick of the load moves with it.
-  logic                active_q;
-  logic                done_q;
-  logic  [PHASE_W-1:0] phase_q;
-  logic  [ WARM_W-1:0] warm_left_q;
-  logic  [  LEN_W-1:0] left_q;
-  logic                inner_q;
-  logic                split_q;
-  logic                force_q;
-  tick_t               tick_q;
-  tick_t               tick_d;
+  logic                 active_q;
+  logic                 done_q;
+  logic  [ PHASE_W-1:0] phase_q;
+  logic  [  WARM_W-1:0] warm_left_q;
+  logic  [   LEN_W-1:0] left_q;
+  logic                 inner_q;
+  logic                 split_q;
+  logic                 force_q;
+  logic                 committed_q;
+  logic                 closing_q;
+  tick_t                tick_q;
+  tick_t                tick_d;
 
-  logic                step;
-  logic                due;
-  logic                word_ok;
-  logic                room_ok;
-  logic                fire;
-  logic                held;
-  logic  [ WARM_W-1:0] warm_init;
-  logic                warm_now;
-  logic                pass_end;
-  logic                last_now;
+  logic                 step;
+  logic                 due;
+  logic                 gate_now;
+  logic                 word_ok;
+  logic                 room_ok;
+  logic                 fire;
+  logic                 held;
+  logic                 close;
+  logic  [  WARM_W-1:0] warm_init;
+  logic                 warm_now;
+  logic                 pass_end;
+  logic                 last_now;
+  logic  [COMMIT_W-1:0] commit;
+  logic  [ PHASE_W-1:0] close_phase;
+  logic  [ PHASE_W-1:0] slot_last;
 
-  assign warm_init = load_ctl_q.final_unload ? '0 : warm_q;
-  assign step      = active_q && (phase_q == phase_last_q);
-  assign due       = (run_i || step) && !stop_i;
-  assign word_ok   = !topup_q || word_ready_i;
-  assign room_ok   = !(sig_unload_q && last_now && load_ctl_q.interval_end) || sig_room_i;
-  assign fire      = due && word_ok && room_ok;
-  assign held      = due && !fire;
-  assign slot_end  = done_q && (phase_q == phase_last_q);
-  assign warm_now  = run_i ? (warm_init != '0) : (warm_left_q != '0);
-  assign pass_end  = !run_i && !warm_now && (left_q == LEN_W'(1));
-  assign last_now  = pass_end && (!split_q || inner_q);
+  // The final unload ends like a stuck-at load, and the rest of the last slot
+  // of a launch-on-shift load is not waited for
+  assign commit      = load_ctl_q.final_unload ? commit_final_q : commit_load_q;
+  assign close_phase = load_ctl_q.final_unload ? close_final_q : close_load_q;
+  assign slot_last   = (los_q && !load_ctl_q.final_unload) ? '0 : phase_last_q;
+
+  assign warm_init   = load_ctl_q.final_unload ? '0 : warm_q;
+  assign step        = active_q && (phase_q == phase_last_q);
+  assign due         = (run_i || step) && !stop_i;
+  assign warm_now    = run_i ? (warm_init != '0) : (warm_left_q != '0);
+  assign pass_end    = !run_i && !warm_now && (left_q == LEN_W'(1));
+  assign last_now    = pass_end && (!split_q || inner_q);
+
+  // The tick before the committed ones, the last tick when r is 0, waits for
+  // the words and the signature room of all of them. The committed ticks
+  // are then never held back.
+  always_comb begin
+    gate_now = !run_i && !warm_now && (!split_q || inner_q) &&
+               (left_q == LEN_W'(commit) + LEN_W'(1));
+    word_ok = !topup_q || (word_ready_i && (!gate_now || (word_count_i > WORD_COUNT_W'(commit))));
+    room_ok = !(sig_unload_q && gate_now && load_ctl_q.interval_end) || sig_room_i;
+  end
+
+  assign fire     = due && (committed_q || (word_ok && room_ok));
+  assign held     = due && !fire;
+  assign close    = closing_q && (phase_q == close_phase) && !stop_i;
+  assign slot_end = done_q && (phase_q == slot_last);
 
   always_comb begin
     tick_d = '0;
@@ -307,6 +377,8 @@ module amb_seq_loop
       inner_q     <= 1'b0;
       split_q     <= 1'b0;
       force_q     <= 1'b0;
+      committed_q <= 1'b0;
+      closing_q   <= 1'b0;
       tick_q      <= '0;
     end else begin
       tick_q <= tick_d;
@@ -356,6 +428,18 @@ module amb_seq_loop
         done_q <= 1'b0;
       end
 
+      if (stop_i || clear_i || (fire && last_now)) begin
+        committed_q <= 1'b0;
+      end else if (fire && gate_now && (commit != '0)) begin
+        committed_q <= 1'b1;
+      end
+
+      if (stop_i || clear_i || close) begin
+        closing_q <= 1'b0;
+      end else if (fire && gate_now) begin
+        closing_q <= 1'b1;
+      end
+
       if (clear_i || begin_i) begin
         force_q <= begin_i;
       end else if (fire && !warm_now) begin
@@ -371,6 +455,7 @@ module amb_seq_loop
   assign load_ctl_o = load_ctl_q;
   assign tick_o     = tick_q;
   assign issued_o   = issued_q;
+  assign close_o    = close;
   assign slot_end_o = slot_end;
   assign held_o     = held;
 
@@ -389,8 +474,15 @@ module amb_seq_loop
   `AMB_ASSERT(loop_topup_tick_has_word, fire && topup_q |-> word_ready_i)
   `AMB_ASSERT(loop_signature_tick_has_room,
               fire && sig_unload_q && last_now && load_ctl_q.interval_end |-> sig_room_i)
+  `AMB_ASSERT(loop_committed_never_held, committed_q |-> !held)
+  `AMB_ASSERT(loop_gate_has_words,
+              fire && gate_now && topup_q |-> (word_count_i > WORD_COUNT_W'(commit)))
+  `AMB_ASSERT(loop_gate_has_room,
+              fire && gate_now && sig_unload_q && load_ctl_q.interval_end |-> sig_room_i)
+  `AMB_ASSERT(loop_word_count_agrees, word_ready_i == (word_count_i != '0))
   `AMB_ASSERT_KNOWN(loop_tick_known, tick_o)
   `AMB_ASSERT_KNOWN(loop_load_ctl_known, load_ctl_o)
+  `AMB_ASSERT_KNOWN(loop_close_known, close_o)
 
   `AMB_COVER(loop_reseed_on_interval_last, issue && fields.reseed && pos_wrap)
   `AMB_COVER(loop_split_load, issue && fields.split)
@@ -398,5 +490,91 @@ module amb_seq_loop
   `AMB_COVER(loop_held_first_tick, run_i && held)
   `AMB_COVER(loop_held_warmup, held && warm_now)
   `AMB_COVER(loop_held_interval_end, held && last_now && load_ctl_q.interval_end)
+  `AMB_COVER(loop_committed_word_held,
+             held && gate_now && (commit != '0) && topup_q && word_ready_i)
+  `AMB_COVER(
+      loop_committed_room_held,
+      held && gate_now && (commit != '0) && sig_unload_q && load_ctl_q.interval_end && !sig_room_i)
+  for (genvar div = 0; div < 4; div++) begin : g_los_cover
+    `AMB_COVER(
+        loop_los_close,
+        close && los_q && !load_ctl_q.final_unload && phase_last_q == PHASE_W'((1 << div) - 1))
+  end
+
+`ifndef SYNTHESIS
+  // Cycles from the fire of a load's last tick to its close, negative when
+  // the close comes first. The checks that look back use the history of the
+  // other event, the ones that look ahead a count started by the first.
+  localparam int unsigned HISTORY = 9;
+  localparam int unsigned WAIT_W = 4;
+
+  int                 lead;
+  int                 ahead;
+  logic               last_fire;
+  logic [HISTORY-1:0] last_history;
+  logic [HISTORY-1:0] close_history;
+  logic [HISTORY-2:0] last_history_q;
+  logic [HISTORY-2:0] close_history_q;
+  logic               close_owed_q;
+  logic [ WAIT_W-1:0] close_wait_q;
+  logic               last_owed_q;
+  logic [ WAIT_W-1:0] last_wait_q;
+  logic               closed_q;
+
+  assign lead = ((los_q && !load_ctl_q.final_unload) ? 1 : 32'(phase_last_q) + 1) - SE_PIPE;
+  assign ahead = (lead < 0) ? -lead : lead;
+  assign last_fire = fire && last_now;
+  assign last_history = {last_history_q, last_fire};
+  assign close_history = {close_history_q, close};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_history_q  <= '0;
+      close_history_q <= '0;
+      close_owed_q    <= 1'b0;
+      close_wait_q    <= '0;
+      last_owed_q     <= 1'b0;
+      last_wait_q     <= '0;
+      closed_q        <= 1'b0;
+    end else begin
+      last_history_q  <= last_history[HISTORY-2:0];
+      close_history_q <= close_history[HISTORY-2:0];
+
+      if (stop_i || clear_i) begin
+        close_owed_q <= 1'b0;
+      end else if (last_fire && lead > 0) begin
+        close_owed_q <= 1'b1;
+        close_wait_q <= WAIT_W'(ahead - 1);
+      end else if (close_owed_q) begin
+        close_owed_q <= close_wait_q != '0;
+        close_wait_q <= close_wait_q - 1'b1;
+      end
+
+      if (stop_i || clear_i) begin
+        last_owed_q <= 1'b0;
+      end else if (close && lead < 0) begin
+        last_owed_q <= 1'b1;
+        last_wait_q <= WAIT_W'(ahead - 1);
+      end else if (last_owed_q) begin
+        last_owed_q <= last_wait_q != '0;
+        last_wait_q <= last_wait_q - 1'b1;
+      end
+
+      if (stop_i || clear_i || run_i) begin
+        closed_q <= 1'b0;
+      end else if (close) begin
+        closed_q <= 1'b1;
+      end
+    end
+  end
+
+  `AMB_ASSERT(loop_close_after_last, (close && lead >= 0) |-> last_history[ahead])
+  `AMB_ASSERT(loop_last_after_close, (last_fire && lead < 0) |-> close_history[ahead])
+  `AMB_ASSERT(loop_last_then_close, (last_fire && lead == 0) |-> close)
+  `AMB_ASSERT(loop_close_owed, (close_owed_q && close_wait_q == '0 && !stop_i) |-> close)
+  `AMB_ASSERT(loop_last_owed, (last_owed_q && last_wait_q == '0 && !stop_i) |-> last_fire)
+  `AMB_ASSERT(loop_no_hold_after_close, (closed_q && !run_i) |-> !held)
+  `AMB_ASSERT(loop_one_close_per_load, close |-> !closed_q)
+`endif
 
 endmodule

@@ -14,7 +14,8 @@ module amb_top
   parameter int unsigned  SEEDS             = 64,
   parameter int unsigned  INTERVALS         = 64,
   parameter int unsigned  STORE_WORDS       = 512,
-  parameter group_first_t GROUP_FIRST_CHAIN = even_group_first(CHAINS, GROUPS)
+  parameter group_first_t GROUP_FIRST_CHAIN = even_group_first(CHAINS, GROUPS),
+  parameter int unsigned  SE_PIPE           = 2
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -117,6 +118,9 @@ module amb_top
   if (!ps_feasible(PRPG_W, CHAINS)) begin : g_bad_phase_shifter
     $error("no phase shifter for this PRPG_W and CHAINS");
   end
+  if (SE_PIPE > MAX_SE_PIPE) begin : g_bad_se_pipe
+    $error("SE_PIPE out of range");
+  end
 
   // ==========================================================================
   // Internal signals
@@ -148,6 +152,7 @@ module amb_top
   logic                           prpg_ready;
   logic                           xmask_ready;
   logic                           word_ready;
+  logic           [          3:0] word_count;
   logic                           sig_room;
   logic                           misr_idle;
 
@@ -267,7 +272,8 @@ module amb_top
     .CHANNELS   (CHANNELS),
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
-    .STORE_WORDS(STORE_WORDS)
+    .STORE_WORDS(STORE_WORDS),
+    .SE_PIPE    (SE_PIPE)
   ) u_seq (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -293,6 +299,7 @@ module amb_top
     .prpg_ready_i    (prpg_ready),
     .xmask_ready_i   (xmask_ready),
     .word_ready_i    (word_ready),
+    .word_count_i    (word_count),
     .sig_room_i      (sig_room),
     .misr_idle_i     (misr_idle),
     .sig_report_i    (sig_report),
@@ -330,7 +337,8 @@ module amb_top
     .stream_req_o (client_req[CLIENT_STREAM]),
     .stream_rsp_i (client_rsp[CLIENT_STREAM]),
     .inject_o     (inject),
-    .word_ready_o (word_ready)
+    .word_ready_o (word_ready),
+    .word_count_o (word_count)
   );
 
   amb_prpg #(

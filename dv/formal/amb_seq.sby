@@ -1,6 +1,8 @@
 [tasks]
 abort_to_idle
 req_held_until_ack
+no_hold_after_close
+refusal_quiet
 
 [options]
 mode prove
@@ -9,6 +11,8 @@ abort_to_idle: depth 8
 [engines]
 abort_to_idle: smtbmc yices
 req_held_until_ack: abc pdr
+no_hold_after_close: abc pdr
+refusal_quiet: abc pdr
 
 [script]
 --pycode-begin--

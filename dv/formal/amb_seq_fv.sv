@@ -13,10 +13,17 @@ module amb_seq_fv
   parameter int unsigned CHANNELS    = 2,
   parameter int unsigned SEEDS       = 1,
   parameter int unsigned INTERVALS   = 1,
-  parameter int unsigned STORE_WORDS = 512
+  parameter int unsigned STORE_WORDS = 512,
+  parameter int unsigned SE_PIPE     = 2
 ) (
   input logic                 clk_i,
   input logic                 topup_i,
+  input logic [          1:0] divider_i,
+  input logic                 los_i,
+  input logic                 sig_unload_i,
+  input logic                 double_pulse_i,
+  input logic                 stagger_i,
+  input logic [ NIBBLE_W-1:0] settle_i,
   input logic [TIMEOUT_W-1:0] reset_timeout_i,
   input logic                 start_i,
   input logic                 abort_i,
@@ -28,6 +35,7 @@ module amb_seq_fv
   input logic                 prpg_ready_i,
   input logic                 xmask_ready_i,
   input logic                 word_ready_i,
+  input logic [          3:0] word_count_i,
   input logic                 sig_room_i,
   input logic                 misr_idle_i,
   input logic                 report_i,
@@ -51,14 +59,20 @@ module amb_seq_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
   assign rst_n = !init_q;
 
-  // A short legal session with every timeout but the tile reset fixed
+  // A short legal session with every timeout but the tile reset fixed. The
+  // capture proofs free the divider and the capture mode, the refusal proof
+  // a launch-on-shift configuration that checks 18, 20 or 21 refuse.
   cfg_t                 cfg;
   logic                 topup_q;
   logic [TIMEOUT_W-1:0] reset_timeout_q;
+  logic [          5:0] capture_q;
+  logic [NIBBLE_W-1:0]  settle_q;
 
   always_ff @(posedge clk_i) begin
     topup_q         <= topup_i;
     reset_timeout_q <= reset_timeout_i;
+    capture_q       <= {divider_i, los_i, sig_unload_i, double_pulse_i, stagger_i};
+    settle_q        <= settle_i;
   end
 
   always_comb begin
@@ -77,6 +91,23 @@ module amb_seq_fv
     cfg.reset_timeout   = reset_timeout_i;
     cfg.poly[PRPG_W-1]  = 1'b1;
     if (!init_q) assume (topup_i == topup_q && reset_timeout_i == reset_timeout_q);
+    if (!init_q) begin
+      assume ({divider_i, los_i, sig_unload_i, double_pulse_i, stagger_i} == capture_q);
+      assume (settle_i == settle_q);
+    end
+`ifdef CHECK_NO_HOLD_AFTER_CLOSE
+    cfg.divider         = divider_i;
+    cfg.launch_on_shift = los_i;
+    cfg.sig_unload      = sig_unload_i;
+`endif
+`ifdef CHECK_REFUSAL_QUIET
+    cfg.divider         = divider_i;
+    cfg.launch_on_shift = 1'b1;
+    cfg.double_pulse    = double_pulse_i;
+    cfg.stagger         = stagger_i;
+    cfg.settle          = settle_i;
+    assume (settle_i != '0 && (double_pulse_i || stagger_i || 32'(settle_i) > SE_PIPE));
+`endif
   end
 
   cmd_t cmd;
@@ -88,6 +119,12 @@ module amb_seq_fv
     cmd.abort        = abort_i;
     cmd.abort_source = abort_i ? SRC_APB : SRC_NONE;
     cmd.clear        = clear_i;
+  end
+
+  // The channel word buffer as amb_decomp counts it
+  always_comb begin
+    assume (word_ready_i == (word_count_i != '0));
+    assume (word_count_i <= 4'd8);
   end
 
   sig_report_t sig_report;
@@ -137,7 +174,8 @@ module amb_seq_fv
     .CHANNELS   (CHANNELS),
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
-    .STORE_WORDS(STORE_WORDS)
+    .STORE_WORDS(STORE_WORDS),
+    .SE_PIPE    (SE_PIPE)
   ) u_seq (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
@@ -163,6 +201,7 @@ module amb_seq_fv
     .prpg_ready_i    (prpg_ready_i),
     .xmask_ready_i   (xmask_ready_i),
     .word_ready_i    (word_ready_i),
+    .word_count_i    (word_count_i),
     .sig_room_i      (sig_room_i),
     .misr_idle_i     (misr_idle_i),
     .sig_report_i    (sig_report),
@@ -326,6 +365,45 @@ module amb_seq_fv
 `ifdef CHECK_REQ_HELD_UNTIL_ACK
   req_held_until_ack :
   assert property (@(posedge clk_i) !rst_n || ((requests_q & ~requests & ~seen_q) == '0));
+`endif
+
+  // ==========================================================================
+  // No tick held back once the window or the session end has started
+  // ==========================================================================
+
+  // From occ_start or the fall of scan_on up to the load's last tick the
+  // sequencer stays in LOAD, where stall_o reports only held ticks, one cycle
+  // after the hold.
+  logic scan_on_q;
+  logic closing_q;
+  logic closing;
+
+  assign closing = occ_start || (scan_on_q && !scan_on && !abort) || closing_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      scan_on_q <= 1'b0;
+      closing_q <= 1'b0;
+    end else begin
+      scan_on_q <= scan_on;
+      closing_q <= closing && !tick.last && !abort && (state == SEQ_LOAD);
+    end
+  end
+
+`ifdef CHECK_NO_HOLD_AFTER_CLOSE
+  no_hold_after_close :
+  assert property (@(posedge clk_i) !(rst_n && closing && stall));
+`endif
+
+  // ==========================================================================
+  // A refused start raises nothing
+  // ==========================================================================
+
+`ifdef CHECK_REFUSAL_QUIET
+  refusal_quiet :
+  assert property (@(posedge clk_i)
+      !(rst_n && (pwr_req || quiesce_req || tile_reset_req || isolate || test_mode || scan_on ||
+                  loop_run || occ_start || tick.tick || load_ctl.session_start)));
 `endif
 
 endmodule

@@ -25,7 +25,9 @@ FORMAL_PROOFS := \
   amb_mem_arb:apb_wait_bound \
   amb_hs4:req_held_until_ack \
   amb_seq:req_held_until_ack \
-  amb_seq:abort_to_idle
+  amb_seq:abort_to_idle \
+  amb_seq:no_hold_after_close \
+  amb_seq:refusal_quiet
 
 # The signature word-order proof takes two to six minutes and the 13-chain
 # rotation proof one to twelve, so they run in formal only. The 8-chain

@@ -14,22 +14,26 @@ module miter_seq_loop
   input logic stop_i,
   input logic prpg_ready_i,
   input logic xmask_ready_i,
-  input logic word_ready_i,
-  input logic sig_room_i
+  input logic       word_ready_i,
+  input logic [3:0] word_count_i,
+  input logic       sig_room_i
 );
 
   localparam int unsigned CHAINS = 8;
   localparam int unsigned PRPG_W = 24;
+  localparam int unsigned SE_PIPE = 2;
 
   load_ctl_t load_ctl [2];
   tick_t     tick     [2];
   logic      issued   [2];
+  logic      close    [2];
   logic      slot_end [2];
   logic      held     [2];
 
   amb_seq_loop #(
-    .CHAINS(CHAINS),
-    .PRPG_W(PRPG_W)
+    .CHAINS (CHAINS),
+    .PRPG_W (PRPG_W),
+    .SE_PIPE(SE_PIPE)
   ) u_original (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -41,17 +45,20 @@ module miter_seq_loop
     .prpg_ready_i (prpg_ready_i),
     .xmask_ready_i(xmask_ready_i),
     .word_ready_i (word_ready_i),
+    .word_count_i (word_count_i),
     .sig_room_i   (sig_room_i),
     .load_ctl_o   (load_ctl[0]),
     .tick_o       (tick[0]),
     .issued_o     (issued[0]),
+    .close_o      (close[0]),
     .slot_end_o   (slot_end[0]),
     .held_o       (held[0])
   );
 
   amb_seq_loop_mutant #(
-    .CHAINS(CHAINS),
-    .PRPG_W(PRPG_W)
+    .CHAINS (CHAINS),
+    .PRPG_W (PRPG_W),
+    .SE_PIPE(SE_PIPE)
   ) u_mutant (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -63,10 +70,12 @@ module miter_seq_loop
     .prpg_ready_i (prpg_ready_i),
     .xmask_ready_i(xmask_ready_i),
     .word_ready_i (word_ready_i),
+    .word_count_i (word_count_i),
     .sig_room_i   (sig_room_i),
     .load_ctl_o   (load_ctl[1]),
     .tick_o       (tick[1]),
     .issued_o     (issued[1]),
+    .close_o      (close[1]),
     .slot_end_o   (slot_end[1]),
     .held_o       (held[1])
   );
@@ -86,6 +95,7 @@ module miter_seq_loop
       assert (load_ctl[0] == load_ctl[1]);
       assert (tick[0] == tick[1]);
       assert (issued[0] == issued[1]);
+      assert (close[0] == close[1]);
       assert (slot_end[0] == slot_end[1]);
       assert (held[0] == held[1]);
     end

@@ -38,6 +38,7 @@ module tb_amb_decomp
   bank_rsp_t                              stream_rsp;
   logic      [CHANNELS-1:0]               inject;
   logic                                   word_ready;
+  logic      [         3:0]               word_count;
 
   logic      [   BANKS-1:0]               gnt_allow;
   logic      [   BANKS-1:0]               rvalid_drive;
@@ -67,7 +68,8 @@ module tb_amb_decomp
     .stream_req_o (stream_req),
     .stream_rsp_i (stream_rsp),
     .inject_o     (inject),
-    .word_ready_o (word_ready)
+    .word_ready_o (word_ready),
+    .word_count_o (word_count)
   );
 
   initial clk = 1'b0;
@@ -192,6 +194,9 @@ module tb_amb_decomp
   int                             cov_divider           [         4];
   int                             cov_channels_max;
   int                             cov_ahead_max;
+  int                             cov_count_max;
+  int                             cov_count_checks;
+  int                             last_count;
 
   function automatic int store_word(int index);
     return int'(cfg.stream_base) + index % int'(cfg.stream_words);
@@ -354,6 +359,37 @@ module tb_amb_decomp
     consumed++;
   endtask
 
+  // Words buffered for ticks not yet issued. From the pins a word is buffered
+  // from the cycle in which it is sampled, so the count is every answered
+  // request less every top-up tick so far. A store word enters at most one
+  // per cycle, and a BIST session buffers nothing.
+  task automatic check_count();
+    int pops_now;
+    if (word_ready != (word_count != '0)) fail("word_ready_o and word_count_o disagree");
+    if (int'(word_count) > int'(BUFFER_WORDS)) fail($sformatf("word_count_o %0d", word_count));
+    if (int'(word_count) > cov_count_max) cov_count_max = int'(word_count);
+    pops_now = (tick.tick && topup) ? 1 : 0;
+    if (!live || !run || abort || (quiet_from != 0 && cycle >= quiet_from)) begin
+      last_count = -1;
+      return;
+    end
+    checks++;
+    cov_count_checks++;
+    if (!topup) begin
+      if (word_count != '0) fail($sformatf("word_count_o %0d in a BIST session", word_count));
+    end else if (from_pins) begin
+      if (int'(word_count) != answered - consumed) begin
+        fail($sformatf("word_count_o %0d, expected %0d", word_count, answered - consumed));
+      end
+    end else if (last_count >= 0) begin
+      if (int'(word_count) + pops_now - last_count > 1 || int'(word_count) + pops_now < last_count) begin
+        fail($sformatf("word_count_o went from %0d to %0d with %0d ticks", last_count, word_count,
+                       pops_now));
+      end
+    end
+    last_count = int'(word_count);
+  endtask
+
   // ==========================================================================
   // Drivers of the next cycle
   // ==========================================================================
@@ -514,6 +550,7 @@ module tb_amb_decomp
         req_prev[b]  = '0;
       end
       live        = 1'b0;
+      last_count  = -1;
       state       = S_IDLE;
       wait_left   = 0;
       pops_last   = 0;
@@ -535,6 +572,7 @@ module tb_amb_decomp
       check_pins();
       check_store();
       check_tick();
+      check_count();
       pops_back_2 = pops_back_1;
       pops_back_1 = pops_last;
       drive_pins();
@@ -613,6 +651,7 @@ module tb_amb_decomp
       req_prev[b]  = '0;
     end
     words_reset();
+    last_count    = -1;
     $display("%s: visible span %0d, %0d active channels at most", name, visible, channel_limit);
 
     wait (sessions_done >= SESSIONS);
@@ -626,10 +665,12 @@ module tb_amb_decomp
              cov_hold, cov_wrap, cov_full, cov_ahead_max);
     $display("%s: dividers %0d %0d %0d %0d, %0d sessions at the channel limit", name,
              cov_divider[0], cov_divider[1], cov_divider[2], cov_divider[3], cov_channels_max);
+    $display("%s: %0d word count checks, at most %0d words counted", name, cov_count_checks,
+             cov_count_max);
 
     if (cov_pins == 0 || cov_store == 0 || cov_bist == 0 || cov_abort == 0 || cov_abort_warm == 0 ||
         cov_reset == 0 || cov_start_after_reset == 0 || cov_hold == 0 || cov_wrap == 0 ||
-        cov_full == 0 || cov_channels_max == 0) begin
+        cov_full == 0 || cov_channels_max == 0 || cov_count_max != int'(BUFFER_WORDS)) begin
       fail("a coverage goal of the run was missed");
     end
     for (int d = 0; d < 4; d++)

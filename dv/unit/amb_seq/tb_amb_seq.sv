@@ -14,6 +14,7 @@ module tb_amb_seq
     parameter int unsigned SEEDS       = 64,
     parameter int unsigned INTERVALS   = 64,
     parameter int unsigned STORE_WORDS = 512,
+    parameter int unsigned SE_PIPE     = 2,
     parameter int unsigned SESSIONS    = 400
 );
 
@@ -52,6 +53,12 @@ module tb_amb_seq
     err_code_e code;
     int        detail;
   } err_exp_t;
+
+  // Capture modes
+  localparam int MODE_SA = 0;
+  localparam int MODE_LOC = 1;
+  localparam int MODE_LOS = 2;
+  localparam int MODES = 3;
 
   localparam int HS_PWR = 0;
   localparam int HS_QUIESCE = 1;
@@ -94,6 +101,7 @@ module tb_amb_seq
   logic                         prpg_ready_i;
   logic                         xmask_ready_i;
   logic                         word_ready_i;
+  logic         [          3:0] word_count_i;
   logic                         sig_room_i;
   logic                         misr_idle_i;
   sig_report_t                  sig_report_i;
@@ -119,7 +127,8 @@ module tb_amb_seq
       .CHANNELS   (CHANNELS),
       .SEEDS      (SEEDS),
       .INTERVALS  (INTERVALS),
-      .STORE_WORDS(STORE_WORDS)
+      .STORE_WORDS(STORE_WORDS),
+      .SE_PIPE    (SE_PIPE)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_ni),
@@ -145,6 +154,7 @@ module tb_amb_seq
       .prpg_ready_i    (prpg_ready_i),
       .xmask_ready_i   (xmask_ready_i),
       .word_ready_i    (word_ready_i),
+      .word_count_i    (word_count_i),
       .sig_room_i      (sig_room_i),
       .misr_idle_i     (misr_idle_i),
       .sig_report_i    (sig_report_i),
@@ -240,6 +250,10 @@ module tb_amb_seq
         (int'(c.stream_words) < 1 || int'(c.stream_base) + int'(c.stream_words) > STORE_WORDS))
       return 16;
     if (c.topup && c.stream_from_store && c.dump_enable && stream_meets_dump(c)) return 17;
+    if (c.double_pulse && c.launch_on_shift) return 18;
+    if (c.launch_on_shift && SE_PIPE < 1) return 19;
+    if (c.launch_on_shift && int'(c.settle) > int'(SE_PIPE)) return 20;
+    if (c.launch_on_shift && c.stagger) return 21;
     return -1;
   endfunction
 
@@ -257,6 +271,7 @@ module tb_amb_seq
     c.divider      = 2'(rnd_between(0, 3));
     c.double_pulse = chance(50);
     c.stagger      = chance(50);
+    c.launch_on_shift = SE_PIPE >= 1 && chance(35);
     do begin
       c.group_enable = MAX_GROUPS'(rnd64());
     end while ((int'(c.group_enable) & present) == 0);
@@ -265,6 +280,11 @@ module tb_amb_seq
     c.dump_enable = chance(50);
     c.length = LEN_W'(chance(85) ? rnd_between(16, imin(MAX_LEN, 40)) : rnd_between(16, imin(MAX_LEN, 160)));
     c.settle = 4'(rnd_between(1, 15));
+    if (c.launch_on_shift) begin
+      c.double_pulse = 1'b0;
+      c.stagger      = 1'b0;
+      c.settle       = 4'(rnd_between(1, SE_PIPE));
+    end
     c.dead = 4'(rnd_between(0, 15));
     c.gap = 4'(rnd_between(0, 15));
     for (int g = 0; g < MAX_GROUPS; g++) begin
@@ -356,6 +376,19 @@ module tb_amb_seq
         c.topup    = 1'b1;
         c.channels = chance(50) ? '0 : CHANNEL_W'(rnd_between(CHAN_MAX + 1, 31));
       end
+      18: begin
+        c.double_pulse    = 1'b1;
+        c.launch_on_shift = 1'b1;
+      end
+      19: c.launch_on_shift = 1'b1;
+      20: begin
+        c.launch_on_shift = 1'b1;
+        c.settle          = 4'(rnd_between(imin(SE_PIPE + 1, 15), 15));
+      end
+      21: begin
+        c.launch_on_shift = 1'b1;
+        c.stagger         = 1'b1;
+      end
       16: begin
         c.topup             = 1'b1;
         c.stream_from_store = 1'b1;
@@ -445,8 +478,34 @@ module tb_amb_seq
     return n * pulses + (n - 1) * int'(s_cfg.gap);
   endfunction
 
+  function automatic int capture_mode();
+    if (s_cfg.launch_on_shift) return MODE_LOS;
+    return s_cfg.double_pulse ? MODE_LOC : MODE_SA;
+  endfunction
+
+  // Capture window from the fall of se to the end of the settle after its
+  // rise (interface specification 4.3)
   function automatic int capture_cycles();
+    if (s_cfg.launch_on_shift) return 1 + int'(s_cfg.dead) + int'(s_cfg.settle);
     return 2 * int'(s_cfg.settle) + int'(s_cfg.dead) + pulse_span();
+  endfunction
+
+  // Cycles from the first tick of a load of n ticks to the fall of se
+  function automatic int load_span(int n, bit final_unload);
+    if (s_cfg.launch_on_shift && !final_unload) return (n - 1) * div_cycles() + 1;
+    return n * div_cycles();
+  endfunction
+
+  // Committed ticks of a load (interface specification 4.2)
+  function automatic int committed_ticks(bit final_unload);
+    if (s_cfg.launch_on_shift && !final_unload) return (int'(SE_PIPE) - 1) / div_cycles() + 1;
+    return int'(SE_PIPE) / div_cycles();
+  endfunction
+
+  // Cycles from the last tick on tick_o to occ_start_o or to the fall of
+  // scan_on_o, negative when they come first
+  function automatic int close_lead(bit final_unload);
+    return ((s_cfg.launch_on_shift && !final_unload) ? 1 : div_cycles()) - int'(SE_PIPE);
   endfunction
 
   function automatic bit reseed_at(int q);
@@ -595,6 +654,8 @@ module tb_amb_seq
   int       lp_tick_exp;
   int       lp_occ_exp;
   int       lp_scan_off_exp;
+  int       lp_final_end;
+  int       lp_commit;
   bit       lp_final_done;
   int       lp_stalls_exp;
   int       lp_pause_exp;
@@ -603,13 +664,14 @@ module tb_amb_seq
   int       lp_held;
   int       lp_prev_held;
   bit       ready_last;
+  int       count_last;
   bit       room_last;
 
   // Coverage of the checks that ran
   int       cov_kind           [ K_KINDS];
   int       cov_abort          [AB_KINDS];
   int       cov_refused        [       4];
-  int       cov_overhead       [       4];
+  int       cov_overhead       [   MODES] [4];
   int       cov_split;
   int       cov_warm;
   int       cov_reseed_last;
@@ -618,10 +680,12 @@ module tb_amb_seq
   int       cov_hold_word;
   int       cov_hold_room;
   int       cov_hold_first;
+  int       cov_commit_word;
+  int       cov_commit_room;
   int       cov_halt_variant   [       3];
   int       cov_timed_abort;
   int       cov_result         [       4];
-  int       cov_config         [      18];
+  int       cov_config         [      22];
   int       cov_hs_waited;
   int       cov_abort_drain;
   int       cov_collide;
@@ -646,6 +710,8 @@ module tb_amb_seq
     lp_held         = 0;
     lp_occ_exp      = NEVER;
     lp_scan_off_exp = NEVER;
+    lp_final_end    = NEVER;
+    lp_commit       = 0;
     lp_pause_exp    = NEVER;
   endfunction
 
@@ -703,9 +769,18 @@ module tb_amb_seq
   // Capture window model
   int occ_due;
 
-  // Prefetch models
+  // Channel word buffer model: the words buffered and one landing now, less
+  // the word of the tick on tick_o, with the accounting of amb_decomp
+  logic [3:0] buffer_words_q;
+  logic       buffer_landing_q;
+
+  assign word_count_i = buffer_words_q + 4'(buffer_landing_q) - 4'(tick_o.tick && cfg_i.topup);
+  assign word_ready_i = word_count_i != '0;
+
+  // Prefetch and signature queue models
   int prpg_until;
   int xmask_until;
+  int room_until;
 
   // MISR model
   // A slice reaches the MISR a few cycles after its tick, so the MISR is
@@ -878,7 +953,11 @@ module tb_amb_seq
     automatic int stall;
     automatic int overhead;
     automatic bit last;
+    automatic bit gate;
     automatic bit iend;
+    automatic bit short_word;
+    automatic bit short_room;
+    automatic bit final_unload;
     automatic bit held;
     automatic abort_phase_e phase;
     automatic err_exp_t x;
@@ -906,12 +985,15 @@ module tb_amb_seq
       occ_due = NEVER;
       prpg_ready_i  <= 1'b1;
       xmask_ready_i <= 1'b1;
-      word_ready_i  <= 1'b0;
+      buffer_words_q   <= '0;
+      buffer_landing_q <= 1'b0;
       sig_room_i    <= 1'b0;
       ready_last  = 1'b0;
+      count_last  = 0;
       room_last   = 1'b0;
       prpg_until  = NEVER;
       xmask_until = NEVER;
+      room_until  = NEVER;
       sig_report_i <= '0;
       misr_idle_i  <= 1'b1;
       misr_queue.delete();
@@ -971,7 +1053,7 @@ module tb_amb_seq
             fail($sformatf("test_mode_o fell after %0d of %0d intervals", s_reports, s_cfg.intervals
                  ));
           end
-          if (cyc - imax(s_last_report, imax(lp_scan_off_exp, misr_busy_until)) > 4) begin
+          if (cyc - imax(s_last_report, imax(lp_final_end, misr_busy_until)) > 4) begin
             fail("test_mode_o fell late after the last interval");
           end
         end
@@ -990,10 +1072,10 @@ module tb_amb_seq
         s_cfg = prog;
         if (verbose) begin
           $display(
-              "@%0d session kind %0d: L %0d d %0d I %0d N %0d R %0d SC %0d hold %0d topup %0b C %0d S %0d D %0d span %0d",
+              "@%0d session kind %0d: L %0d d %0d I %0d N %0d R %0d SC %0d hold %0d topup %0b C %0d S %0d D %0d span %0d mode %0d",
               cyc, s_kind, prog.length, 1 << prog.divider, prog.interval_length, prog.intervals,
               prog.reseed_period, prog.seed_count, prog.hold, prog.topup, prog.channels,
-              prog.settle, prog.dead, pulse_span());
+              prog.settle, prog.dead, pulse_span(), capture_mode());
         end
       end
 
@@ -1044,9 +1126,9 @@ module tb_amb_seq
         end else if (result_post_o.valid) begin
           phase = AB_POST;
         end else if (s_aborting || s_tm_fell || (s_posted && !isolate_o) ||
-                     (lp_final_done && !scan_on_o)) begin
+                     (lp_final_done && cyc >= lp_final_end)) begin
           // The drain after the final unload is part of the closing steps
-          if (lp_final_done && !scan_on_o && !s_aborting && !s_tm_fell) cov_abort_drain++;
+          if (lp_final_done && cyc >= lp_final_end && !s_aborting && !s_tm_fell) cov_abort_drain++;
           phase = AB_STEPS;
         end else if (isolate_o) begin
           phase = AB_LOOP;
@@ -1136,6 +1218,7 @@ module tb_amb_seq
       // Pattern loop
       // --------------------------------------------------------------------
       if (load_ctl_o.session_start) begin
+        room_until = NEVER;
         if (!isolate_o || !test_mode_o) fail("session_start before isolate_o and test_mode_o");
         if (!load_ctl_o.next_reseed || load_ctl_o.next_seed_index != 0) begin
           fail("session_start without the seed 0 prefetch");
@@ -1186,7 +1269,7 @@ module tb_amb_seq
       if (loop_run_o && !isolate_o) fail("loop_run_o high without isolate_o");
       if (tick_o.tick && !loop_run_o) fail("tick with loop_run_o low");
       if (loop_run_o && prev_abort) fail("loop_run_o high after an abort");
-      if (loop_run_o && lp_scan_off_exp != NEVER && cyc >= lp_scan_off_exp) begin
+      if (loop_run_o && lp_final_end != NEVER && cyc >= lp_final_end) begin
         fail("loop_run_o high after the final unload");
       end
       if (!loop_run_o && isolate_o && !s_aborting && lp_scan_on_seen && !lp_final_done) begin
@@ -1222,12 +1305,18 @@ module tb_amb_seq
         held = 1'b1;
         cov_hold_first++;
       end
-      if (lp_load != NEVER && lp_next_at == cyc) begin
-        last = lp_idx == lp_n - 1;
-        iend = last && lp_load > 0 && (lp_load % int'(s_cfg.interval_length)) == 0;
-        if ((s_cfg.topup && !ready_last) || (s_cfg.sig_unload && iend && !room_last)) begin
-          if (s_cfg.topup && !ready_last) cov_hold_word++;
+      // The tick before the committed ones needs their words and room, and
+      // the committed ticks are never held back
+      if (lp_load != NEVER && lp_next_at == cyc && lp_idx <= lp_n - 1 - lp_commit) begin
+        gate = lp_idx == lp_n - 1 - lp_commit;
+        iend = gate && lp_load > 0 && (lp_load % int'(s_cfg.interval_length)) == 0;
+        short_word = s_cfg.topup && (gate ? count_last <= lp_commit : !ready_last);
+        short_room = s_cfg.sig_unload && iend && !room_last;
+        if (short_word || short_room) begin
+          if (short_word) cov_hold_word++;
           else cov_hold_room++;
+          if (gate && lp_commit > 0 && short_word && ready_last) cov_commit_word++;
+          if (gate && lp_commit > 0 && short_room) cov_commit_room++;
           lp_next_at = cyc + 1;
           lp_held++;
           lp_stalls_exp++;
@@ -1250,16 +1339,18 @@ module tb_amb_seq
           lp_split  = split_at(lp_load);
           lp_warm   = (s_cfg.topup && lp_load < n_patterns()) ? warmup_ticks() : 0;
           lp_n      = load_ticks(lp_load);
+          lp_commit = committed_ticks(lp_load == n_patterns());
           stall     = cyc - lp_tick_from - 1;
           lp_stalls_exp += stall;
           if (stall > 0) cov_stall++;
           lp_held = 0;
           if (lp_load > 0) begin
-            overhead = cyc - lp_prev_first - lp_prev_n * d - lp_prev_held - capture_cycles();
+            overhead = cyc - lp_prev_first - load_span(lp_prev_n, 1'b0) - lp_prev_held -
+                       capture_cycles();
             if (overhead != 2 + stall) begin
               fail($sformatf("overhead %0d at load %0d with %0d stalls", overhead, lp_load, stall));
             end
-            if (stall == 0) cov_overhead[s_cfg.divider]++;
+            if (stall == 0) cov_overhead[capture_mode()][s_cfg.divider]++;
           end
           lp_first     = cyc;
           lp_tick_wait = 1'b0;
@@ -1283,15 +1374,22 @@ module tb_amb_seq
           if (tick_o.last != last) fail($sformatf("last flag at tick %0d of %0d", lp_idx, lp_n));
           if (tick_o.observe != (lp_load > 0 && lp_idx >= lp_warm)) fail("observe flag");
           if (tick_o.interval_end != iend) fail("interval_end flag");
+          final_unload = lp_load == n_patterns();
+          if (lp_idx == lp_n - 1 - lp_commit) begin
+            if (final_unload) begin
+              lp_scan_off_exp = cyc + lp_commit * d + close_lead(1'b1);
+            end else begin
+              lp_occ_exp = cyc + lp_commit * d + close_lead(1'b0);
+            end
+          end
           lp_idx++;
           if (last) begin
-            if (lp_load == n_patterns()) begin
-              lp_scan_off_exp = cyc + d;
-              lp_final_done   = 1'b1;
+            if (final_unload) begin
+              lp_final_end  = cyc + d;
+              lp_final_done = 1'b1;
             end else begin
-              lp_occ_exp    = cyc + d;
               lp_issue_wait = 1'b1;
-              lp_issue_from = cyc + d - 1;
+              lp_issue_from = s_cfg.launch_on_shift ? cyc : cyc + d - 1;
               lp_issue_exp  = NEVER;
             end
             lp_prev_first = lp_first;
@@ -1360,8 +1458,11 @@ module tb_amb_seq
       if (abort_o || !scan_on_o) begin
         occ_due = NEVER;
       end
-      if (!abort_o && scan_on_o && !prev_scan_on) occ_due = cyc + int'(s_cfg.settle) + 1;
-      if (occ_start_o) occ_due = cyc + capture_cycles() + 1;
+      // amb_occ delays occ_done by SE_PIPE, like the capture enables
+      if (!abort_o && scan_on_o && !prev_scan_on) begin
+        occ_due = cyc + int'(SE_PIPE) + int'(s_cfg.settle) + 1;
+      end
+      if (occ_start_o) occ_due = cyc + int'(SE_PIPE) + capture_cycles() + 1;
       occ_done_i <= (occ_due == cyc + 1) && !abort_o;
       if (occ_due == cyc + 1) occ_due = NEVER;
 
@@ -1376,9 +1477,21 @@ module tb_amb_seq
       prpg_ready_i  <= (prpg_until == NEVER) || (cyc + 1 > prpg_until);
       xmask_ready_i <= (xmask_until == NEVER) || (cyc + 1 > xmask_until);
       ready_last = word_ready_i;
+      count_last = int'(word_count_i);
       room_last  = sig_room_i;
-      word_ready_i <= chance(ready_percent);
-      sig_room_i   <= chance(room_percent);
+      // The signature queue loses room only to the interval-end tick that
+      // takes it, and gets it back once a signature has left
+      if (tick_o.tick && tick_o.interval_end && !chance(room_percent)) begin
+        room_until = cyc + rnd_between(1, 3 * int'(s_cfg.length) * d);
+      end
+      sig_room_i <= cyc + 1 >= room_until;
+      if (!loop_run_o || abort_o) begin
+        buffer_words_q   <= '0;
+        buffer_landing_q <= 1'b0;
+      end else begin
+        buffer_words_q   <= word_count_i;
+        buffer_landing_q <= (word_count_i < 4'd8) && chance(ready_percent);
+      end
 
       // --------------------------------------------------------------------
       // Handshake responders and synchronizer
@@ -1521,26 +1634,28 @@ module tb_amb_seq
     withdraw_tick      = NEVER;
     withdraw_len       = NEVER;
     case (rnd_between(
-        0, 4
+        0, 5
     ))
       0, 1:    ready_percent = 100;
       2:       ready_percent = 90;
       3:       ready_percent = 60;
-      default: ready_percent = 25;
+      4:       ready_percent = 25;
+      default: ready_percent = 5;
     endcase
     case (rnd_between(
-        0, 2
+        0, 3
     ))
       0:       room_percent = 100;
       1:       room_percent = 80;
-      default: room_percent = 30;
+      2:       room_percent = 30;
+      default: room_percent = 0;
     endcase
   endtask
 
   // Duration of a session without faults, for placing events
   function automatic int session_estimate(cfg_t c);
     int loads = int'(c.interval_length) * int'(c.intervals) + 1;
-    int slow = (ready_percent < 50) ? 5 : 2;
+    int slow = (ready_percent < 10) ? 25 : ((ready_percent < 50) ? 5 : 2);
     int per_load = int'(c.length) * slow * (1 << c.divider) + 2 * 15 + 15 + 8 * 17 + 40 +
                    (c.topup ? 128 * slow * (1 << c.divider) : 0);
     return 100 + loads * per_load;
@@ -1583,10 +1698,14 @@ module tb_amb_seq
     case (kind)
       K_CONFIG: begin
         // One check in turn, sometimes with later ones broken too
-        int first = config_turn % 18;
+        int first = config_turn % 22;
         config_turn++;
+        // A double pulse would hide the launch-on-shift checks behind check
+        // 18, and a long settle check 21 behind check 20
+        if (first > 18) c.double_pulse = 1'b0;
+        if (first == 21 && SE_PIPE >= 1) c.settle = 4'(rnd_between(1, SE_PIPE));
         break_check(c, first);
-        repeat (rnd_between(0, 2)) break_check(c, rnd_between(first, 17));
+        repeat (rnd_between(0, 2)) break_check(c, rnd_between(first, 21));
         check = cfg_first_fail(c);
         if (check < 0) begin
           break_check(c, 12);
@@ -1691,7 +1810,7 @@ module tb_amb_seq
           end
           6: begin
             // Final unload over, last interval still being compared
-            while (!(lp_final_done && !scan_on_o) && !s_done) @(negedge clk);
+            while (!(lp_final_done && cyc >= lp_final_end) && !s_done) @(negedge clk);
             cycles(rnd_between(0, 2));
           end
           7: begin
@@ -1774,6 +1893,7 @@ module tb_amb_seq
   // Shortest possible pattern loop of a configuration
   function automatic int loop_floor(cfg_t c);
     int loads = int'(c.interval_length) * int'(c.intervals) + 1;
+    if (c.launch_on_shift) return loads * ((int'(c.length) - 1) * (1 << c.divider) + int'(c.settle) + 4);
     return loads * (int'(c.length) * (1 << c.divider) + 2 * int'(c.settle) + 3);
   endfunction
 
@@ -1873,8 +1993,8 @@ module tb_amb_seq
     void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("trace_to=%d", trace_to));
     rnd_seed(64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) * 64'hD1B5_4A32_D192_ED03));
-    $display("tb_amb_seq: seed %0d, CHAINS %0d, PRPG_W %0d, INTERVALS %0d", seed, CHAINS, PRPG_W,
-             INTERVALS);
+    $display("tb_amb_seq: seed %0d, CHAINS %0d, PRPG_W %0d, INTERVALS %0d, SE_PIPE %0d", seed, CHAINS,
+             PRPG_W, INTERVALS, SE_PIPE);
 
     cfg_i = '0;
     cmd_i = '0;
@@ -1921,8 +2041,12 @@ module tb_amb_seq
       if (cov_kind[k] == 0) fail($sformatf("kind %s never ran", kind.name()));
     end
     if (SESSIONS >= 200) begin
-      for (int d = 0; d < 4; d++) begin
-        if (cov_overhead[d] == 0) fail($sformatf("no overhead check at divider %0d", d));
+      for (int m = 0; m < MODES; m++) begin
+        for (int d = 0; d < 4; d++) begin
+          if (cov_overhead[m][d] == 0 && (m != MODE_LOS || SE_PIPE >= 1)) begin
+            fail($sformatf("no overhead check in capture mode %0d at divider %0d", m, d));
+          end
+        end
       end
       for (int s = 1; s < 4; s++) begin
         if (cov_refused[s] == 0) fail($sformatf("no refused start from source %0d", s));
@@ -1935,8 +2059,12 @@ module tb_amb_seq
       for (int v = 0; v < 3; v++) begin
         if (cov_halt_variant[v] == 0) fail($sformatf("no halted variant %0d", v));
       end
-      if (cov_hold_word == 0 || cov_hold_room == 0 || cov_hold_first == 0) begin
+      // Room runs short only at a second interval end of a session
+      if (cov_hold_word == 0 || (cov_hold_room == 0 && INTERVALS > 1) || cov_hold_first == 0) begin
         fail("no tick held for a word, for signature room or at the start of a load");
+      end
+      if (SE_PIPE >= 1 && (cov_commit_word == 0 || (cov_commit_room == 0 && INTERVALS > 1))) begin
+        fail("no tick held for the words or the room of committed ticks");
       end
       if (cov_split == 0 || cov_warm == 0 || cov_pause == 0 || cov_stall == 0) begin
         fail("split, warm-up, pause or stall never exercised");
@@ -1945,8 +2073,12 @@ module tb_amb_seq
       if (cov_hs_waited == 0) fail("no start that waited for a completing handshake");
       if (cov_abort_drain == 0) fail("no abort in the drain");
       if (cov_collide == 0) fail("no refused start in the cycle of a session error");
-      for (int k = 0; k < 18; k++) begin
-        if (cov_config[k] == 0) fail($sformatf("configuration check %0d never reported", k));
+      // Check 19 hides 20 and 21 without scan-enable stages and can never
+      // fail with them
+      for (int k = 0; k < 22; k++) begin
+        if (cov_config[k] == 0 && (k < 19 || (k == 19) == (SE_PIPE == 0))) begin
+          fail($sformatf("configuration check %0d never reported", k));
+        end
       end
       if (cov_timed_abort == 0) fail("no abort timed to idle");
       if (cov_result[RESULT_PASS] == 0 || cov_result[RESULT_FAIL] == 0 ||
@@ -1962,7 +2094,8 @@ module tb_amb_seq
   task automatic check_reset_state();
     if (u_dut.state_q != SEQ_IDLE || u_dut.posted_q || u_dut.u_loop.active_q ||
         u_dut.u_loop.done_q || u_dut.u_loop.left_q != '0 || u_dut.u_loop.warm_left_q != '0 ||
-        u_dut.u_loop.inner_q || u_dut.u_loop.pending_q || u_dut.u_loop.issued_q) begin
+        u_dut.u_loop.inner_q || u_dut.u_loop.pending_q || u_dut.u_loop.issued_q ||
+        u_dut.u_loop.committed_q || u_dut.u_loop.closing_q) begin
       fail("control state not cleared by rst_ni");
     end
   endtask
@@ -1973,6 +2106,8 @@ module tb_amb_seq
     $display("tb_amb_seq: aborts idle %0d pre %0d loop %0d steps %0d post %0d, refusals %0d",
              cov_abort[AB_IDLE], cov_abort[AB_PRE], cov_abort[AB_LOOP], cov_abort[AB_STEPS],
              cov_abort[AB_POST], cov_refused[1] + cov_refused[2] + cov_refused[3]);
+    $display("tb_amb_seq: held ticks word %0d room %0d first %0d, committed word %0d room %0d",
+             cov_hold_word, cov_hold_room, cov_hold_first, cov_commit_word, cov_commit_room);
     if (errors == 0) begin
       $display("PASS amb_seq");
       $finish;
