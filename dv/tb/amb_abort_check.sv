@@ -1,13 +1,13 @@
 // ============================================================================
-// amb_abort_check.sv : abort-to-idle latency at the ports of amb_top
+// amb_abort_check.sv : abort and reset behaviour at the ports of amb_top
 // ============================================================================
 
-// Port names follow amb_top so that a bind with .* connects them
 module amb_abort_check
   import amb_tb_pkg::tb_error;
 #(
-    parameter int unsigned CHAINS = 256,
-    parameter int unsigned GROUPS = 8
+    parameter int unsigned CHAINS  = 256,
+    parameter int unsigned GROUPS  = 8,
+    parameter int unsigned SE_PIPE = 2
 ) (
     input logic              clk_i,
     input logic              rst_ni,
@@ -16,17 +16,19 @@ module amb_abort_check
     input logic              pwrite_i,
     input logic [      15:0] paddr_i,
     input logic [      31:0] pwdata_i,
-    input logic              pready_o,
-    input logic              pslverr_o,
+    input logic              pready_i,
+    input logic              pslverr_i,
     input logic              quiesce_ack_i,
-    input logic              test_mode_o,
-    input logic              tile_reset_req_o,
+    input logic              test_mode_i,
+    input logic              tile_reset_req_i,
     input logic              tile_reset_ack_i,
     input logic              pwr_grant_i,
-    input logic [CHAINS-1:0] chain_shift_en_o,
-    input logic [GROUPS-1:0] capture_en_o,
+    input logic              scan_en_i,
+    input logic              se_i,
+    input logic [CHAINS-1:0] chain_shift_en_i,
+    input logic [GROUPS-1:0] capture_en_i,
     input logic              sm_abort_i,
-    input logic              sm_busy_o
+    input logic              sm_busy_i
 );
 
   localparam int unsigned BOUND = 64;
@@ -46,7 +48,7 @@ module amb_abort_check
   logic apb_abort;
   logic request;
 
-  assign apb_abort = psel_i && penable_i && pwrite_i && pready_o && !pslverr_o &&
+  assign apb_abort = psel_i && penable_i && pwrite_i && pready_i && !pslverr_i &&
                      paddr_i[15:2] == CTRL_WORD && pwdata_i[ABORT_BIT];
   assign request = apb_abort || (sm_abort_i && !sm_abort_q);
 
@@ -80,11 +82,11 @@ module amb_abort_check
                              (reset_ack_rise && latency - reset_req_age_q <= RESET_ACK_LIMIT);
   assign reset_ack_late    = reset_req_seen_q && !reset_ack_seen_q && !reset_ack_rise &&
                              latency - reset_req_age_q > RESET_ACK_LIMIT;
-  assign finished = pending_q && !sm_busy_o;
+  assign finished = pending_q && !sm_busy_i;
 
   // Steps 6 and 7 ignore an abort, seen here as the tile reset requested or
   // test mode already dropped in this session
-  assign in_post_test = tile_reset_req_o || (test_mode_seen_q && !test_mode_o);
+  assign in_post_test = tile_reset_req_i || (test_mode_seen_q && !test_mode_i);
 
   // Counters, kept across rst_ni
   int unsigned measured = 0;
@@ -110,14 +112,14 @@ module amb_abort_check
       reset_ack_delay_q <= 0;
     end else begin
       sm_abort_q       <= sm_abort_i;
-      reset_req_q      <= tile_reset_req_o;
+      reset_req_q      <= tile_reset_req_i;
       reset_ack_q      <= tile_reset_ack_i;
-      test_mode_seen_q <= sm_busy_o && (test_mode_seen_q || test_mode_o);
+      test_mode_seen_q <= sm_busy_i && (test_mode_seen_q || test_mode_i);
 
       // Measure the pending abort
       if (pending_q) begin
         age_q <= latency;
-        if (tile_reset_req_o && !reset_req_q && !reset_req_seen_q) begin
+        if (tile_reset_req_i && !reset_req_q && !reset_req_seen_q) begin
           reset_req_seen_q <= 1'b1;
           reset_req_age_q  <= latency;
         end
@@ -138,7 +140,7 @@ module amb_abort_check
 
       // Sort a new request; one made while an abort is pending adds nothing
       if (request && (!pending_q || finished)) begin
-        if (!sm_busy_o) begin
+        if (!sm_busy_i) begin
           skipped_idle <= skipped_idle + 1;
         end else if (in_post_test) begin
           skipped_post_test <= skipped_post_test + 1;
@@ -169,7 +171,7 @@ module amb_abort_check
   // without waiting for idle
   property busy_past_bound;
     @(posedge clk_i) disable iff (!rst_ni)
-      pending_q && sm_busy_o && reset_req_seen_q && reset_ack_in_time |-> latency != BOUND + 1;
+      pending_q && sm_busy_i && reset_req_seen_q && reset_ack_in_time |-> latency != BOUND + 1;
   endproperty
   assert_busy_past_bound :
   assert property (busy_past_bound)
@@ -177,11 +179,59 @@ module amb_abort_check
 
   property enables_low_after_abort;
     @(posedge clk_i) disable iff (!rst_ni)
-      pending_q && sm_busy_o && latency >= 2 |-> !(|capture_en_o) && !(|chain_shift_en_o);
+      pending_q && sm_busy_i && latency >= 2 |-> !scan_en_i && !(|capture_en_i) && !(|chain_shift_en_i);
   endproperty
   assert_enables_low_after_abort :
   assert property (enables_low_after_abort)
-  else tb_error($sformatf("capture or shift enable high %0d cycles after an abort", latency));
+  else tb_error($sformatf("scan_en_o, capture or shift enable high %0d cycles after an abort", latency));
+
+  // The tile's stages still hold scan_en_o for SE_PIPE cycles
+  property se_low_after_abort;
+    @(posedge clk_i) disable iff (!rst_ni)
+      pending_q && sm_busy_i && latency >= 2 + SE_PIPE |-> !se_i;
+  endproperty
+  assert_se_low_after_abort :
+  assert property (se_low_after_abort)
+  else tb_error($sformatf("se high %0d cycles after an abort, SE_PIPE %0d", latency, SE_PIPE));
+
+  // ==========================================================================
+  // Scan enable at the cells
+  // ==========================================================================
+
+  // scan_en_o as the cells must see it, from a delay line of this checker's
+  // own. Like the tile's stages it has no reset and is valid once SE_PIPE
+  // edges have passed.
+  localparam int unsigned DELAY_SLOTS = SE_PIPE > 0 ? SE_PIPE : 1;
+
+  logic [DELAY_SLOTS-1:0] delayed_q;
+  int unsigned            edges_q = 0;
+  int unsigned            reset_edges_q = 0;
+  logic                   se_expected;
+
+  always @(posedge clk_i) begin
+    delayed_q[0] <= scan_en_i;
+    for (int unsigned i = 1; i < DELAY_SLOTS; i++) delayed_q[i] <= delayed_q[i-1];
+    if (edges_q < SE_PIPE) edges_q <= edges_q + 1;
+    reset_edges_q <= rst_ni ? 0 : reset_edges_q + 1;
+  end
+
+  assign se_expected = SE_PIPE == 0 ? scan_en_i : delayed_q[DELAY_SLOTS-1];
+
+  // Checked between edges, through rst_ni as well. While rst_ni is low every
+  // enable is low from the first cycle and se from the SE_PIPE-th edge.
+  always @(negedge clk_i) begin
+    if (edges_q >= SE_PIPE && se_i !== se_expected) begin
+      tb_error($sformatf("se is %0b, scan_en_o of %0d cycles earlier was %0b", se_i, SE_PIPE,
+                         se_expected));
+    end
+    if (!rst_ni && (scan_en_i || (|chain_shift_en_i) || (|capture_en_i))) begin
+      tb_error("scan_en_o, a shift or a capture enable high while rst_ni is low");
+    end
+    if (!rst_ni && reset_edges_q >= SE_PIPE && se_i) begin
+      tb_error($sformatf("se still high %0d edges into the reset, SE_PIPE %0d", reset_edges_q,
+                         SE_PIPE));
+    end
+  end
 
   // ==========================================================================
   // Summary

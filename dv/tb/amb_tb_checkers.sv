@@ -18,6 +18,7 @@ module amb_tb_checkers
   input logic                pwr_req_i,
   input logic                pwr_grant_i,
   input logic                scan_en_i,
+  input logic                se_i,
   input logic [CHAINS-1:0]   scan_in_i,
   input logic [CHAINS-1:0]   chain_shift_en_i,
   input logic [GROUPS-1:0]   capture_en_i,
@@ -59,17 +60,18 @@ module amb_tb_checkers
   // Concurrent rules
   // ==========================================================================
 
+  // The scan cells see se, SE_PIPE cycles behind scan_en_o
   property no_capture_in_shift;
-    @(posedge clk_i) disable iff (!rst_ni) (|capture_en_i) |-> !scan_en_i;
+    @(posedge clk_i) disable iff (!rst_ni) (|capture_en_i) |-> !se_i;
   endproperty
   assert_no_capture_in_shift : assert property (no_capture_in_shift)
-    else tb_error("capture_en_o high while scan_en_o is high");
+    else tb_error("capture_en_o high while se is high");
 
-  property shift_needs_scan_en;
-    @(posedge clk_i) disable iff (!rst_ni) (|chain_shift_en_i) |-> scan_en_i;
+  property shift_needs_se;
+    @(posedge clk_i) disable iff (!rst_ni) (|chain_shift_en_i) |-> se_i;
   endproperty
-  assert_shift_needs_scan_en : assert property (shift_needs_scan_en)
-    else tb_error("chain_shift_en_o high while scan_en_o is low");
+  assert_shift_needs_se : assert property (shift_needs_se)
+    else tb_error("chain_shift_en_o high while se is low");
 
   property scan_needs_test_mode;
     @(posedge clk_i) disable iff (!rst_ni)
@@ -176,6 +178,10 @@ module amb_tb_checkers
         tb_error($sformatf("scan enables still high %0d cycles after the abort request",
                            cycle_i - quiet_from + 2));
         quiet_from = -1;
+      end else if (cycle_i >= quiet_from + SE_PIPE && se_i) begin
+        tb_error($sformatf("se still high %0d cycles after the abort request, SE_PIPE %0d",
+                           cycle_i - quiet_from + 2, SE_PIPE));
+        quiet_from = -1;
       end
       if (!sm_busy_i) quiet_from = -1;
     end
@@ -185,29 +191,58 @@ module amb_tb_checkers
   // Capture window
   // ==========================================================================
 
-  // Settle after a change of scan_en_o
-  int unsigned since_scan_en_change;
-  logic        scan_en_q;
+  // Settle before a capture: after a change of se in stuck-at and
+  // launch-on-capture, after the fall of scan_en_o in launch-on-shift
+  localparam int unsigned AGE_LIMIT = 1000;
+
+  int unsigned since_se_change;
+  int unsigned since_port_fall;
+  logic        settle_se_q;
+  logic        settle_port_q;
+  logic        settle_tick_q;
 
   always @(negedge clk_i) begin
     if (!rst_ni) begin
-      since_scan_en_change = 0;
-      scan_en_q            = 1'b0;
+      since_se_change = 0;
+      since_port_fall = AGE_LIMIT;
+      settle_se_q     = 1'b0;
+      settle_port_q   = 1'b0;
+      settle_tick_q   = 1'b0;
     end else begin
-      if (scan_en_i != scan_en_q) since_scan_en_change = 0;
-      else if (since_scan_en_change < 1000) since_scan_en_change++;
-      if ((|capture_en_i) && cfg != null && since_scan_en_change < cfg.settle) begin
-        tb_error($sformatf("capture_en_o %0d cycles after a change of scan_en_o, SETTLE is %0d",
-                           since_scan_en_change, cfg.settle));
+      if (se_i != settle_se_q) since_se_change = 0;
+      else if (since_se_change < AGE_LIMIT) since_se_change++;
+      if (settle_port_q && !scan_en_i) since_port_fall = 0;
+      else if (since_port_fall < AGE_LIMIT) since_port_fall++;
+
+      if ((|capture_en_i) && cfg != null) begin
+        if (cfg.launch_on_shift) begin
+          if (since_port_fall < cfg.settle) begin
+            tb_error($sformatf("launch-on-shift capture %0d cycles after scan_en_o fell, SETTLE is %0d",
+                               since_port_fall, cfg.settle));
+          end
+          if (!settle_se_q || !settle_tick_q) begin
+            tb_error($sformatf("launch-on-shift capture in cycle %0d, the cycle before has se %0b and no tick",
+                               cycle_i, settle_se_q));
+          end
+          if (capture_en_i != cfg.group_enable[GROUPS-1:0]) begin
+            tb_error($sformatf("launch-on-shift capture on groups %0h, enabled %0h", capture_en_i,
+                               cfg.group_enable[GROUPS-1:0]));
+          end
+        end else if (since_se_change < cfg.settle) begin
+          tb_error($sformatf("capture_en_o %0d cycles after a change of se, SETTLE is %0d",
+                             since_se_change, cfg.settle));
+        end
+        if ((capture_en_i & ~cfg.group_enable[GROUPS-1:0]) != 0) begin
+          tb_error($sformatf("capture_en_o %0h reaches a group that is not enabled", capture_en_i));
+        end
       end
-      if ((|capture_en_i) && cfg != null && (capture_en_i & ~cfg.group_enable[GROUPS-1:0]) != 0) begin
-        tb_error($sformatf("capture_en_o %0h reaches a group that is not enabled", capture_en_i));
-      end
-      scan_en_q = scan_en_i;
+      settle_se_q   = se_i;
+      settle_port_q = scan_en_i;
+      settle_tick_q = |chain_shift_en_i;
     end
   end
 
-  // Load boundaries and the window between them
+  // Load boundaries and the window between them, at se
   typedef enum {
     MON_IDLE,
     MON_LOAD,
@@ -215,7 +250,7 @@ module amb_tb_checkers
   } mon_state_e;
 
   mon_state_e  mon_state;
-  logic        scan_en_q_mon;
+  logic        se_mon_q;
   longint      load_first_tick;
   longint      last_tick;
   longint      fall_cycle;
@@ -228,7 +263,7 @@ module amb_tb_checkers
   longint      rise_cycle;
 
   int unsigned load_held;
-  longint      scan_en_rise;
+  longint      se_rise;
 
   function automatic void start_session_monitor();
     overhead.delete();
@@ -237,7 +272,7 @@ module amb_tb_checkers
     held_cycles     = 0;
     load_held       = 0;
     start_gap       = -1;
-    scan_en_rise    = -1;
+    se_rise         = -1;
     mon_state       = MON_IDLE;
     load_index      = 0;
     foreach (unshifted_run[c]) unshifted_run[c] = 0;
@@ -248,12 +283,20 @@ module amb_tb_checkers
     return cfg.length;
   endfunction
 
+  // The last ticks of a load are committed once scan_en_o has fallen
+  function automatic bit committed(int unsigned load, int unsigned tick);
+    return tick + cfg.committed_ticks(load == cfg.patterns()) >= ticks_of_load(load);
+  endfunction
+
   // A top-up tick waits for its channel word, and the last tick of a load
-  // that ends an interval waits for room in the signature queue.
+  // that ends an interval waits for room in the signature queue. Committed
+  // ticks pass their waits to the tick before them.
   function automatic bit hold_allowed(int unsigned load, int unsigned tick);
+    int unsigned first_committed = ticks_of_load(load) - cfg.committed_ticks(load == cfg.patterns());
+    if (committed(load, tick)) return 0;
     if (cfg.topup) return 1;
     return cfg.sig_unload && load >= 1 && load % cfg.interval_length == 0 &&
-           tick == ticks_of_load(load) - 1;
+           tick + 1 == first_committed;
   endfunction
 
   // Warm-up ticks run before every top-up load but the final unload
@@ -267,10 +310,13 @@ module amb_tb_checkers
     group_vec_t  expected;
     int unsigned position;
     int unsigned pulses = cfg.pulses();
+    int unsigned low_cycles;
     bit          ok = 1;
     for (offset = 0; offset < window_seen.size(); offset++) begin
       expected = '0;
-      if (offset >= cfg.settle && offset < cfg.settle + cfg.span()) begin
+      if (cfg.launch_on_shift) begin
+        if (offset == 0) expected = cfg.group_enable[GROUPS-1:0];
+      end else if (offset >= cfg.settle && offset < cfg.settle + cfg.span()) begin
         position = offset - cfg.settle;
         if (!cfg.stagger) begin
           if (position < pulses) expected = cfg.group_enable[GROUPS-1:0];
@@ -288,15 +334,64 @@ module amb_tb_checkers
     end
 
     // Stall cycles may lengthen the low phase, never shorten it
-    if (window_seen.size() < cfg.settle + cfg.span() + cfg.dead) ok = 0;
+    low_cycles = cfg.launch_on_shift ? 1 + cfg.dead : cfg.settle + cfg.span() + cfg.dead;
+    if (window_seen.size() < low_cycles) ok = 0;
     if (!ok) begin
       string seen = "";
       foreach (window_seen[i]) seen = {seen, $sformatf(" %0h", window_seen[i])};
-      tb_error($sformatf("capture window after load %0d wrong: %0d low cycles, enables%s",
-                         load_index, window_seen.size(), seen));
+      tb_error($sformatf("%s capture window after load %0d wrong: %0d cycles with se low, enables%s",
+                         capture_mode_name(cfg.capture_mode()), load_index, window_seen.size(), seen));
     end
     windows_checked++;
   endfunction
+
+  // Overhead of every boundary of the run, by capture mode and divider
+  int          mode_overhead_max  [CAPTURE_MODES][4];
+  int unsigned mode_overhead_count[CAPTURE_MODES][4];
+  longint      mode_overhead_total[CAPTURE_MODES][4];
+
+  function automatic void clear_overhead_stats();
+    foreach (mode_overhead_count[m, d]) begin
+      mode_overhead_max[m][d]   = -1;
+      mode_overhead_count[m][d] = 0;
+      mode_overhead_total[m][d] = 0;
+    end
+  endfunction
+
+  initial clear_overhead_stats();
+
+  function automatic void add_overhead(int value);
+    int mode = int'(cfg.capture_mode());
+    overhead.push_back(value);
+    mode_overhead_count[mode][cfg.divider]++;
+    mode_overhead_total[mode][cfg.divider] += value;
+    if (value > mode_overhead_max[mode][cfg.divider]) mode_overhead_max[mode][cfg.divider] = value;
+  endfunction
+
+  // Largest overhead seen in the run for a mode and divider, -1 when none
+  function automatic int max_overhead_of(capture_mode_e mode, int unsigned divider);
+    return mode_overhead_max[mode][divider];
+  endfunction
+
+  function automatic int unsigned boundaries_of(capture_mode_e mode, int unsigned divider);
+    return mode_overhead_count[mode][divider];
+  endfunction
+
+  function automatic string overhead_line(capture_mode_e mode, int unsigned divider);
+    return $sformatf("overhead SE_PIPE=%0d %s d=%0d: %0d boundaries, max %0d, mean %.2f", SE_PIPE,
+                     capture_mode_name(mode), 1 << divider, mode_overhead_count[mode][divider],
+                     mode_overhead_max[mode][divider],
+                     real'(mode_overhead_total[mode][divider]) /
+                     (mode_overhead_count[mode][divider] > 0 ? mode_overhead_count[mode][divider] : 1));
+  endfunction
+
+  final begin
+    for (int m = 0; m < CAPTURE_MODES; m++) begin
+      for (int d = 0; d < 4; d++) begin
+        if (mode_overhead_count[m][d] > 0) $display("INFO %s", overhead_line(capture_mode_e'(m), d));
+      end
+    end
+  end
 
   always @(negedge clk_i) begin
     if (!rst_ni || cfg == null || !window_checks) begin
@@ -306,9 +401,13 @@ module amb_tb_checkers
       tick = |chain_shift_en_i;
       case (mon_state)
         MON_IDLE: begin
-          if (scan_en_i && !scan_en_q_mon && scan_en_rise < 0) scan_en_rise = cycle_i;
+          if (se_i && !se_mon_q && se_rise < 0) se_rise = cycle_i;
           if (tick) begin
-            if (scan_en_rise >= 0) start_gap = int'(cycle_i - scan_en_rise) - int'(warmup_cycles(0));
+            if (se_rise >= 0) start_gap = int'(cycle_i - se_rise) - int'(warmup_cycles(0));
+            if (se_rise >= 0 && start_gap < int'(cfg.settle) + 2) begin
+              tb_error($sformatf("first tick %0d cycles after se rose, SETTLE %0d and 2 cycles expected",
+                                 start_gap, cfg.settle));
+            end
             mon_state       = MON_LOAD;
             load_first_tick = cycle_i;
             last_tick       = cycle_i;
@@ -321,26 +420,34 @@ module amb_tb_checkers
           if (tick) begin
             longint gap;
             gap = cycle_i - last_tick;
-            if (gap > cfg.shift_period() && hold_allowed(load_index, load_ticks)) begin
-              load_held   += int'(gap) - cfg.shift_period();
-              held_cycles += int'(gap) - cfg.shift_period();
-            end else if (gap != cfg.shift_period()) begin
-              tb_error($sformatf("ticks %0d cycles apart in load %0d before tick %0d, divider gives %0d",
-                                 gap, load_index, load_ticks, cfg.shift_period()));
+            if (gap != cfg.shift_period()) begin
+              if (gap > cfg.shift_period() && hold_allowed(load_index, load_ticks)) begin
+                load_held   += int'(gap) - cfg.shift_period();
+                held_cycles += int'(gap) - cfg.shift_period();
+              end else if (gap > cfg.shift_period() && committed(load_index, load_ticks)) begin
+                tb_error($sformatf("committed tick %0d of load %0d held back %0d cycles, SE_PIPE %0d",
+                                   load_ticks, load_index, gap - cfg.shift_period(), SE_PIPE));
+              end else begin
+                tb_error($sformatf("ticks %0d cycles apart in load %0d before tick %0d, divider gives %0d",
+                                   gap, load_index, load_ticks, cfg.shift_period()));
+              end
             end
             last_tick = cycle_i;
             load_ticks++;
             load_shifted |= chain_shift_en_i;
           end
-          if (!scan_en_i) begin
-            load_split = cfg.split_loads() && load_ticks == 2 * cfg.length;
+          if (!se_i) begin
+            bit final_unload;
+            final_unload = load_index == cfg.patterns();
+            load_split   = cfg.split_loads() && load_ticks == 2 * cfg.length;
             if (load_ticks != ticks_of_load(load_index)) begin
               tb_error($sformatf("load %0d had %0d ticks, expected %0d", load_index, load_ticks,
                                  ticks_of_load(load_index)));
             end
-            if (cycle_i - last_tick != cfg.shift_period()) begin
-              tb_error($sformatf("scan_en_o fell %0d cycles after the last tick of load %0d, expected %0d",
-                                 cycle_i - last_tick, load_index, cfg.shift_period()));
+            if (cycle_i - last_tick != cfg.fall_delay(final_unload)) begin
+              tb_error($sformatf("se fell %0d cycles after the last tick of load %0d, expected %0d (%s)",
+                                 cycle_i - last_tick, load_index, cfg.fall_delay(final_unload),
+                                 capture_mode_name(cfg.capture_mode())));
             end
             for (int unsigned c = 0; c < CHAINS; c++) begin
               if (load_shifted[c]) unshifted_run[c] = 0;
@@ -358,7 +465,7 @@ module amb_tb_checkers
           end
         end
         MON_WINDOW: begin
-          if (!scan_en_i) begin
+          if (!se_i) begin
             window_seen.push_back(capture_en_i);
           end else if (rise_cycle < fall_cycle) begin
             rise_cycle = cycle_i;
@@ -366,9 +473,13 @@ module amb_tb_checkers
           end
           if (tick) begin
             int unsigned scan;
-            scan = (load_split ? 2 : 1) * cfg.length * cfg.shift_period();
-            overhead.push_back(int'(cycle_i - load_first_tick) - int'(scan) - int'(cfg.window()) -
-                               int'(load_held) - int'(warmup_cycles(load_index + 1)));
+            scan = cfg.scan_cycles(load_split);
+            add_overhead(int'(cycle_i - load_first_tick) - int'(scan) - int'(cfg.window()) -
+                         int'(load_held) - int'(warmup_cycles(load_index + 1)));
+            if (overhead[$] < 2) begin
+              tb_error($sformatf("%s boundary after load %0d: overhead %0d cycles, 2 is the least",
+                                 capture_mode_name(cfg.capture_mode()), load_index, overhead[$]));
+            end
             boundaries++;
             load_index++;
             mon_state       = MON_LOAD;
@@ -382,7 +493,7 @@ module amb_tb_checkers
         default: mon_state = MON_IDLE;
       endcase
     end
-    scan_en_q_mon = rst_ni ? scan_en_i : 1'b0;
+    se_mon_q = rst_ni ? se_i : 1'b0;
   end
 
   function automatic int max_overhead();
@@ -397,8 +508,8 @@ module amb_tb_checkers
     return value;
   endfunction
 
-  // Load 0 takes SETTLE plus the 2-cycle overhead after scan_en_o rises, like
-  // a later load, so any further cycle before its first tick was held back
+  // Load 0 takes SETTLE plus the 2-cycle overhead after se rises, like a
+  // later load, so any further cycle before its first tick was held back
   function automatic int start_stalls();
     int nominal = int'(cfg.settle) + 2;
     if (start_gap < nominal) return 0;
@@ -412,16 +523,17 @@ module amb_tb_checkers
 endmodule
 
 // ============================================================================
-// Session invariants, bound to amb_top
+// Session invariants at the ports
 // ============================================================================
 
-// Port names follow amb_top so that a bind with .* connects them
 module amb_invariant_check
   import amb_pkg::REG_CAPTURE;
+  import amb_pkg::REG_MODE;
   import amb_tb_pkg::tb_error;
 #(
-    parameter int unsigned CHAINS = 256,
-    parameter int unsigned GROUPS = 8
+    parameter int unsigned CHAINS  = 256,
+    parameter int unsigned GROUPS  = 8,
+    parameter int unsigned SE_PIPE = 2
 ) (
     input logic              clk_i,
     input logic              rst_ni,
@@ -430,52 +542,91 @@ module amb_invariant_check
     input logic              pwrite_i,
     input logic [      15:0] paddr_i,
     input logic [      31:0] pwdata_i,
-    input logic              pready_o,
-    input logic              pslverr_o,
-    input logic              scan_en_o,
-    input logic [CHAINS-1:0] chain_shift_en_o,
-    input logic [GROUPS-1:0] capture_en_o,
-    input logic              sm_busy_o
+    input logic              pready_i,
+    input logic              pslverr_i,
+    input logic              scan_en_i,
+    input logic              se_i,
+    input logic [CHAINS-1:0] chain_shift_en_i,
+    input logic [GROUPS-1:0] capture_en_i,
+    input logic              sm_busy_i
 );
 
-  localparam logic [3:0]  SETTLE_RESET = 4'd2;
-  localparam int unsigned RUN_LIMIT    = 4095;
+  localparam logic [3:0]        SETTLE_RESET = 4'd2;
+  localparam logic [GROUPS-1:0] ALL_GROUPS   = '1;
+  localparam int unsigned       RUN_LIMIT    = 4095;
 
   // ==========================================================================
-  // Programmed settle count
+  // Programmed capture settings
   // ==========================================================================
 
   // Writes through the TDR are not decoded here, so a test that programs
-  // CAPTURE from the TAP must also write it over APB.
-  logic [3:0] settle_q;
-  logic       capture_write;
+  // CAPTURE or MODE from the TAP must also write them over APB.
+  logic [3:0]        settle_q;
+  logic [1:0]        divider_q;
+  logic              launch_on_shift_q;
+  logic [GROUPS-1:0] group_enable_q;
+  logic              write_ok;
 
-  assign capture_write = psel_i && penable_i && pwrite_i && pready_o && !pslverr_o &&
-                         paddr_i[15:2] == REG_CAPTURE[15:2];
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) settle_q <= SETTLE_RESET;
-    else if (capture_write) settle_q <= pwdata_i[3:0];
-  end
-
-  // ==========================================================================
-  // Cycles since the last change of scan_en_o
-  // ==========================================================================
-
-  logic        scan_en_q;
-  int unsigned steady_q;
-  int unsigned steady;
-
-  // Zero in the first cycle with the new value
-  assign steady = scan_en_o != scan_en_q ? 0 : steady_q + 1;
+  assign write_ok = psel_i && penable_i && pwrite_i && pready_i && !pslverr_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_en_q <= 1'b0;
-      steady_q  <= RUN_LIMIT;
+      settle_q          <= SETTLE_RESET;
+      divider_q         <= '0;
+      launch_on_shift_q <= 1'b0;
+      group_enable_q    <= ALL_GROUPS;
+    end else if (write_ok && paddr_i[15:2] == REG_CAPTURE[15:2]) begin
+      settle_q <= pwdata_i[3:0];
+    end else if (write_ok && paddr_i[15:2] == REG_MODE[15:2]) begin
+      divider_q         <= pwdata_i[3:2];
+      launch_on_shift_q <= pwdata_i[6];
+      group_enable_q    <= pwdata_i[16+:GROUPS];
+    end
+  end
+
+  // ==========================================================================
+  // Cycle counts
+  // ==========================================================================
+
+  logic        se_q;
+  logic        scan_en_q;
+  logic        tick_q;
+  int unsigned se_steady_q;
+  int unsigned se_steady;
+  int unsigned fall_age_q;
+  int unsigned fall_age;
+  int unsigned tick_gap_q;
+  int unsigned tick_gap;
+  logic        tick;
+
+  assign tick = |chain_shift_en_i;
+
+  // Zero in the first cycle with the new level of se
+  assign se_steady = se_i != se_q ? 0 : se_steady_q + 1;
+
+  // Zero in the first cycle after scan_en_o fell, counting on through its rise
+  assign fall_age = scan_en_q && !scan_en_i ? 0 : fall_age_q + 1;
+
+  // Cycles since the previous tick of the same load, RUN_LIMIT when none
+  assign tick_gap = tick_gap_q == RUN_LIMIT ? RUN_LIMIT : tick_gap_q + 1;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      se_q        <= 1'b0;
+      scan_en_q   <= 1'b0;
+      tick_q      <= 1'b0;
+      se_steady_q <= RUN_LIMIT;
+      fall_age_q  <= RUN_LIMIT;
+      tick_gap_q  <= RUN_LIMIT;
     end else begin
-      scan_en_q <= scan_en_o;
-      steady_q  <= steady < RUN_LIMIT ? steady : RUN_LIMIT;
+      se_q        <= se_i;
+      scan_en_q   <= scan_en_i;
+      tick_q      <= tick;
+      se_steady_q <= se_steady < RUN_LIMIT ? se_steady : RUN_LIMIT;
+      fall_age_q  <= fall_age < RUN_LIMIT ? fall_age : RUN_LIMIT;
+      if (!se_i) tick_gap_q <= RUN_LIMIT;
+      else if (tick) tick_gap_q <= 0;
+      else tick_gap_q <= tick_gap < RUN_LIMIT ? tick_gap : RUN_LIMIT;
     end
   end
 
@@ -493,11 +644,11 @@ module amb_invariant_check
       shifted_q      <= '0;
       longest_idle_q <= 0;
       foreach (idle_loads_q[c]) idle_loads_q[c] <= 0;
-    end else if (!sm_busy_o) begin
+    end else if (!sm_busy_i) begin
       shifted_q      <= '0;
       longest_idle_q <= 0;
       foreach (idle_loads_q[c]) idle_loads_q[c] <= 0;
-    end else if (scan_en_q && !scan_en_o) begin
+    end else if (se_q && !se_i) begin
       // Declared without initializers, which a static block would run only once
       int unsigned longest;
       int unsigned idle;
@@ -511,36 +662,89 @@ module amb_invariant_check
       shifted_q      <= '0;
       loads_checked++;
     end else begin
-      shifted_q <= shifted_q | chain_shift_en_o;
+      shifted_q <= shifted_q | chain_shift_en_i;
     end
   end
 
   // ==========================================================================
-  // Rules
+  // Rules of every capture mode
   // ==========================================================================
 
   property every_chain_shifts;
-    @(posedge clk_i) disable iff (!rst_ni) $fell(scan_en_o) && sm_busy_o |=> longest_idle_q < CHAINS;
+    @(posedge clk_i) disable iff (!rst_ni) $fell(se_i) && sm_busy_i |=> longest_idle_q < CHAINS;
   endproperty
   assert_every_chain_shifts :
   assert property (every_chain_shifts)
   else tb_error($sformatf("rotation invariant: a chain not shifted in %0d consecutive loads",
                           longest_idle_q));
 
+  property shift_inside_scan;
+    @(posedge clk_i) disable iff (!rst_ni) tick |-> se_i;
+  endproperty
+  assert_shift_inside_scan :
+  assert property (shift_inside_scan)
+  else tb_error("scan invariant: chain_shift_en_o high while se is low");
+
   property capture_outside_scan;
-    @(posedge clk_i) disable iff (!rst_ni) (|capture_en_o) |-> !scan_en_o;
+    @(posedge clk_i) disable iff (!rst_ni) (|capture_en_i) |-> !se_i;
   endproperty
   assert_capture_outside_scan :
   assert property (capture_outside_scan)
-  else tb_error("settle invariant: capture_en_o high while scan_en_o is high");
+  else tb_error("settle invariant: capture_en_o high while se is high");
+
+  // A tick due while scan_en_o is low and se still high is committed
+  property committed_tick_on_time;
+    @(posedge clk_i) disable iff (!rst_ni)
+      tick && !scan_en_i && tick_gap != RUN_LIMIT |-> tick_gap <= (1 << divider_q);
+  endproperty
+  assert_committed_tick_on_time :
+  assert property (committed_tick_on_time)
+  else tb_error($sformatf("committed tick held back: %0d cycles after the previous tick while scan_en_o is low, d %0d",
+                          tick_gap, 1 << divider_q));
+
+  // ==========================================================================
+  // Stuck-at and launch-on-capture
+  // ==========================================================================
 
   property capture_after_settle;
-    @(posedge clk_i) disable iff (!rst_ni) (|capture_en_o) |-> steady >= settle_q;
+    @(posedge clk_i) disable iff (!rst_ni)
+      (|capture_en_i) && !launch_on_shift_q |-> se_steady >= settle_q;
   endproperty
   assert_capture_after_settle :
   assert property (capture_after_settle)
-  else tb_error($sformatf("settle invariant: capture_en_o %0d cycles after scan_en_o changed, SETTLE %0d",
-                          steady, settle_q));
+  else tb_error($sformatf("settle invariant: capture_en_o %0d cycles after se changed, SETTLE %0d",
+                          se_steady, settle_q));
+
+  // ==========================================================================
+  // Launch-on-shift
+  // ==========================================================================
+
+  // se falls at the launch edge, so the cycle before the capture is a tick with se high
+  property capture_after_launch;
+    @(posedge clk_i) disable iff (!rst_ni) (|capture_en_i) && launch_on_shift_q |-> se_q && tick_q;
+  endproperty
+  assert_capture_after_launch :
+  assert property (capture_after_launch)
+  else tb_error("launch-on-shift: capture_en_o not in the cycle after a tick with se high");
+
+  property capture_on_enabled_groups;
+    @(posedge clk_i) disable iff (!rst_ni)
+      (|capture_en_i) && launch_on_shift_q |-> capture_en_i == group_enable_q;
+  endproperty
+  assert_capture_on_enabled_groups :
+  assert property (capture_on_enabled_groups)
+  else tb_error($sformatf("launch-on-shift: capture_en_o %0h, enabled groups %0h", capture_en_i,
+                          group_enable_q));
+
+  // The settle of a launch-on-shift capture is kept at scan_en_o
+  property capture_after_port_settle;
+    @(posedge clk_i) disable iff (!rst_ni)
+      (|capture_en_i) && launch_on_shift_q |-> fall_age >= settle_q;
+  endproperty
+  assert_capture_after_port_settle :
+  assert property (capture_after_port_settle)
+  else tb_error($sformatf("launch-on-shift: capture_en_o %0d cycles after scan_en_o fell, SETTLE %0d",
+                          fall_age, settle_q));
 
   final $display("INFO invariants: %0d loads checked for chain rotation", loads_checked);
 
@@ -574,6 +778,7 @@ module amb_tb_coverage
   input logic                test_mode_i,
   input logic                tile_reset_req_i,
   input logic                scan_en_i,
+  input logic                se_i,
   input logic [CHAINS-1:0]   chain_shift_en_i,
   input logic [GROUPS-1:0]   capture_en_i,
   input logic                sm_abort_i,
@@ -613,6 +818,16 @@ module amb_tb_coverage
   localparam int AT_FINAL_UNLOAD   = 10;
   localparam int AT_POST_TEST      = 11;
   localparam int AT_GRANT_PAUSE    = 12;
+  localparam int AT_LOS_LAUNCH     = 13;
+  localparam int AT_LOS_CAPTURE    = 14;
+  localparam int AT_LOS_DEAD       = 15;
+  localparam int AT_LOS_SETTLE     = 16;
+
+  // Hold ratio classes of the capture-mode cross
+  localparam int RATIO_ZERO  = 0;
+  localparam int RATIO_FIFTH = 1;
+  localparam int RATIO_HALF  = 2;
+  localparam int RATIO_OTHER = 3;
 
   localparam int END_PWR_TIMEOUT       = 0;
   localparam int END_QUIESCE_TIMEOUT   = 1;
@@ -684,6 +899,10 @@ module amb_tb_coverage
       bins final_unload   = {AT_FINAL_UNLOAD};
       bins post_test      = {AT_POST_TEST};
       bins grant_pause    = {AT_GRANT_PAUSE};
+      bins los_launch     = {AT_LOS_LAUNCH};
+      bins los_capture    = {AT_LOS_CAPTURE};
+      bins los_dead       = {AT_LOS_DEAD};
+      bins los_settle     = {AT_LOS_SETTLE};
     }
   endgroup
 
@@ -707,7 +926,58 @@ module amb_tb_coverage
       bins channels         = {CHECK_CHANNELS};
       bins stream           = {CHECK_STREAM};
       bins stream_dump      = {CHECK_STREAM_DUMP};
+      bins capture_mode     = {CHECK_CAPTURE_MODE};
+      bins los_pipe         = {CHECK_LOS_PIPE};
+      bins los_settle       = {CHECK_LOS_SETTLE};
+      bins los_stagger      = {CHECK_LOS_STAGGER};
     }
+  endgroup
+
+  covergroup cg_capture_mode with function sample (int mode, int divider);
+    cp_mode : coverpoint mode {
+      bins stuck_at          = {STUCK_AT};
+      bins launch_on_capture = {LAUNCH_ON_CAPTURE};
+      bins launch_on_shift   = {LAUNCH_ON_SHIFT};
+    }
+    cp_divider : coverpoint divider {
+      bins d1 = {0};
+      bins d2 = {1};
+      bins d4 = {2};
+      bins d8 = {3};
+    }
+    mode_x_divider : cross cp_mode, cp_divider;
+  endgroup
+
+  // One bin per mode and fast-suite build; launch-on-shift at SE_PIPE 0 is
+  // refused by the configuration check and has the los_pipe bin instead
+  covergroup cg_capture_pipe with function sample (int mode_pipe);
+    cp_mode_pipe : coverpoint mode_pipe {
+      bins stuck_at_pipe0 = {STUCK_AT * 8 + 0};
+      bins stuck_at_pipe1 = {STUCK_AT * 8 + 1};
+      bins stuck_at_pipe2 = {STUCK_AT * 8 + 2};
+      bins stuck_at_pipe4 = {STUCK_AT * 8 + 4};
+      bins loc_pipe0      = {LAUNCH_ON_CAPTURE * 8 + 0};
+      bins loc_pipe1      = {LAUNCH_ON_CAPTURE * 8 + 1};
+      bins loc_pipe2      = {LAUNCH_ON_CAPTURE * 8 + 2};
+      bins loc_pipe4      = {LAUNCH_ON_CAPTURE * 8 + 4};
+      bins los_pipe1      = {LAUNCH_ON_SHIFT * 8 + 1};
+      bins los_pipe2      = {LAUNCH_ON_SHIFT * 8 + 2};
+      bins los_pipe4      = {LAUNCH_ON_SHIFT * 8 + 4};
+    }
+  endgroup
+
+  covergroup cg_capture_hold with function sample (int mode, int ratio);
+    cp_mode : coverpoint mode {
+      bins stuck_at          = {STUCK_AT};
+      bins launch_on_capture = {LAUNCH_ON_CAPTURE};
+      bins launch_on_shift   = {LAUNCH_ON_SHIFT};
+    }
+    cp_ratio : coverpoint ratio {
+      bins zero  = {RATIO_ZERO};
+      bins fifth = {RATIO_FIFTH};
+      bins half  = {RATIO_HALF};
+    }
+    mode_x_ratio : cross cp_mode, cp_ratio;
   endgroup
 
   covergroup cg_early_end with function sample (int reason);
@@ -739,6 +1009,9 @@ module amb_tb_coverage
   cg_config_check config_cov = new();
   cg_early_end    early_end_cov = new();
   cg_corner       corner_cov = new();
+  cg_capture_mode capture_mode_cov = new();
+  cg_capture_pipe capture_pipe_cov = new();
+  cg_capture_hold capture_hold_cov = new();
 
   // ==========================================================================
   // Build facts
@@ -760,7 +1033,7 @@ module amb_tb_coverage
   // ==========================================================================
 
   logic        busy_q;
-  logic        scan_en_q;
+  logic        se_q;
   logic        sm_abort_q;
   logic [GROUPS-1:0] capture_q;
   bit          isolate_seen;
@@ -771,6 +1044,8 @@ module amb_tb_coverage
   bit          load_sampled;
   bit          last_isolated;
   int          loads_done;
+  int unsigned load_ticks;
+  int unsigned se_high_cycles;
 
   localparam logic [15:0] ERR_LOG_LAST = REG_ERR_LOG0 + 4 * (ERR_DEPTH - 1);
 
@@ -778,6 +1053,33 @@ module amb_tb_coverage
     if (cfg.hold == 0) return HOLD_ZERO;
     if (cfg.hold == CHAINS / 2) return HOLD_HALF;
     return HOLD_BETWEEN;
+  endfunction
+
+  // About 20% is taken as 10% to 30% of the chains, so that the small
+  // builds, whose fifth is not a whole chain count, fall inside
+  function automatic int hold_ratio();
+    if (cfg.hold == 0) return RATIO_ZERO;
+    if (cfg.hold == CHAINS / 2) return RATIO_HALF;
+    if (cfg.hold * 10 >= CHAINS && cfg.hold * 10 <= CHAINS * 3) return RATIO_FIFTH;
+    return RATIO_OTHER;
+  endfunction
+
+  function automatic int unsigned ticks_of_load(int load);
+    if (cfg.split_loads() && (load == 0 || load == int'(cfg.patterns()))) return 2 * cfg.length;
+    return cfg.length;
+  endfunction
+
+  // Cycles of a launch-on-shift window, at se, as the ports show them
+  function automatic int los_window_state();
+    bit tick = |chain_shift_en_i;
+    if (|capture_en_i) return AT_LOS_CAPTURE;
+    if (se_i && tick && loads_done < int'(cfg.patterns()) &&
+        load_ticks + 1 == ticks_of_load(loads_done)) begin
+      return AT_LOS_LAUNCH;
+    end
+    if (!se_i && loads_done >= 1) return AT_LOS_DEAD;
+    if (se_i && !tick_seen && loads_done >= 1 && se_high_cycles < cfg.settle) return AT_LOS_SETTLE;
+    return -1;
   endfunction
 
   function automatic int abort_state();
@@ -795,10 +1097,11 @@ module amb_tb_coverage
     if (!scan_en_seen) return AT_SEED_LOAD;
 
     // The pause before a load may hold scan_en_o at either level
-    if (!pwr_grant_i && !(|capture_en_i) && !(|chain_shift_en_i) && (!scan_en_i || !tick_seen)) begin
+    if (!pwr_grant_i && !(|capture_en_i) && !(|chain_shift_en_i) && (!se_i || !tick_seen)) begin
       return AT_GRANT_PAUSE;
     end
-    if (scan_en_i) begin
+    if (cfg != null && cfg.launch_on_shift && los_window_state() >= 0) return los_window_state();
+    if (se_i) begin
       if (loads_done == int'(patterns)) return AT_FINAL_UNLOAD;
       if (cfg != null && cfg.topup && !tick_seen) return AT_WARMUP;
       return AT_SHIFT;
@@ -817,6 +1120,9 @@ module amb_tb_coverage
     if (load == 0) begin
       session_cov.sample(!cfg.topup ? KIND_BIST : cfg.stream_from_store ? KIND_TOPUP_STORE :
                          KIND_TOPUP_PINS, int'(cfg.divider));
+      capture_mode_cov.sample(int'(cfg.capture_mode()), int'(cfg.divider));
+      capture_pipe_cov.sample(int'(cfg.capture_mode()) * 8 + int'(SE_PIPE));
+      if (!cfg.topup) capture_hold_cov.sample(int'(cfg.capture_mode()), hold_ratio());
     end
     if (cfg.topup || load < 1 || load >= int'(patterns)) return;
     if (load == 1 && cfg.hold == 0) corner_cov.sample(CORNER_HOLD_ZERO);
@@ -846,7 +1152,7 @@ module amb_tb_coverage
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       busy_q       = 1'b0;
-      scan_en_q    = 1'b0;
+      se_q         = 1'b0;
       sm_abort_q   = 1'b0;
       capture_q    = '0;
       isolate_seen = 0;
@@ -870,10 +1176,12 @@ module amb_tb_coverage
         scan_en_seen   |= scan_en_i;
         test_mode_seen |= test_mode_i;
         last_isolated  = isolate_seen;
-        if (scan_en_q && !scan_en_i) loads_done++;
-        if (scan_en_i && !scan_en_q) begin
-          tick_seen    = 0;
-          load_sampled = 0;
+        if (se_q && !se_i) loads_done++;
+        if (se_i && !se_q) begin
+          tick_seen      = 0;
+          load_sampled   = 0;
+          load_ticks     = 0;
+          se_high_cycles = 0;
         end
       end
       tick = |chain_shift_en_i;
@@ -899,7 +1207,7 @@ module amb_tb_coverage
           corner_cov.sample(CORNER_LONGEST_HELD);
         end
         if ((capture_en_i & ONE_CHAIN_GROUPS) != '0) corner_cov.sample(CORNER_ONE_CHAIN_GROUP);
-        if ((|capture_en_i) && !capture_seen && !cfg.topup && !cfg.plain) begin
+        if ((|capture_en_i) && !capture_seen && !cfg.topup && !cfg.plain && !cfg.launch_on_shift) begin
           capture_seen = 1;
           for (int unsigned g = 0; g < GROUPS; g++) begin
             if (!cfg.group_enable[g]) continue;
@@ -909,10 +1217,14 @@ module amb_tb_coverage
           end
         end
       end
-      if (tick) tick_seen = 1;
+      if (tick) begin
+        tick_seen = 1;
+        load_ticks++;
+      end
+      if (se_i) se_high_cycles++;
 
       busy_q     = sm_busy_i;
-      scan_en_q  = scan_en_i;
+      se_q       = se_i;
       sm_abort_q = sm_abort_i;
       capture_q  = capture_en_i;
     end

@@ -33,6 +33,9 @@
 `ifndef AMB_SINGLE_CHAIN_GROUP
   `define AMB_SINGLE_CHAIN_GROUP 0
 `endif
+`ifndef AMB_SE_PIPE
+  `define AMB_SE_PIPE 2
+`endif
 
 // ============================================================================
 // APB bus
@@ -72,6 +75,7 @@ package amb_tb_pkg;
   localparam int unsigned SEEDS       = `AMB_SEEDS;
   localparam int unsigned INTERVALS   = `AMB_INTERVALS;
   localparam int unsigned STORE_WORDS = `AMB_STORE_WORDS;
+  localparam int unsigned SE_PIPE     = `AMB_SE_PIPE;
 
   localparam int unsigned SW = (PRPG_W + 63) / 64;
   localparam int unsigned MW = (MISR_W + 63) / 64;
@@ -412,6 +416,22 @@ package amb_tb_pkg;
   // Session configuration
   // ==========================================================================
 
+  typedef enum int {
+    STUCK_AT          = 0,
+    LAUNCH_ON_CAPTURE = 1,
+    LAUNCH_ON_SHIFT   = 2
+  } capture_mode_e;
+
+  localparam int unsigned CAPTURE_MODES = 3;
+
+  function automatic string capture_mode_name(capture_mode_e mode);
+    case (mode)
+      LAUNCH_ON_CAPTURE: return "LOC";
+      LAUNCH_ON_SHIFT:   return "LOS";
+      default:           return "SA";
+    endcase
+  endfunction
+
   class amb_session_cfg;
 
     // MODE
@@ -420,6 +440,7 @@ package amb_tb_pkg;
     bit [1:0]          divider;
     bit                double_pulse;
     bit                stagger;
+    bit                launch_on_shift;
     bit                static_mask_enable;
     bit                pattern_mask_enable;
     bit                dump_enable;
@@ -475,6 +496,7 @@ package amb_tb_pkg;
       divider             = 0;
       double_pulse        = 0;
       stagger             = 0;
+      launch_on_shift     = 0;
       static_mask_enable  = 0;
       pattern_mask_enable = 0;
       dump_enable         = 0;
@@ -519,6 +541,7 @@ package amb_tb_pkg;
       other.divider             = divider;
       other.double_pulse        = double_pulse;
       other.stagger             = stagger;
+      other.launch_on_shift     = launch_on_shift;
       other.static_mask_enable  = static_mask_enable;
       other.pattern_mask_enable = pattern_mask_enable;
       other.dump_enable         = dump_enable;
@@ -569,8 +592,14 @@ package amb_tb_pkg;
       return 1 << divider;
     endfunction
 
+    function capture_mode_e capture_mode();
+      if (launch_on_shift) return LAUNCH_ON_SHIFT;
+      if (double_pulse) return LAUNCH_ON_CAPTURE;
+      return STUCK_AT;
+    endfunction
+
     function int unsigned pulses();
-      return double_pulse ? 2 : 1;
+      return capture_mode() == LAUNCH_ON_CAPTURE ? 2 : 1;
     endfunction
 
     function int unsigned enabled_groups();
@@ -581,16 +610,62 @@ package amb_tb_pkg;
 
     function int unsigned span();
       int unsigned groups = enabled_groups();
-      if (!stagger) return pulses();
+      if (!stagger || launch_on_shift) return pulses();
       return groups * pulses() + (groups - 1) * gap;
     endfunction
 
+    // Cycles of a capture window at se, from the fall of se to the first
+    // cycle of the boundary overhead
     function int unsigned window();
+      if (launch_on_shift) return 1 + dead + settle;
       return 2 * settle + dead + span();
     endfunction
 
     function bit split_loads();
       return !topup && hold > 0;
+    endfunction
+
+    // Cycles of a load that the overhead leaves out besides the window. A
+    // launch-on-shift load skips the rest of its last tick slot.
+    function int unsigned scan_cycles(bit split);
+      int unsigned ticks = (split ? 2 : 1) * length;
+      if (launch_on_shift) return (ticks - 1) * shift_period() + 1;
+      return ticks * shift_period();
+    endfunction
+
+    // Cycles from the last tick of a load to the fall of se
+    function int unsigned fall_delay(bit final_unload);
+      return launch_on_shift && !final_unload ? 1 : shift_period();
+    endfunction
+
+    // Ticks at the end of a load that are issued while scan_en_o is already
+    // low and se still high, and so are never held back
+    function int unsigned committed_ticks(bit final_unload);
+      if (launch_on_shift && !final_unload) return SE_PIPE == 0 ? 0 : (SE_PIPE - 1) / shift_period() + 1;
+      return SE_PIPE / shift_period();
+    endfunction
+
+    // Launch-on-shift needs simultaneous groups and a SETTLE that the
+    // pipeline covers, so those fields are adjusted with the mode. At
+    // SE_PIPE 0 the session stays invalid.
+    function void set_capture_mode(capture_mode_e mode);
+      double_pulse    = mode == LAUNCH_ON_CAPTURE;
+      launch_on_shift = mode == LAUNCH_ON_SHIFT;
+      if (mode == LAUNCH_ON_SHIFT) begin
+        stagger = 0;
+        if (SE_PIPE >= 1 && settle > SE_PIPE) settle = SE_PIPE;
+      end
+    endfunction
+
+    // First failing capture-mode check (codes 18 to 21), -1 when all pass.
+    // The reference model decodes neither LAUNCH_ON_SHIFT nor SE_PIPE.
+    function int capture_check();
+      if (double_pulse && launch_on_shift) return CHECK_CAPTURE_MODE;
+      if (!launch_on_shift) return -1;
+      if (SE_PIPE < 1) return CHECK_LOS_PIPE;
+      if (settle > SE_PIPE) return CHECK_LOS_SETTLE;
+      if (stagger) return CHECK_LOS_STAGGER;
+      return -1;
     endfunction
 
     // Top-up words by the loads rule: WARMUP = ceil(V/C), none before the final unload
@@ -618,6 +693,7 @@ package amb_tb_pkg;
       value[3:2]   = divider;
       value[4]     = double_pulse;
       value[5]     = stagger;
+      value[6]     = launch_on_shift;
       value[8]     = static_mask_enable;
       value[9]     = pattern_mask_enable;
       value[10]    = dump_enable;
@@ -758,6 +834,13 @@ package amb_tb_pkg;
           if (stream_words == 0) stream_from_store = 0;
         end
       end
+
+      // Launch-on-shift only where the build has a pipeline, drawn last so
+      // that builds without one keep their earlier sessions
+      if (SE_PIPE >= 1 && rng.chance(35)) begin
+        settle = rng.range(1, SE_PIPE);
+        set_capture_mode(LAUNCH_ON_SHIFT);
+      end
     endfunction
 
     function string describe();
@@ -767,8 +850,8 @@ package amb_tb_pkg;
                        stride, reseed_period, seed_count);
       text = {text, $sformatf(" plain=%0d k=", plain)};
       for (int unsigned g = 0; g < GROUPS; g++) text = {text, $sformatf("%0d", k[g])};
-      text = {text, $sformatf(" S=%0d D=%0d G=%0d dp=%0d stag=%0d groups=%02h smask=%0d pmask=%0d/%0d",
-                              settle, dead, gap, double_pulse, stagger, group_enable,
+      text = {text, $sformatf(" S=%0d D=%0d G=%0d dp=%0d los=%0d stag=%0d groups=%02h smask=%0d pmask=%0d/%0d",
+                              settle, dead, gap, double_pulse, launch_on_shift, stagger, group_enable,
                               static_mask_enable, pattern_mask_enable, pmask_count)};
       text = {text, $sformatf(" dump=%0d sig_unload=%0d", dump_enable, sig_unload)};
       if (topup) begin

@@ -56,6 +56,7 @@ module amb_tb_top;
   logic                pwr_req;
   logic                pwr_grant;
   logic                scan_en;
+  logic                se;
   logic [CHAINS-1:0]   scan_in;
   logic [CHAINS-1:0]   scan_out;
   logic [CHAINS-1:0]   chain_shift_en;
@@ -87,7 +88,8 @@ module amb_tb_top;
     .SEEDS            (SEEDS),
     .INTERVALS        (INTERVALS),
     .STORE_WORDS      (STORE_WORDS),
-    .GROUP_FIRST_CHAIN(GROUP_FIRST)
+    .GROUP_FIRST_CHAIN(GROUP_FIRST),
+    .SE_PIPE          (SE_PIPE)
   ) dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
@@ -161,7 +163,7 @@ module amb_tb_top;
     .LANES            (LANES)
   ) cut (
     .clk_i           (clk),
-    .scan_en_i       (scan_en),
+    .scan_en_i       (se),
     .scan_in_i       (scan_in),
     .scan_out_o      (cut_scan_out),
     .chain_shift_en_i(chain_shift_en),
@@ -176,6 +178,7 @@ module amb_tb_top;
 
   assign scan_out_clean = cut_scan_out ^ fault_flip;
 
+  // The tile's scan-enable stages take SE_PIPE from the build
   amb_tile_model tile (
     .clk_i           (clk),
     .rst_ni          (rst_n),
@@ -184,7 +187,9 @@ module amb_tb_top;
     .isolate_i       (isolate),
     .test_mode_i     (test_mode),
     .tile_reset_req_i(tile_reset_req),
-    .tile_reset_ack_o(tile_reset_ack)
+    .tile_reset_ack_o(tile_reset_ack),
+    .scan_en_i       (scan_en),
+    .se_o            (se)
   );
 
   amb_pmu_model pmu (
@@ -206,6 +211,7 @@ module amb_tb_top;
     .pwr_req_i         (pwr_req),
     .pwr_grant_i       (pwr_grant),
     .scan_en_i         (scan_en),
+    .se_i              (se),
     .scan_in_i         (scan_in),
     .chain_shift_en_i  (chain_shift_en),
     .capture_en_i      (capture_en),
@@ -259,6 +265,10 @@ module amb_tb_top;
   amb_store_image store;
   longint         max_cycles;
   bit [63:0]      seed;
+
+  // Capture mode given to every session of a run (+CAPTURE_MODE=sa, loc or los)
+  bit             mode_forced;
+  capture_mode_e  forced_mode;
 
   // Cycle watchdog of the test itself
   initial begin
@@ -325,7 +335,7 @@ module amb_tb_top;
   chain_vec_t        unload_mask;
   int                noise_load;
   logic              noise_busy_q;
-  logic              noise_scan_en_q;
+  logic              noise_se_q;
   longint            noise_ticks;
   amb_rng            noise_rng;
 
@@ -355,13 +365,14 @@ module amb_tb_top;
     return mask;
   endfunction
 
-  // Loads counted from the falls of scan_en_o; the mask changes only while it is low
+  // Loads are counted from the falls of se, because committed ticks may
+  // follow the fall of scan_en_o. The mask changes only while se is low.
   always @(negedge clk) begin
     if (!rst_n || (sm_busy && !noise_busy_q)) noise_load = 0;
-    if (rst_n && sm_busy && noise_scan_en_q && !scan_en) noise_load++;
-    if (!scan_en) unload_mask = masked_for_load(noise_load);
-    noise_busy_q    = rst_n && sm_busy;
-    noise_scan_en_q = rst_n && scan_en;
+    if (rst_n && sm_busy && noise_se_q && !se) noise_load++;
+    if (!se) unload_mask = masked_for_load(noise_load);
+    noise_busy_q = rst_n && sm_busy;
+    noise_se_q   = rst_n && se;
   end
 
   amb_tb_coverage #(
@@ -385,6 +396,7 @@ module amb_tb_top;
     .test_mode_i     (test_mode),
     .tile_reset_req_i(tile_reset_req),
     .scan_en_i       (scan_en),
+    .se_i            (se),
     .chain_shift_en_i(chain_shift_en),
     .capture_en_i    (capture_en),
     .sm_abort_i      (sm_abort),
@@ -855,10 +867,12 @@ module amb_tb_top;
       rst_n <= 1'b1;
     endtask
 
-    // One pulse of each capture cycle, in the order the capture window gives
+    // One pulse of each capture cycle, in the order the capture window gives.
+    // A launch-on-shift capture sees the state after the launch, which is the
+    // last shift, so it is one simultaneous pulse like a stuck-at capture.
     function automatic void reference_capture(cut_ref_t cut_ref);
       group_vec_t enable = cfg.group_enable[GROUPS-1:0];
-      if (!cfg.stagger) begin
+      if (!cfg.stagger || cfg.launch_on_shift) begin
         for (int unsigned pulse = 0; pulse < cfg.pulses(); pulse++) begin
           cut_ref.capture(enable, cut.u_logic.next_state(cut_ref.value, '0));
         end
@@ -963,6 +977,7 @@ module amb_tb_top;
 
     // Store contents, registers and goldens of one session
     task automatic prepare_session(amb_session_cfg session, bit with_goldens = 1);
+      if (mode_forced) session.set_capture_mode(forced_mode);
       cfg = session;
       pmask_of.delete();
       foreach (cfg.pmask_pattern[i]) pmask_of[cfg.pmask_pattern[i]] = cfg.pmask_value[i];
@@ -1062,7 +1077,7 @@ module amb_tb_top;
       chan_quiet_from  = -1;
       sig_last_cycle   = -1;
       test_mode_fall   = -1;
-      run_started = run_model.start() == 0;
+      run_started = run_model.start() == 0 && cfg.capture_check() < 0;
       if (!run_started) sb_active = 0;
       if (cfg.topup && !cfg.stream_from_store) begin
         foreach (chan_words[n]) run_model.chan_push(32'(chan_words[n]));
@@ -1072,6 +1087,13 @@ module amb_tb_top;
       end
       tile.clear_counts();
       session_rises = done_rises;
+    endfunction
+
+    // Code of the first failing configuration check, -1 when the session is valid
+    function automatic int expected_check();
+      int code = run_model.config_check();
+      if (code >= 0) return code;
+      return cfg.capture_check();
     endfunction
 
     // Session start from one source; the request cycle is returned
@@ -1298,7 +1320,7 @@ module amb_tb_top;
         tb_error($sformatf("%0d tile resets and %0d isolations in one session", tile.reset_requests,
                            tile.isolations));
       end
-      if (isolate || tile_reset_req || quiesce_req || test_mode || scan_en) begin
+      if (isolate || tile_reset_req || quiesce_req || test_mode || scan_en || se) begin
         tb_error("tile outputs still asserted after the result");
       end
       if (scan_noise_enable && sb_ticks > 0 && noise_ticks == 0) begin
@@ -1316,7 +1338,7 @@ module amb_tb_top;
       wait_result(session_limit(cfg), posted);
       if (!posted) return;
       outcome = expected_result(0);
-      tb_note($sformatf("[%s] %s after %0d ticks, %0d of %0d intervals, %0d BIST slices on chan_out_o, first tick %0d cycles after scan_en_o rose",
+      tb_note($sformatf("[%s] %s after %0d ticks, %0d of %0d intervals, %0d BIST slices on chan_out_o, first tick %0d cycles after se rose",
                         cfg.describe(), result_name(outcome.result), sb_ticks, outcome.intervals_done,
                         cfg.intervals, bist_chan_slices, checkers.start_gap));
       check_result(outcome, source);
@@ -1339,11 +1361,21 @@ module amb_tb_top;
 
   initial begin
     string name;
+    string mode_name;
     rst_n      = 1'b0;
     max_cycles = 0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($value$plusargs("TAP_LAG=%d", tap_lag));
+    if ($value$plusargs("CAPTURE_MODE=%s", mode_name)) begin
+      mode_forced = 1;
+      case (mode_name)
+        "sa":    forced_mode = STUCK_AT;
+        "loc":   forced_mode = LAUNCH_ON_CAPTURE;
+        "los":   forced_mode = LAUNCH_ON_SHIFT;
+        default: $fatal(1, "CAPTURE_MODE %s is not sa, loc or los", mode_name);
+      endcase
+    end
     test_name = name;
     rng   = new(seed);
     apb_rng = new(seed ^ 64'h5a5a);
@@ -1359,8 +1391,9 @@ module amb_tb_top;
     apb.mirrors.push_back(gold_model);
     runner = new();
     runner.idle_inputs();
-    $display("[%0t] %s: seed %0d, build CHAINS=%0d MAX_LEN=%0d PRPG_W=%0d MISR_W=%0d GROUPS=%0d CHANNELS=%0d",
-             $time, test_name, seed, CHAINS, MAX_LEN, PRPG_W, MISR_W, GROUPS, CHANNELS);
+    $display("[%0t] %s: seed %0d, build CHAINS=%0d MAX_LEN=%0d PRPG_W=%0d MISR_W=%0d GROUPS=%0d CHANNELS=%0d SE_PIPE=%0d%s",
+             $time, test_name, seed, CHAINS, MAX_LEN, PRPG_W, MISR_W, GROUPS, CHANNELS, SE_PIPE,
+             mode_forced ? {", every session ", capture_mode_name(forced_mode)} : "");
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
     repeat (2) @(negedge clk);
@@ -1369,16 +1402,56 @@ module amb_tb_top;
   end
 
 
-  // Abort-to-idle bound of every test, from the ports
-  bind amb_top amb_abort_check #(
-      .CHAINS(CHAINS),
-      .GROUPS(GROUPS)
-  ) abort_check (.*);
+  // ==========================================================================
+  // Port checkers of every test
+  // ==========================================================================
 
-  // Session invariants of every test, from the ports
-  bind amb_top amb_invariant_check #(
-      .CHAINS(CHAINS),
-      .GROUPS(GROUPS)
-  ) invariant_check (.*);
+  amb_abort_check #(
+    .CHAINS (CHAINS),
+    .GROUPS (GROUPS),
+    .SE_PIPE(SE_PIPE)
+  ) abort_check (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .psel_i          (apb_bus.psel),
+    .penable_i       (apb_bus.penable),
+    .pwrite_i        (apb_bus.pwrite),
+    .paddr_i         (apb_bus.paddr),
+    .pwdata_i        (apb_bus.pwdata),
+    .pready_i        (apb_bus.pready),
+    .pslverr_i       (apb_bus.pslverr),
+    .quiesce_ack_i   (quiesce_ack),
+    .test_mode_i     (test_mode),
+    .tile_reset_req_i(tile_reset_req),
+    .tile_reset_ack_i(tile_reset_ack),
+    .pwr_grant_i     (pwr_grant),
+    .scan_en_i       (scan_en),
+    .se_i            (se),
+    .chain_shift_en_i(chain_shift_en),
+    .capture_en_i    (capture_en),
+    .sm_abort_i      (sm_abort),
+    .sm_busy_i       (sm_busy)
+  );
+
+  amb_invariant_check #(
+    .CHAINS (CHAINS),
+    .GROUPS (GROUPS),
+    .SE_PIPE(SE_PIPE)
+  ) invariant_check (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .psel_i          (apb_bus.psel),
+    .penable_i       (apb_bus.penable),
+    .pwrite_i        (apb_bus.pwrite),
+    .paddr_i         (apb_bus.paddr),
+    .pwdata_i        (apb_bus.pwdata),
+    .pready_i        (apb_bus.pready),
+    .pslverr_i       (apb_bus.pslverr),
+    .scan_en_i       (scan_en),
+    .se_i            (se),
+    .chain_shift_en_i(chain_shift_en),
+    .capture_en_i    (capture_en),
+    .sm_busy_i       (sm_busy)
+  );
 
 endmodule

@@ -1,10 +1,12 @@
 // ============================================================================
-// amb_tile_model.sv : tile side of quiesce and post-test reset
+// amb_tile_model.sv : tile handshakes and scan-enable pipeline
 // ============================================================================
 
 module amb_tile_model
   import amb_tb_pkg::*;
-(
+#(
+  parameter int unsigned SE_PIPE = amb_tb_pkg::SE_PIPE
+) (
   input  logic clk_i,
   input  logic rst_ni,
   input  logic quiesce_req_i,
@@ -12,8 +14,40 @@ module amb_tile_model
   input  logic isolate_i,
   input  logic test_mode_i,
   input  logic tile_reset_req_i,
-  output logic tile_reset_ack_o
+  output logic tile_reset_ack_o,
+  input  logic scan_en_i,
+  output logic se_o
 );
+
+  // ==========================================================================
+  // Scan-enable pipeline
+  // ==========================================================================
+
+  // The stages run on the ungated clock and have no reset, so they start
+  // from random levels and carry scan_en_o on through an rst_ni pulse
+  if (SE_PIPE == 0) begin : gen_no_stages
+    assign se_o = scan_en_i;
+  end else begin : gen_stages
+    // The start value and the clock edge write the same flops
+    /* verilator lint_off MULTIDRIVEN */
+    logic [SE_PIPE-1:0] stage_q;
+    /* verilator lint_on MULTIDRIVEN */
+
+    initial begin
+      bit [63:0] seed = 1;
+      amb_rng    start_rng;
+      void'($value$plusargs("SEED=%d", seed));
+      start_rng = new(seed ^ 64'h5e5e);
+      stage_q   = SE_PIPE'(start_rng.next());
+    end
+
+    always @(posedge clk_i) begin
+      stage_q[0] <= scan_en_i;
+      for (int unsigned i = 1; i < SE_PIPE; i++) stage_q[i] <= stage_q[i-1];
+    end
+
+    assign se_o = stage_q[SE_PIPE-1];
+  end
 
   // ==========================================================================
   // Knobs

@@ -16,10 +16,11 @@ TB_BUILD          := $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb$(if $(filter 1,$(TB_
 
 TB_CONFIGS_FAST := default small mixed wide
 
+# The fast builds cover SE_PIPE 0, 1, 2 (the default) and 4
 TB_PARAMS_default :=
-TB_PARAMS_small   := CHAINS=8 MAX_LEN=64 PRPG_W=24 MISR_W=16 GROUPS=1 CHANNELS=1 SEEDS=4 INTERVALS=8
-TB_PARAMS_mixed   := CHAINS=40 MAX_LEN=128 PRPG_W=32 MISR_W=16 GROUPS=4 CHANNELS=2 SEEDS=8 INTERVALS=16 SINGLE_CHAIN_GROUP=1
-TB_PARAMS_wide    := CHAINS=64 MAX_LEN=64 PRPG_W=128 MISR_W=128 GROUPS=8 CHANNELS=16 SEEDS=16 INTERVALS=32
+TB_PARAMS_small   := CHAINS=8 MAX_LEN=64 PRPG_W=24 MISR_W=16 GROUPS=1 CHANNELS=1 SEEDS=4 INTERVALS=8 SE_PIPE=0
+TB_PARAMS_mixed   := CHAINS=40 MAX_LEN=128 PRPG_W=32 MISR_W=16 GROUPS=4 CHANNELS=2 SEEDS=8 INTERVALS=16 SINGLE_CHAIN_GROUP=1 SE_PIPE=1
+TB_PARAMS_wide    := CHAINS=64 MAX_LEN=64 PRPG_W=128 MISR_W=128 GROUPS=8 CHANNELS=16 SEEDS=16 INTERVALS=32 SE_PIPE=4
 TB_PARAMS_dense   := CHAINS=1024 MAX_LEN=64 PRPG_W=24 MISR_W=16 CHANNELS=16 STORE_WORDS=1024
 TB_PARAMS_big     := CHAINS=1024 MAX_LEN=16 PRPG_W=128 MISR_W=128 CHANNELS=16 STORE_WORDS=1024
 TB_PARAMS_sigq    := CHAINS=24 MAX_LEN=32 PRPG_W=40 MISR_W=127 GROUPS=2 CHANNELS=2 SEEDS=4 INTERVALS=16
@@ -64,7 +65,8 @@ TB_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
                       -CFLAGS -O2 \
                       +incdir+$(TB_ROOT)/rtl +incdir+$(TB_ROOT)/dv/tb +incdir+$(TB_ROOT)/dv/tests/cases
 
-# Extra Verilator options of every build
+# Extra Verilator options of every build, after the build's defines so that
+# a define given here takes precedence
 TB_EXTRA_FLAGS ?=
 ifeq ($(TB_COVERAGE),1)
 TB_EXTRA_FLAGS += $(TB_COVERAGE_FLAGS)
@@ -76,13 +78,13 @@ tb_defines = $(foreach p,$(TB_PARAMS_$(1)),+define+AMB_$(p))
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: tb-build tb-test tb-long tb-keyon tb-run
+.PHONY: tb-build tb-test tb-long tb-keyon tb-run tb-checker-mutants
 
 # A failed build must not leave the previous binary to be run
 $(TB_BUILD)/%/Vamb_tb_top: $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)/$*
 	@rm -f $@
-	verilator $(TB_VERILATOR_FLAGS) $(TB_EXTRA_FLAGS) $(call tb_defines,$*) -Mdir $(TB_BUILD)/$* \
+	verilator $(TB_VERILATOR_FLAGS) $(call tb_defines,$*) $(TB_EXTRA_FLAGS) -Mdir $(TB_BUILD)/$* \
 	  -j $(or $(TB_JOBS),4) -F $(TB_ROOT)/rtl/amb.f $(TB_CUT_SOURCES) $(TB_SOURCES) \
 	  -LDFLAGS $(TB_MODEL_LIB) > $(TB_BUILD)/$*/build.log 2>&1 \
 	  || (tail -n 40 $(TB_BUILD)/$*/build.log; exit 1)
@@ -102,6 +104,13 @@ tb-keyon: $(TB_BUILD)/default/Vamb_tb_top
 tb-long:
 	bash $(TB_ROOT)/dv/scripts/run_tests.sh $(TB_ROOT)/dv/tests/cases/long.cfg
 
-# One test: make tb-run TEST=smoke CFG=small SEED=1
+# One test: make tb-run TEST=smoke CFG=small SEED=1, and ARGS=+CAPTURE_MODE=los
+# (or sa, loc) to run every session of the test in that capture mode
 tb-run: $(TB_BUILD)/$(or $(CFG),default)/Vamb_tb_top
 	$(TB_BUILD)/$(or $(CFG),default)/Vamb_tb_top +TEST=$(or $(TEST),smoke) +SEED=$(or $(SEED),1) $(ARGS)
+
+# Deliberate one-line bugs in copies of the testbench, each of which the
+# checkers must catch (dv/tb/checker_mutants.tsv). Outside CI, one build per
+# row. MUTANTS=id,... or MUTANTS=build=mixed picks rows.
+tb-checker-mutants:
+	python3 $(TB_ROOT)/dv/tb/checker_mutants.py
