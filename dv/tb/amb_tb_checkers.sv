@@ -221,8 +221,8 @@ module amb_tb_checkers
                                since_port_fall, cfg.settle));
           end
           if (!settle_se_q || !settle_tick_q) begin
-            tb_error($sformatf("launch-on-shift capture in cycle %0d, the cycle before has se %0b and no tick",
-                               cycle_i, settle_se_q));
+            tb_error($sformatf("launch-on-shift capture in cycle %0d, the cycle before has se %0b and tick %0b",
+                               cycle_i, settle_se_q, settle_tick_q));
           end
           if (capture_en_i != cfg.group_enable[GROUPS-1:0]) begin
             tb_error($sformatf("launch-on-shift capture on groups %0h, enabled %0h", capture_en_i,
