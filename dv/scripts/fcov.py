@@ -12,6 +12,28 @@ KEY_SEP = "\x01"
 VALUE_SEP = "\x02"
 POINT = re.compile(r"^C '(?P<key>.*)' (?P<count>\d+)$")
 
+# Covergroups of amb_tb_coverage that every run must report
+GROUPS = ("cg_session", "cg_shape", "cg_abort", "cg_config_check", "cg_early_end", "cg_corner",
+          "cg_capture_mode", "cg_capture_pipe", "cg_capture_hold")
+
+# Bins of the capture-mode plan, crosses included
+MODES = ("stuck_at", "launch_on_capture", "launch_on_shift")
+DIVIDERS = ("d1", "d2", "d4", "d8")
+RATIOS = ("zero", "fifth", "half")
+PLAN = (
+    [f"cg_capture_mode.cp_mode.{m}" for m in MODES]
+    + [f"cg_capture_mode.cp_divider.{d}" for d in DIVIDERS]
+    + [f"cg_capture_mode.mode_x_divider.{m}_x_{d}" for m in MODES for d in DIVIDERS]
+    + [f"cg_capture_pipe.cp_mode_pipe.{m}_pipe{p}" for m in ("stuck_at", "loc") for p in (0, 1, 2, 4)]
+    + [f"cg_capture_pipe.cp_mode_pipe.los_pipe{p}" for p in (1, 2, 4)]
+    + [f"cg_capture_hold.cp_mode.{m}" for m in MODES]
+    + [f"cg_capture_hold.cp_ratio.{r}" for r in RATIOS]
+    + [f"cg_capture_hold.mode_x_ratio.{m}_x_{r}" for m in MODES for r in RATIOS]
+    + [f"cg_abort.cp_state.los_{c}" for c in ("launch", "capture", "dead", "settle")]
+    + [f"cg_config_check.cp_code.{c}" for c in ("capture_mode", "los_pipe", "los_settle",
+                                                  "los_stagger")]
+)
+
 
 def read_points(path, hits, errors):
     """Adds the covergroup bins of one file to hits, returns the count of other points."""
@@ -92,6 +114,12 @@ def main():
 
     if not hits:
         errors.append("no covergroup bin in " + " ".join(args.files))
+    for group in GROUPS:
+        if not any(name.startswith(group + ".") for name in hits):
+            errors.append(f"covergroup {group} has no bin in the data")
+    for name in PLAN:
+        if name not in hits:
+            errors.append(f"bin {name} of the capture-mode plan is not in the data")
 
     # Report
     missed = []
