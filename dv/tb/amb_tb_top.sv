@@ -1333,6 +1333,7 @@ module amb_tb_top;
     `include "amb_top_tests.sv"
     `include "amb_diag_tests.sv"
     `include "amb_cov_tests.sv"
+    `include "amb_los_tests.sv"
   endclass
 
   amb_tb_runner runner;
