@@ -739,7 +739,7 @@ endtask
 function automatic string window_cycle_name(amb_session_cfg session, int offset);
   int dead = int'(session.dead);
   int settle = int'(session.settle);
-  if (offset < 0) return $sformatf("%0d cycles before the launch", -offset);
+  if (offset < 0) return $sformatf("cycle %0d before the launch", -offset);
   if (offset == 0) return "launch tick";
   if (offset == 1) return "capture";
   if (offset <= 1 + dead) return $sformatf("dead cycle %0d", offset - 1);
@@ -902,7 +902,7 @@ task automatic test_los_abort_window();
     predict_launch(session, 2, 4, launch);
     los_reset_in_cycle(launch + offset);
     check_after_reset(session);
-    tb_note($sformatf("rst_ni in cycle %0d after the launch of load 2", offset));
+    tb_note($sformatf("rst_ni in the %s of load 2", window_cycle_name(session, offset)));
   end
   los_run(los_cfg(2, 3, 0), SRC_SM, 1, "launch-on-shift after the resets");
 endtask
