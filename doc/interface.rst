@@ -1660,7 +1660,7 @@ ones are listed below.
    * - ``occ_start``, ``occ_done``
      - logic
      - amb_seq, amb_occ
-     - capture window begins, issued ``SE_PIPE`` cycles ahead of ``se``; the settle after the rise of ``se`` has ended and the next tick may issue
+     - capture window begins, issued ``SE_PIPE`` cycles ahead of ``se`` and only after ``occ_done`` of the initial settle or of the last window; the settle after the rise of ``se`` has ended and the next tick may issue
    * - ``scan_on``
      - logic
      - amb_seq to amb_occ

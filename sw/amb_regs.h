@@ -231,6 +231,7 @@
 #define AMB_CHECK_POLY                 14u
 #define AMB_CHECK_CHANNELS             15u
 #define AMB_CHECK_STREAM               16u
+#define AMB_CHECK_STREAM_DUMP          17u
 #define AMB_CHECK_CAPTURE_MODE         18u
 #define AMB_CHECK_LOS_PIPE             19u
 #define AMB_CHECK_LOS_SETTLE           20u
