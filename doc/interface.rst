@@ -512,8 +512,9 @@ back) are committed and are never held back. There are
 and in the final unload, and ``r = floor((SE_PIPE-1)/d) + 1`` in a
 launch-on-shift load, whose ``se`` falls one cycle after the last tick. The
 tick just before the committed ones takes their hold-back conditions: it is
-issued only when the buffer holds the channel words of itself and of the
-``r`` committed ticks (top-up sessions, section 9.4), and, when the last
+issued only when the channel words of itself and of the ``r`` committed
+ticks are in the buffer or, from the pins, requested (top-up sessions,
+section 9.4), and, when the last
 tick of the load ends an interval with ``SIG_UNLOAD`` set, only when the
 signature queue has room (section 9.6). When ``r`` is 0 nothing is
 committed and every tick waits for its own conditions.
@@ -1024,8 +1025,8 @@ A tick of a top-up session, warm-up or shift, is issued only when its
 channel word is in the buffer. Otherwise the tick is held back, which delays
 it and every later tick of the load by one cycle. With ``SE_PIPE > 0`` the
 committed ticks at the end of a load are never held back, and the tick
-before them waits until the words of all of them are in the buffer (section
-4.2). Every cycle by which a
+before them waits until the words of all of them are buffered or, from the
+pins, requested (section 4.2). Every cycle by which a
 tick is later than the timing of section 4.3 counts once in ``STALLS``,
 whatever held it back, the first tick of load 0 included. The data is
 unchanged. The pins and the store both
@@ -1644,7 +1645,7 @@ ones are listed below.
    * - ``word_count``
      - logic [4]
      - amb_decomp to amb_seq
-     - channel words buffered for ticks not yet issued, 0 to 8, with the same accounting as ``word_ready``
+     - channel words for ticks not yet issued, 0 to 8: from the store those buffered, with the accounting of ``word_ready``, and from the pins every word requested and not yet taken, because each lands two cycles after its request
    * - ``inject``
      - logic [CHANNELS]
      - amb_decomp to amb_prpg

@@ -384,7 +384,12 @@ module amb_decomp
   // this cycle is not counted.
   assign landing      = pins_on && sample_2_q;
   assign word_ready_o = (count_q + COUNT_BITS'(landing)) > COUNT_BITS'(pop);
-  assign word_count_o = count_q + COUNT_BITS'(landing) - COUNT_BITS'(pop);
+
+  // The count for committed ticks also takes the pin words still in flight,
+  // because the tester answers every request in a fixed time and they land
+  // one per cycle ahead of the ticks that need them
+  assign word_count_o = pins_on ? ahead_q - COUNT_BITS'(pop) :
+                                  count_q + COUNT_BITS'(landing) - COUNT_BITS'(pop);
   assign inject_o     = buffer_q[0];
 
   // ==========================================================================
@@ -396,7 +401,9 @@ module amb_decomp
   `AMB_ASSERT(buffer_count_in_range, count_q <= COUNT_BITS'(DEPTH))
   `AMB_ASSERT(pins_ahead_in_range, ahead_q <= COUNT_BITS'(DEPTH))
   `AMB_ASSERT(word_count_in_range, word_count_o <= COUNT_BITS'(DEPTH))
-  `AMB_ASSERT(word_count_agrees, word_ready_o == (word_count_o != '0))
+  `AMB_ASSERT(word_count_covers_ready, word_ready_o |-> (word_count_o != '0))
+  `AMB_ASSERT(word_count_covers_buffer,
+              word_count_o >= count_q + COUNT_BITS'(landing) - COUNT_BITS'(pop))
   `AMB_ASSERT(buffer_pop_keeps_order, (pop && count_q > COUNT_BITS'(1)) |=> (inject_o == $past
                                       (buffer_q[1])))
   `AMB_ASSERT(buffer_push_at_tail, (push && !flush) |=> (buffer_q[$past(write_index)] == $past

@@ -479,7 +479,7 @@ module amb_seq_loop
               fire && gate_now && topup_q |-> (word_count_i > WORD_COUNT_W'(commit)))
   `AMB_ASSERT(loop_gate_has_room,
               fire && gate_now && sig_unload_q && load_ctl_q.interval_end |-> sig_room_i)
-  `AMB_ASSERT(loop_word_count_agrees, word_ready_i == (word_count_i != '0))
+  `AMB_ASSERT(loop_word_count_covers_ready, word_ready_i |-> (word_count_i != '0))
   `AMB_ASSERT_KNOWN(loop_tick_known, tick_o)
   `AMB_ASSERT_KNOWN(loop_load_ctl_known, load_ctl_o)
   `AMB_ASSERT_KNOWN(loop_close_known, close_o)

@@ -359,13 +359,12 @@ module tb_amb_decomp
     consumed++;
   endtask
 
-  // Words buffered for ticks not yet issued. From the pins a word is buffered
-  // from the cycle in which it is sampled, so the count is every answered
-  // request less every top-up tick so far. A store word enters at most one
-  // per cycle, and a BIST session buffers nothing.
+  // Words for ticks not yet issued. From the pins the count takes every
+  // request, answered or in flight, less every top-up tick so far. A store
+  // word enters at most one per cycle, and a BIST session buffers nothing.
   task automatic check_count();
     int pops_now;
-    if (word_ready != (word_count != '0)) fail("word_ready_o and word_count_o disagree");
+    if (word_ready && word_count == '0) fail("word_ready_o high with word_count_o zero");
     if (int'(word_count) > int'(BUFFER_WORDS)) fail($sformatf("word_count_o %0d", word_count));
     if (int'(word_count) > cov_count_max) cov_count_max = int'(word_count);
     pops_now = (tick.tick && topup) ? 1 : 0;
@@ -378,8 +377,8 @@ module tb_amb_decomp
     if (!topup) begin
       if (word_count != '0) fail($sformatf("word_count_o %0d in a BIST session", word_count));
     end else if (from_pins) begin
-      if (int'(word_count) != answered - consumed) begin
-        fail($sformatf("word_count_o %0d, expected %0d", word_count, answered - consumed));
+      if (int'(word_count) != requested - consumed) begin
+        fail($sformatf("word_count_o %0d, expected %0d", word_count, requested - consumed));
       end
     end else if (last_count >= 0) begin
       if (int'(word_count) + pops_now - last_count > 1 || int'(word_count) + pops_now < last_count) begin
