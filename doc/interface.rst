@@ -1201,7 +1201,7 @@ PSLVERR and leaves the register unchanged. CTRL, IRQ_STATUS and IRQ_ENABLE
 stay writable.
 
 ID holds the device code ``0x414D42`` and the release as a major and a
-minor revision. This release is 1.0.
+minor revision. This release is 1.1.
 
 11.1 Map
 --------
@@ -1220,7 +1220,7 @@ The register map is listed below.
      - ID
      - RO
      - 3:0 minor revision, 7:4 major revision, 31:8 device
-     - 0x414D4210
+     - 0x414D4211
    * - 0x004
      - BUILD0
      - RO

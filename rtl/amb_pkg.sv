@@ -86,10 +86,10 @@ package amb_pkg;
   localparam logic [APB_AW-1:0] REG_POLY0         = 16'h0100;
   localparam logic [APB_AW-1:0] STORE_WINDOW      = 16'h8000;
 
-  // Identifier and release, 1.0
+  // Identifier and release, 1.1
   localparam logic [23:0]       ID_DEVICE   = 24'h414D42;
   localparam logic [3:0]        ID_MAJOR    = 4'd1;
-  localparam logic [3:0]        ID_MINOR    = 4'd0;
+  localparam logic [3:0]        ID_MINOR    = 4'd1;
   localparam logic [APB_DW-1:0] ID_VALUE    = {ID_DEVICE, ID_MAJOR, ID_MINOR};
 
   // ==========================================================================
