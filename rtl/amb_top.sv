@@ -211,7 +211,8 @@ module amb_top
     .CHANNELS   (CHANNELS),
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
-    .STORE_WORDS(STORE_WORDS)
+    .STORE_WORDS(STORE_WORDS),
+    .SE_PIPE    (SE_PIPE)
   ) u_regs (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -388,7 +389,8 @@ module amb_top
   );
 
   amb_occ #(
-    .GROUPS(GROUPS)
+    .GROUPS (GROUPS),
+    .SE_PIPE(SE_PIPE)
   ) u_occ (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
