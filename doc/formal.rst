@@ -85,9 +85,7 @@ next when the machine is loaded (the signature ``word_order`` proof took
 between 81 s and 344 s). ``make formal-ci`` leaves out that proof and
 ``shift_within_chains_c13``, which took between 76 s and 703 s, and keeps
 the 8-chain rotation proof. With the 13-chain proof still in it, it took 1 min
-17 s on an idle machine. The amb_seq proofs ``no_hold_after_close`` and
-``refusal_quiet`` were added later and timed in a run of the four amb_seq
-proofs alone, one job at a time, so the totals above leave them out.
+17 s on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -413,7 +411,10 @@ asserts that no request, ``isolate_o``, ``test_mode_o``, ``scan_on``,
 ``loop_run``, ``occ_start``, tick or ``session_start`` is ever raised. Check
 19 fails only with ``SE_PIPE = 0``, where check 20 refuses the same
 configurations because SETTLE is at least 1, so it is left to the unit test.
-Both proofs keep the one-interval session of the other amb_seq proofs.
+Both proofs keep the one-interval session of the other amb_seq proofs. They
+were added after the timed runs of sections 3 and 5, and their times and
+broken copies come from a run of the amb_seq proofs and rows alone, one job
+at a time.
 
 5 Fault injection
 =================
@@ -421,10 +422,9 @@ Both proofs keep the one-interval session of the other amb_seq proofs.
 Every proof was run against a copy of the RTL with one line changed, and
 each of them failed with a counterexample of its own property. The changes
 are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
-``make formal-mutants`` (1 min 11 s, before the two launch-on-shift rows of
-amb_seq were added and run with the other amb_seq rows).
-``zero_hold_any_stride`` has no row, because it was first run against the
-RTL before the fix of section 6 and failed there.
+``make formal-mutants`` (1 min 11 s). ``zero_hold_any_stride`` has no row,
+because it was first run against the RTL before the fix of section 6 and
+failed there.
 
 .. list-table::
    :header-rows: 1
