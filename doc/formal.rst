@@ -87,10 +87,8 @@ between 81 s and 344 s). ``make formal-ci`` leaves out that proof and
 ``shift_within_chains_c13``, which took between 76 s and 703 s, and keeps
 the 8-chain rotation proof. With the 13-chain proof still in it, it took 1 min
 17 s on an idle machine. The amb_occ rows were timed in a later run of the
-twelve amb_occ proofs alone, one at a time (54 s). The amb_seq proofs
-``no_hold_after_close`` and ``refusal_quiet`` were added later and timed in a
-run of the four amb_seq proofs alone, one job at a time, so the totals above
-leave them out.
+twelve amb_occ proofs alone, one at a time (54 s), and the new amb_seq
+proofs as section 4.7 states.
 
 .. list-table::
    :header-rows: 1
@@ -518,7 +516,10 @@ asserts that no request, ``isolate_o``, ``test_mode_o``, ``scan_on``,
 ``loop_run``, ``occ_start``, tick or ``session_start`` is ever raised. Check
 19 fails only with ``SE_PIPE = 0``, where check 20 refuses the same
 configurations because SETTLE is at least 1, so it is left to the unit test.
-Both proofs keep the one-interval session of the other amb_seq proofs.
+Both proofs keep the one-interval session of the other amb_seq proofs. They
+were added after the timed runs of sections 3 and 5, and their times and
+broken copies come from a run of the amb_seq proofs and rows alone, one job
+at a time.
 
 5 Fault injection
 =================
@@ -527,8 +528,7 @@ Every proof was run against a copy of the RTL with one line changed, and
 each of them failed with a counterexample of its own property. The changes
 are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
 ``make formal-mutants`` (1 min 11 s before the launch-on-shift rows were
-added, and 35 s for the twelve amb_occ rows alone, the two amb_seq rows
-being run with the other amb_seq rows). ``zero_hold_any_stride`` has no row,
+added, and 35 s for the twelve amb_occ rows alone). ``zero_hold_any_stride`` has no row,
 because it was first run against the RTL before the fix of section 6 and
 failed there.
 
