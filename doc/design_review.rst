@@ -341,7 +341,61 @@ reviewed in the same way before its RTL. Rows F1 and F2 are the faults
 that review showed with failing cases, and rows A1 and A2 the readings of
 the specification it found ambiguous.
 
-4 Status
+4 Launch-on-shift review
+========================
+
+The launch-on-shift capture mode and the pipelined scan enable changed the
+capture window, so they were reviewed in the same way before their design.
+The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L4
+     - Staggered launch-on-shift (``SE_PIPE`` 2, ``SETTLE`` 2, ``DEAD`` 2,
+       ``GAP`` 1) put a later group's launch inside the earlier group's
+       dead and settle cycles, where it became a second capture, and its
+       capture saw the chains of other groups loaded one bit short.
+     - high
+     - Launch-on-shift captures every enabled group in one cycle. The
+       configuration check refuses it with ``STAGGER`` (check 21), and a
+       session limits launch power with ``GROUP_ENABLE``.
+     - top-level test ``los_config`` (checks 18 to 21, each with its own
+       code, nothing asserted at the ports); ``los_groups`` with one,
+       several and all groups enabled at d = 1, 2, 4 and 8, scoreboarded;
+       assertion ``los_groups_together`` in ``amb_occ``
+   * - L5
+     - An invariant checker at the last pipeline stage would fire on every
+       launch-on-shift capture, where the scan enable falls at the launch
+       edge and the capture follows one cycle later, or be relaxed so that
+       nothing checks the mode.
+     - medium
+     - The rule is stated in two parts (section 4.3 of the specification):
+       at the scan cells the scan enable falls at the launch edge and the
+       capture enable is high in the next cycle, and at ``scan_en_o`` no
+       capture enable is high within ``SETTLE`` cycles of its fall, with
+       ``SETTLE <= SE_PIPE``. The checkers know the capture mode.
+     - ``make tb-checker-mutants`` (each port checker fails on a broken
+       copy of the testbench in each capture mode); ``amb_occ`` proofs of
+       both parts (``make formal``)
+   * - L6
+     - A launch transition needs adjacent scan-in bits that differ, which
+       the shaper makes rarer and held chains never give, so one
+       launch-on-shift coverage figure depended on unstated k and hold
+       settings.
+     - low
+     - Transition-fault coverage is reported for launch-on-capture and
+       launch-on-shift in plain mode and at k = 1 with 0% and 20% non-shift
+       chains.
+     - ``make fault-transition`` (reported figures in the README)
+
+5 Status
 ========
 
 The status of every finding is listed below. A finding is closed when its
@@ -374,3 +428,6 @@ project's test targets.
      - closed
      - ``make topup-sweep`` passes every row (section 9.8 of the
        specification)
+   * - L4 to L6
+     - closed
+     -
