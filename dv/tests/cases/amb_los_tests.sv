@@ -934,8 +934,8 @@ task automatic test_los_topup();
     session.dead   = rng.below(3);
     solve_cubes(session, tried, encoded);
     if (encoded < session.patterns()) return;
-    los_run(session, pick_source(), !from_store, from_store ? "cubes from the store under APB reads" :
-                                                              "cubes from the pins", from_store);
+    los_run(session, pick_source(), 0, from_store ? "cubes from the store under APB reads" :
+                                                    "cubes from the pins", from_store);
     if (care_checked == 0) tb_error("no care bit was checked");
     tb_note($sformatf("C=%0d: %0d care bits checked, %0d wrong", session.channels, care_checked,
                       care_errors));
@@ -963,20 +963,38 @@ task automatic test_los_topup();
   end
 endtask
 
+// Both channel sources keep up with one word per tick at every divider, with
+// the committed ticks at the end of each load
+task automatic test_los_topup_throughput();
+  max_cycles = 8_000_000;
+  need_pipeline();
+  for (int unsigned divider = 0; divider < 4; divider++) begin
+    for (int unsigned from_store = 0; from_store < 2; from_store++) begin
+      amb_session_cfg session = topup_cfg(2, 2, divider, CHANNEL_LIMIT, from_store);
+      set_capture(session, WINDOW_LOS);
+      session.settle = PIPE_STAGES > 1 ? rng.range(1, PIPE_STAGES) : 1;
+      session.dead   = rng.below(3);
+      los_run(session, pick_source(), 1, from_store ? "throughput from the store under APB reads" :
+                                                      "throughput from the pins", from_store);
+    end
+  end
+endtask
+
 // ============================================================================
 // Dispatch
 // ============================================================================
 
 task automatic run_los_test(string name);
   case (name)
-    "los_groups":       test_los_groups();
-    "los_hold":         test_los_hold();
-    "los_config":       test_los_config();
-    "los_abort_window": test_los_abort_window();
-    "los_topup":        test_los_topup();
-    "se_pipe_modes":    test_se_pipe_modes();
-    "keyon_los_short":  test_keyon_los_short();
-    "keyon_los_full":   test_keyon_los_full();
-    default:            tb_error($sformatf("unknown test %s", name));
+    "los_groups":           test_los_groups();
+    "los_hold":             test_los_hold();
+    "los_config":           test_los_config();
+    "los_abort_window":     test_los_abort_window();
+    "los_topup":            test_los_topup();
+    "los_topup_throughput": test_los_topup_throughput();
+    "se_pipe_modes":        test_se_pipe_modes();
+    "keyon_los_short":      test_keyon_los_short();
+    "keyon_los_full":       test_keyon_los_full();
+    default:                tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

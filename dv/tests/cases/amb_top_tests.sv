@@ -2325,8 +2325,8 @@ task automatic run_test(string name);
     "diag", "diag_good", "diag_stream": run_diag_test(name);
     "store_contention", "apb_tdr_same_cycle", "refusal_meets_error", "halt_release",
         "tdr_store_locked", "abort_pulse_sweep", "irq_set_and_clear": run_cov_test(name);
-    "los_groups", "los_hold", "los_config", "los_abort_window", "los_topup", "se_pipe_modes",
-        "keyon_los_short", "keyon_los_full": run_los_test(name);
+    "los_groups", "los_hold", "los_config", "los_abort_window", "los_topup", "los_topup_throughput",
+        "se_pipe_modes", "keyon_los_short", "keyon_los_full": run_los_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
