@@ -65,7 +65,18 @@ def build(folder, build_dir, config, log):
                f"BUILD_DIR={build_dir}", f"TB_JOBS={os.environ.get('TB_JOBS', '2')}", binary]
     with open(log, "w", encoding="utf-8") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, check=False)
-    return binary if result.returncode == 0 and os.path.exists(binary) else None
+    if result.returncode == 0 and os.path.exists(binary):
+        return binary
+
+    # Verilator's own log goes with the build folder, so its end is kept
+    inner = os.path.join(build_dir, "tb", config, "build.log")
+    if os.path.exists(inner):
+        with open(inner, encoding="utf-8", errors="replace") as source:
+            tail = source.readlines()[-40:]
+        with open(log, "a", encoding="utf-8") as handle:
+            handle.write(f"exit status {result.returncode}, end of {inner}:\n")
+            handle.writelines(tail)
+    return None
 
 
 def run(binary, row, log, limit):
