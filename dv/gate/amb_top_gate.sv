@@ -17,7 +17,8 @@ module amb_top
   parameter int unsigned  SEEDS             = 64,
   parameter int unsigned  INTERVALS         = 64,
   parameter int unsigned  STORE_WORDS       = 512,
-  parameter group_first_t GROUP_FIRST_CHAIN = even_group_first(CHAINS, GROUPS)
+  parameter group_first_t GROUP_FIRST_CHAIN = even_group_first(CHAINS, GROUPS),
+  parameter int unsigned  SE_PIPE           = 2
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -87,7 +88,7 @@ module amb_top
   // The netlist is synthesized at the default parameters only
   if (CHAINS != 256 || MAX_LEN != 512 || PRPG_W != 64 || MISR_W != 64 || GROUPS != 8 ||
       CHANNELS != 8 || SEEDS != 64 || INTERVALS != 64 || STORE_WORDS != 512 ||
-      GROUP_FIRST_CHAIN != even_group_first(CHAINS, GROUPS))
+      GROUP_FIRST_CHAIN != even_group_first(CHAINS, GROUPS) || SE_PIPE != 2)
   begin : g_bad_build
     $error("the netlist holds the default build only");
   end
