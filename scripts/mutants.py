@@ -9,6 +9,9 @@ draw   adds rows to dv/mutants/mutants.tsv until every file of rtl/ holds its
        are drawn with shuf and each line's operator is drawn with shuf among
        the operators of the fixed list that apply to it. Existing rows are
        never redrawn.
+       With --since REV only the lines that git diff marks as added since REV
+       are drawn, until every changed file holds its share of SINCE_TOTAL in
+       proportion to its changed candidate lines, at least SINCE_MINIMUM.
 run    applies each row to a copy of the tree in $BUILD_DIR/mutants/<id> and
        runs the row's test there. A killed mutant prints PASS, a survivor
        FAIL, a waived survivor KNOWN. A row proved equivalent re-runs its
@@ -63,6 +66,10 @@ DATA = ["amb_prpg", "amb_shape", "amb_xmask", "amb_misr", "amb_pkg", "amb_xor_tr
 # amb_poly_table.svh is generated and amb_assert.svh holds only check macros
 DRAWN_TOTAL = 80
 MINIMUM = 3
+
+# Draws over the lines changed since a revision
+SINCE_TOTAL = 16
+SINCE_MINIMUM = 2
 
 UNIT = "bash dv/mutants/unit.sh"
 SEQ = f"{UNIT} amb_seq +seed=1"
@@ -167,6 +174,9 @@ DECLARATION = re.compile(r"^\s*[a-z_][\w:]*(\s+(signed|unsigned))?(\s*\[[^\]]*\]
                          r"[a-z_]\w*(\s*\[[^\]]*\])*(\s*,\s*[a-z_]\w*)*\s*;\s*(//.*)?$")
 
 RESET_START = re.compile(r"^\s*if \(!rst_ni\)")
+
+# Lines by which a top-level test has ended of itself or reported an error
+VERDICT = re.compile(r"^(PASS |FAIL )|\] ERROR |%Error|%Fatal|Assertion failed", re.M)
 
 
 # ============================================================================
@@ -286,34 +296,95 @@ def quotas():
             for name, size in sizes.items()}
 
 
-def draw():
+def changed_lines(revision):
+    """Line numbers of each file of rtl/ that git diff marks as added since revision.
+
+    An added line whose text, with its white space collapsed, is also removed
+    somewhere in the same diff has only moved, for example into a module split
+    out of another, so it is left out.
+    """
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", "--no-ext-diff", revision,
+                             "--", "rtl/"], cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"git diff {revision} failed: {result.stderr.strip()}")
+    added = {}
+    removed = set()
+    name = None
+    number = 0
+    in_header = False
+    for text in result.stdout.splitlines():
+        if text.startswith("diff --git "):
+            in_header = True
+            name = None
+        elif in_header and text.startswith("+++ "):
+            match = re.match(r"\+\+\+ b/rtl/(\S+)\.sv$", text)
+            name = match.group(1) if match else None
+        elif text.startswith("@@"):
+            in_header = False
+            number = int(re.match(r"@@ -\S+ \+(\d+)", text).group(1))
+        elif in_header:
+            continue
+        elif text.startswith("+"):
+            if name:
+                added.setdefault(name, []).append((number, " ".join(text[1:].split())))
+            number += 1
+        elif text.startswith("-"):
+            removed.add(" ".join(text[1:].split()))
+    return {name: {number for number, text in lines if text not in removed}
+            for name, lines in added.items()}
+
+
+def since_quotas(pools):
+    total = sum(len(pool) for pool in pools.values())
+    return {name: min(len(pool), max(SINCE_MINIMUM, round(SINCE_TOTAL * len(pool) / total)))
+            for name, pool in pools.items() if pool}
+
+
+def draw_lines(rows, taken, name, count, pool):
+    """Appends up to count rows drawn with shuf from the candidate lines in pool."""
+    lines = (ROOT / "rtl" / f"{name}.sv").read_text().splitlines()
+    resets = reset_lines(lines)
+    for item in shuf(pool, count, f"amble-{name}-{len(rows)}"):
+        file_name, line = item.split(":")
+        text = lines[int(line) - 1]
+        new, kind = mutate(text, f"amble-{item}")
+        if new is None:
+            continue
+        if int(line) in resets:
+            kind = "reset"
+        elif kind is None:
+            kind = "control" if name in CONTROL else "data"
+        test = package_test(lines, int(line)) if name == "amb_pkg" else TESTS[name]
+        next_id = max((int(row["id"][1:]) for row in rows + read_table(DROPPED)),
+                      default=0) + 1
+        rows.append({
+            "id": f"M{next_id:02d}", "file": file_name, "line": line, "kind": kind,
+            "old": text.strip(), "new": new.strip(), "test": test, "waiver": "",
+        })
+        taken.add((file_name, line))
+
+
+def draw(since=None):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows + read_table(DROPPED)}
-    for name, quota in sorted(quotas().items()):
-        have = sum(1 for row in rows if row["file"] == f"{name}.sv")
+    if since:
+        changed = changed_lines(since)
+        every = {name: [item for item in candidates(name)
+                        if int(item.split(":")[1]) in changed.get(name, set())]
+                 for name in CONTROL + DATA}
+        limits = since_quotas(every)
+    else:
+        every = {name: candidates(name) for name in CONTROL + DATA}
+        limits = quotas()
+    for name, quota in sorted(limits.items()):
+        if since:
+            have = sum(1 for row in rows if f"{row['file']}:{row['line']}" in every[name])
+        else:
+            have = sum(1 for row in rows if row["file"] == f"{name}.sv")
         if have >= quota:
             continue
-        pool = [item for item in candidates(name) if tuple(item.split(":")) not in taken]
-        lines = (ROOT / "rtl" / f"{name}.sv").read_text().splitlines()
-        resets = reset_lines(lines)
-        for item in shuf(pool, quota - have, f"amble-{name}-{len(rows)}"):
-            file_name, line = item.split(":")
-            text = lines[int(line) - 1]
-            new, kind = mutate(text, f"amble-{item}")
-            if new is None:
-                continue
-            if int(line) in resets:
-                kind = "reset"
-            elif kind is None:
-                kind = "control" if name in CONTROL else "data"
-            test = package_test(lines, int(line)) if name == "amb_pkg" else TESTS[name]
-            next_id = max((int(row["id"][1:]) for row in rows + read_table(DROPPED)),
-                          default=0) + 1
-            rows.append({
-                "id": f"M{next_id:02d}", "file": file_name, "line": line, "kind": kind,
-                "old": text.strip(), "new": new.strip(), "test": test, "waiver": "",
-            })
-            taken.add((file_name, line))
+        pool = [item for item in every[name] if tuple(item.split(":")) not in taken]
+        draw_lines(rows, taken, name, quota - have, pool)
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
@@ -429,6 +500,15 @@ def run_row(row, work):
                     if log.read_text(errors="replace").startswith("build failed")]
     if unbuilt:
         return "FAIL", f"does not build ({len(unbuilt)} builds or tests)"
+
+    # A top-level test stopped by the wall-clock limit of run_tests.sh leaves
+    # a log without a verdict, which is no kill
+    if logs.is_dir() and failures:
+        failed = {match.group(1) for match in re.finditer(r"^FAIL (\S+)", output, re.M)}
+        stopped = {log.name[:-4] for log in logs.glob("*.log")
+                   if not VERDICT.search(log.read_text(errors="replace"))}
+        if failed <= stopped:
+            return "FAIL", f"{len(failed)} top-level tests ended without a verdict, not a kill"
     if returncode != 0 or failures:
         return "PASS", "killed"
     if row["waiver"]:
@@ -473,9 +553,15 @@ def prove_rows(arguments):
 
 if __name__ == "__main__":
     if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "prove", "drop"):
-        sys.exit("usage: mutants.py draw | run [ID ...] | prove [ID [SCRIPT]] | drop REASON ID ...")
+        sys.exit("usage: mutants.py draw [--since REV] | run [ID ...] | prove [ID [SCRIPT]] | "
+                 "drop REASON ID ...")
     if sys.argv[1] == "draw":
-        draw()
+        if sys.argv[2:3] == ["--since"] and len(sys.argv) == 4:
+            draw(sys.argv[3])
+        elif len(sys.argv) == 2:
+            draw()
+        else:
+            sys.exit("usage: mutants.py draw [--since REV]")
     elif sys.argv[1] == "drop":
         drop(sys.argv[3:], sys.argv[2])
     elif sys.argv[1] == "prove":
