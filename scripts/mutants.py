@@ -535,7 +535,7 @@ def run(selected):
 def prove_rows(arguments):
     """prove [ID [SCRIPT]]: every proved row, or one row against any script."""
     rows = read_table()
-    if len(arguments) == 2:
+    if len(arguments) == 2 and arguments[1].endswith(".sby"):
         chosen = [(row, arguments[1]) for row in rows if row["id"] == arguments[0]]
     else:
         chosen = [(row, proof_of(row)) for row in rows
