@@ -1,0 +1,114 @@
+// ============================================================================
+// miter_seq_loop_order.sv : amb_seq_loop mutant in sequencer order
+// ============================================================================
+
+module miter_seq_loop_order
+  import amb_pkg::*;
+(
+  input logic       clk_i,
+  input logic       rst_ni,
+  input cfg_t       cfg_i,
+  input logic       clear_i,
+  input logic       begin_i,
+  input logic       run_i,
+  input logic       stop_i,
+  input logic       prpg_ready_i,
+  input logic       xmask_ready_i,
+  input logic       word_ready_i,
+  input logic [3:0] word_count_i,
+  input logic       sig_room_i
+);
+
+  localparam int unsigned CHAINS = 8;
+  localparam int unsigned PRPG_W = 24;
+  localparam int unsigned SE_PIPE = 2;
+
+  load_ctl_t load_ctl[2];
+  tick_t     tick    [2];
+  logic      issued  [2];
+  logic      close   [2];
+  logic      slot_end[2];
+  logic      held    [2];
+
+  amb_seq_loop #(
+    .CHAINS (CHAINS),
+    .PRPG_W (PRPG_W),
+    .SE_PIPE(SE_PIPE)
+  ) u_original (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .clear_i      (clear_i),
+    .begin_i      (begin_i),
+    .run_i        (run_i),
+    .stop_i       (stop_i),
+    .prpg_ready_i (prpg_ready_i),
+    .xmask_ready_i(xmask_ready_i),
+    .word_ready_i (word_ready_i),
+    .word_count_i (word_count_i),
+    .sig_room_i   (sig_room_i),
+    .load_ctl_o   (load_ctl[0]),
+    .tick_o       (tick[0]),
+    .issued_o     (issued[0]),
+    .close_o      (close[0]),
+    .slot_end_o   (slot_end[0]),
+    .held_o       (held[0])
+  );
+
+  amb_seq_loop_mutant #(
+    .CHAINS (CHAINS),
+    .PRPG_W (PRPG_W),
+    .SE_PIPE(SE_PIPE)
+  ) u_mutant (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .clear_i      (clear_i),
+    .begin_i      (begin_i),
+    .run_i        (run_i),
+    .stop_i       (stop_i),
+    .prpg_ready_i (prpg_ready_i),
+    .xmask_ready_i(xmask_ready_i),
+    .word_ready_i (word_ready_i),
+    .word_count_i (word_count_i),
+    .sig_room_i   (sig_room_i),
+    .load_ctl_o   (load_ctl[1]),
+    .tick_o       (tick[1]),
+    .issued_o     (issued[1]),
+    .close_o      (close[1]),
+    .slot_end_o   (slot_end[1]),
+    .held_o       (held[1])
+  );
+
+  // ==========================================================================
+  // Load order of the sequencer
+  // ==========================================================================
+
+  // amb_seq raises run_i only while issued_o is set, and a load is issued
+  // only after begin_i, so nothing runs between a reset and the first session
+  always_comb begin
+    if (rst_ni) assume (!run_i || issued[0]);
+  end
+
+  // ==========================================================================
+  // Equal outputs from the first reset on
+  // ==========================================================================
+
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
+
+  always_comb begin
+    if (reset_seen) begin
+      assert (load_ctl[0] == load_ctl[1]);
+      assert (tick[0] == tick[1]);
+      assert (issued[0] == issued[1]);
+      assert (close[0] == close[1]);
+      assert (slot_end[0] == slot_end[1]);
+      assert (held[0] == held[1]);
+    end
+  end
+
+endmodule
