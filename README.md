@@ -4,7 +4,8 @@ Amble-LBIST is a logic BIST and scan-compression controller for one CPU
 cluster or accelerator tile. It drives up to 1,024 scan chains of up to
 4,096 cells from a programmable ring generator through a low-toggle shaper,
 holds a rotating fraction of the chains during shift, captures in up to
-eight at-speed groups and compacts the responses into an X-masked MISR whose
+eight at-speed groups (stuck-at, launch-on-capture, or launch-on-shift
+through the tile's pipelined scan enable) and compacts the responses into an X-masked MISR whose
 interval signatures are compared with goldens from an SRAM store. In
 production it loads deterministic top-up patterns from the tester channels
 or the store through the same ring, working as a continuous-flow
@@ -37,7 +38,7 @@ lists each review finding with the test that covers it.
 
 ## Features
 
-The status of each feature is listed below. This is release 1.0, which the
+The status of each feature is listed below. This is release 1.1, which the
 ID register reports in its revision field.
 
 | Feature | Status |
@@ -47,6 +48,7 @@ ID register reports in its revision field.
 | Low-toggle shaper, AND of k = 0 to 4 control outputs per group, plain mode | built, tested |
 | Hold rotation with split first and last loads | built, tested, invariants proved on the unit |
 | Capture groups: stuck-at and launch-on-capture, simultaneous or staggered | built, tested, settle and abort rules proved on the unit |
+| Launch-on-shift capture on every enabled group one cycle after the last tick, with the scan enable driven `SE_PIPE` (0 to 4) cycles ahead of the tile's pipeline and the last ticks of every load committed | built, tested at the top level at `SE_PIPE` 0, 1, 2 and 4, launch edge, settle and abort rules proved on the unit |
 | Static and per-pattern X masks, MISR compactor, interval signatures, golden compare, dump | built, tested, dropped-chain independence proved on the unit |
 | Session sequencer: 4-phase handshakes, timeouts, watchdog, abort, grant pause, post-test reset | built, tested, abort bound and handshake rule proved on the unit |
 | APB4 registers with lock and shadow, TDR port, status, error log, interrupt, safety-manager outputs | built, tested |
@@ -87,20 +89,27 @@ The runs below stay outside CI because of their length.
 | Target | What it runs |
 |---|---|
 | `make coverage` alone | runs the unit tests and the fast suite with coverage, then reports |
-| `make formal` | all 20 proofs; `make formal-mutants` shows that each proof fails on a broken copy of its unit |
-| `make mutants-proofs` | the equivalence proofs of the mutants that take minutes (M04, M11, M67, M68) |
+| `make formal` | all 32 proofs; `make formal-mutants` shows that each proof fails on a broken copy of its unit |
+| `make mutants-proofs` | the equivalence proofs of the mutants that take minutes (M04, M11, M67, M68, M113, M117) |
+| `make tb-checker-mutants` | deliberate one-line bugs in copies of the testbench (`dv/tb/checker_mutants.tsv`), each of which the port checkers must catch, in each capture mode |
 | `make topup-sweep` | the whole top-up encoding sweep, 587 rows |
-| `make tb-long` | the long top-level tests on the largest builds |
+| `make tb-long` | the long top-level tests on the largest builds and the 4,096-pattern launch-on-shift key-on session |
 | `make fault-coverage`, `make diag` | the whole stuck-at fault list at 4,096 patterns and every fault of the diagnosis table |
 | `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which prints the layout figures and fails on a missing report or any breach of the release rule. `make pnr PNR_BUILD=xmask_full` lays out `amb_xmask` alone at 1,024 chains, MISR_W 128 and 16 channels |
 | `make gate-sim`, `make gate-x` | `smoke` and `keyon_short` on the default build's netlist under Verilator, and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state |
 | `make ps-separation` | the measured phase-shifter separation of every tested build |
 
-The mutant table holds 94 deliberate one-line test bugs drawn with shuf by
-`scripts/mutants.py draw` over every file of `rtl/` except the generated
+The mutant table holds 114 deliberate one-line test bugs. The first 94 were
+drawn with shuf by `scripts/mutants.py draw` over every file of `rtl/`
+except the generated
 polynomial table and the assertion macros, at least three in each file (two
 in `amb_xor_tree`, which has four candidate lines), from a fixed operator
-list that includes off-by-one, reset-value and tie-low operators. Each row
+list that includes off-by-one, reset-value and tie-low operators. Rows M103
+to M122 were drawn in the same way by `scripts/mutants.py draw --since
+852cf9a` over the lines that launch-on-shift and the scan-enable pipeline
+added or changed, lines that only moved when `amb_seq` was split left out
+(20 rows: amb_occ 2, amb_seq 6, amb_seq_check 2, amb_seq_loop 5,
+amb_seq_report 2, amb_seq_wait 2, amb_top 1). Each row
 runs one unit build (`dv/mutants/unit.sh`) or named top-level tests. Rows
 that do not build or whose line is gone move to `dv/mutants/dropped.tsv`.
 Mutants that no test can kill are proved equivalent by SymbiYosys miters
@@ -117,6 +126,9 @@ that measured it.
 |---|---|---|---|
 | Key-on session, 4,096 patterns | signatures match, isolation released after reset ack | pass | `make test`, test `keyon_full` |
 | Per-pattern overhead, BIST | at most 6 cycles | 2 cycles at every boundary, d = 1, 2, 4, 8 | `make test`, tests `keyon_short`, `keyon_full`, `overhead_worst` |
+| Per-pattern overhead, launch-on-shift (specification section 4.3) | at most 6 cycles | 2 cycles at every boundary, d = 1, 2, 4, 8, with one, several and all groups, split loads, reseeds, masks and held chains, at `SE_PIPE` 1, 2 and 4 | `make test`, tests `los_groups`, `los_hold`, `keyon_los_short` (mixed, default and wide builds) |
+| Stuck-at and launch-on-capture windows at the scan cells with the scan-enable pipeline | unchanged from `SE_PIPE` 0, overhead 2 | the same windows and 2 cycles at every boundary at `SE_PIPE` 0, 1, 2 and 4 | `make test`, test `se_pipe_modes` (small, mixed, default and wide builds) |
+| Top-up with committed ticks | no tick held back after `scan_en_o` falls | never held back after the fall; from the pins and from the store under APB reads, one channel word per tick and no stall at `SE_PIPE` 1, 2 and 4, d = 1; stalls counted when the pins are starved | `make test`, tests `los_topup`, `los_topup_throughput`, `topup_throughput` |
 | Per-pattern overhead, top-up | WARMUP x d plus the BIST figure | WARMUP x d + 2 cycles at every boundary, d = 1, 2, 4, 8, from the pins and from the store with APB reading it, no tick held back | `make test`, test `topup_throughput` (default and wide builds) |
 | Scan-input toggle probability, k = 1 to 4 | within 5% of 0.5 x 2^-k | 0.24988, 0.12500, 0.06248, 0.03126 | `make test`, test `toggle_k` |
 | Scan-cell toggles, k = 1, 20% non-shift, 1,024 patterns | at most 60% of plain | 53.7% (held fraction 0.195, response toggle rate 0.480) | `make test`, test `toggle_hold` |
@@ -135,15 +147,17 @@ that measured it.
 | Functional coverage at the top level | every bin hit or listed | 119 of 119 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, and the requirements' corner cases | `make coverage` (`dv/scripts/fcov.py`) |
 | Formal proofs | complete proofs of the unit invariants | 20 of 20 proved by k-induction or abc pdr at small builds (`doc/formal.rst`), each also shown to fail on a broken copy | `make formal`, `make formal-mutants` |
 | Mutants | every one killed or proved equivalent, at most two waived | 94 rows: 85 killed, 9 proved equivalent by SymbiYosys miters, no waiver | `make mutants`, `make mutants-proofs` |
-| 320 MHz on ASAP7, full-size build, before placement | no negative slack | worst setup slack +1,791 ps at the slow corner, every unit above +1,790 ps; 88,109 cells and 32 macros, 24,093 um2 | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
-| 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,666 ps at the slow corner, every unit above +1,660 ps; 38,191 cells and four macros | `make synth`, `make synth-timing` |
+| 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,685 ps at the slow corner (`u_regs`), every unit above +1,685 ps; 89,899 cells and 32 macros, 24,026 um2 | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
+| 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,709 ps at the slow corner, every unit above +1,700 ps; 36,585 cells and four macros | `make synth`, `make synth-timing` |
+| 320 MHz on ASAP7, default build, layout of the RTL before launch-on-shift (commit ce794ea) up to global routing | no negative setup or hold slack at WC and BC | after clock tree synthesis and global routing: worst setup slack +1,328 ps and worst hold slack +24.9 ps over both corners, no slew, capacitance or fanout repair left. Detailed routing was not completed (see known issues) | `make pnr` (global-route report `5_global_route.rpt`) |
 | 320 MHz on ASAP7, default build, routed (RTL before the top-up running sum, the programmed-count injectors and the hold and drain fixes of this release) | every net routed, no DRC or antenna violation, no negative setup or hold slack at WC and BC | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,297 ps (WC) and +1,830 ps (BC); hold slack +58.1 ps (WC) and -20.0 ps (BC, 653 endpoints). 15,735 um2 at 44.8% utilization, 48,068 cells and 4 macros, 10.8 mW (WC, default activity), 140 minutes and 15.1 GB | `make pnr`, `make pnr-report` (hold at BC missed, see known issues) |
 | Routed netlist simulation (same RTL as the routed row) | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
 | Routed netlist from X (same RTL as the routed row) | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
+| Synthesized netlist of this release from X | every output known and at its reset value after reset | pass in Icarus (netlist of `make synth` at commit c40643c, the RTL of this release) | `make gate-x` |
 
 Three reachable coverage holes are left, each in a file above the limits:
 the grant withdrawn while a late prefetch is still pending (`amb_seq.sv`
-lines 553 to 570, which no test times that closely), the `default` branch of
+lines 363 to 380, which no test times that closely), the `default` branch of
 the register write decode (`amb_regfile.sv` line 332) and a dropped TDR
 command with nothing in flight (`amb_tdr.sv` line 200, reachable only from
 the unit testbench). What each proof leaves out is listed in section 4 of
@@ -165,8 +179,8 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 
 | Issue | Reason |
 |---|---|
-| Layout of this release's RTL not run | the routed figures are of the RTL before the top-up running sum, the programmed-count injectors and the hold and drain fixes. The RTL of this release was synthesized and timed before placement only, and its netlist was not simulated |
-| Hold at the fast corner on the routed default build | after detailed routing 653 endpoints have hold slack down to -20.0 ps at BC, spread over every unit and the store macro pins. Global routing showed no violation. Hold is now repaired with a 50 ps margin (`HOLD_SLACK_MARGIN` in `syn/config.mk`), but that layout has not been run to its end |
+| Layout of releases 1.0 and 1.1 not run to its end | the routed figures are of the RTL before the top-up running sum, the programmed-count injectors and the hold and drain fixes. Two layouts of the default build were started on the RTL just before launch-on-shift. The first stopped in clock tree synthesis, where hold repair reached its buffer limit (below). The second passed clock tree synthesis and global routing with no violation, and its detailed routing was killed for lack of memory while other builds shared the machine. Release 1.1 was synthesized and timed before placement, and its synthesized netlist was checked from X, but no layout of it was run |
+| Hold at the fast corner not confirmed after detailed routing | the routed release-1.0 layout had 653 endpoints down to -20.0 ps at BC. The cause was the 60 ps clock uncertainty, which the SDC applied to hold as well as setup: before repair 3,223 flop-to-flop and 47 flop-to-macro endpoints failed at BC and 35 input-port endpoints at WC, and with a 50 ps repair margin 5,962 endpoints needed buffers, so clock tree synthesis stopped at its buffer limit. Hold now keeps 20 ps of uncertainty (jitter cancels in a same-edge check and skew is timed on the propagated clock, as `syn/constraints.sdc` states) and is repaired to 25 ps. After global routing the worst hold slack is +24.9 ps, but no layout has yet been taken through detailed routing with these settings |
 | Layout of `amb_xmask` at full size not done | the `xmask_full` row was synthesized (26,065 cells, +892 ps before placement) and its layout started, but was not run to its end. The full-size figures above are before placement and have no wire delay |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
