@@ -208,11 +208,17 @@ module amb_abort_check
   int unsigned            reset_edges_q = 0;
   logic                   se_expected;
 
+  // The reset at time zero has no falling edge, so a netlist's flops clear
+  // only at the first rising edge inside it. Reset latency is counted from
+  // resets that follow a high rst_ni.
+  logic                   reset_fell_q = 1'b0;
+
   always @(posedge clk_i) begin
     delayed_q[0] <= scan_en_i;
     for (int unsigned i = 1; i < DELAY_SLOTS; i++) delayed_q[i] <= delayed_q[i-1];
     if (edges_q < SE_PIPE) edges_q <= edges_q + 1;
     reset_edges_q <= rst_ni ? 0 : reset_edges_q + 1;
+    if (rst_ni) reset_fell_q <= 1'b1;
   end
 
   assign se_expected = SE_PIPE == 0 ? scan_en_i : delayed_q[DELAY_SLOTS-1];
@@ -227,7 +233,7 @@ module amb_abort_check
     if (!rst_ni && (scan_en_i || (|chain_shift_en_i) || (|capture_en_i))) begin
       tb_error("scan_en_o, a shift or a capture enable high while rst_ni is low");
     end
-    if (!rst_ni && reset_edges_q >= SE_PIPE && se_i) begin
+    if (!rst_ni && reset_fell_q && reset_edges_q >= SE_PIPE && se_i) begin
       tb_error($sformatf("se still high %0d edges into the reset, SE_PIPE %0d", reset_edges_q,
                          SE_PIPE));
     end
