@@ -4,7 +4,9 @@
 
 module miter_seq_loop
   import amb_pkg::*;
-(
+#(
+  parameter bit SEQ_ORDER = 1'b0
+) (
   input logic clk_i,
   input logic rst_ni,
   input cfg_t cfg_i,
@@ -98,6 +100,18 @@ module miter_seq_loop
       assert (close[0] == close[1]);
       assert (slot_end[0] == slot_end[1]);
       assert (held[0] == held[1]);
+    end
+  end
+
+  // ==========================================================================
+  // Load order of the sequencer
+  // ==========================================================================
+
+  // amb_seq raises run_i only while issued_o is set, and a load is issued
+  // only after begin_i, so nothing runs between a reset and the first session
+  if (SEQ_ORDER) begin : g_seq_order
+    always_comb begin
+      if (rst_ni) assume (!run_i || issued[0]);
     end
   end
 

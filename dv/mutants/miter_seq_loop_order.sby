@@ -10,8 +10,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS amb_pkg.sv amb_seq_loop.sv mutant.sv miter_seq_loop_order.sv --top miter_seq_loop_order
-prep -top miter_seq_loop_order
+read_slang -D SYNTHESIS -G SEQ_ORDER=1 amb_pkg.sv amb_seq_loop.sv mutant.sv miter_seq_loop.sv --top miter_seq_loop
+prep -top miter_seq_loop
 
 [files]
 amb_pkg.sv
@@ -19,4 +19,4 @@ amb_poly_table.svh
 amb_assert.svh
 amb_seq_loop.sv
 mutant.sv
-miter_seq_loop_order.sv
+miter_seq_loop.sv
