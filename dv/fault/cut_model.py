@@ -2,6 +2,11 @@
 # cut_model.py : CUT stitching and kyupy gate-level simulation
 # ============================================================================
 
+import hashlib
+import os
+import pickle
+from pathlib import Path
+
 import numba
 import numpy as np
 from kyupy import logic, logic_sim, techlib, verilog
@@ -67,11 +72,30 @@ class Stitching:
 # ============================================================================
 
 
+def load_circuit(path, cache=None):
+    """kyupy circuit of the netlist. Parsing takes about 15 s, so a pickled
+    copy is kept in cache, which records the digest of the netlist it was
+    made from and is rewritten when that differs."""
+    digest = hashlib.sha256(Path(path).read_bytes()).hexdigest()
+    if cache and Path(cache).exists():
+        with open(cache, 'rb') as source:
+            stored, circuit = pickle.load(source)
+        if stored == digest:
+            return circuit
+    circuit = verilog.load(path, tlib=techlib.GSC180)
+    if cache:
+        partial = Path(f'{cache}.{os.getpid()}')
+        with open(partial, 'wb') as out:
+            pickle.dump((digest, circuit), out, protocol=pickle.HIGHEST_PROTOCOL)
+        partial.replace(cache)
+    return circuit
+
+
 class Netlist:
     """The Yosys-mapped next-state logic, loaded with kyupy."""
 
-    def __init__(self, path, stitching):
-        self.circuit = verilog.load(path, tlib=techlib.GSC180)
+    def __init__(self, path, stitching, cache=None):
+        self.circuit = load_circuit(path, cache)
         self.s_nodes = self.circuit.s_nodes
         position = {node.name: index for index, node in enumerate(self.s_nodes)}
         flops = range(stitching.flops)
@@ -106,31 +130,56 @@ class Netlist:
                 for line, (name, stem) in sorted(sites.items())
                 for value in (STUCK_AT_0, STUCK_AT_1)]
 
-    def x_cone(self):
-        """Flops whose next state can depend on the RAM read data."""
-        reached = set()
-        todo = [self.s_nodes[s].outs[0] for s in self.ram_in]
-        while todo:
-            line = todo.pop()
-            if line is None or line.index in reached:
-                continue
-            reached.add(line.index)
-            todo.extend(line.reader.outs)
-        return np.flatnonzero(np.isin(self.out_line, list(reached)))
+    def x_cone(self, frames=1):
+        """Flops whose state after the given number of captures can depend on
+        the RAM read data."""
+        cone = np.zeros(0, dtype=int)
+        for _ in range(frames):
+            reached = set()
+            todo = [self.s_nodes[s].outs[0] for s in self.ram_in]
+            todo += [self.s_nodes[s].outs[0] for s in self.state_in[cone]]
+            while todo:
+                line = todo.pop()
+                if line is None or line.index in reached:
+                    continue
+                reached.add(line.index)
+                todo.extend(line.reader.outs)
+            cone = np.flatnonzero(np.isin(self.out_line, list(reached)))
+        return cone
 
 
 # ============================================================================
 # Simulation
 # ============================================================================
 
+KERNEL_NETLIST = """module kernels(a, b, y);
+  input a, b;
+  output y;
+  wire n;
+  NAND2X1 g0 (.A(a), .B(b), .Y(n));
+  INVX1 g1 (.A(n), .Y(y));
+endmodule
+"""
+
+
+def compile_kernels():
+    """Compiles kyupy's propagation kernel and _cone into NUMBA_CACHE_DIR. A
+    two-gate netlist gives them the argument types of the CUT, so this can
+    run before the CUT netlist exists."""
+    circuit = verilog.parse(KERNEL_NETLIST, tlib=techlib.GSC180)
+    sim = logic_sim.LogicSim(circuit, sims=8, m=2)
+    sim.c_prop()
+    _cone(sim.ops, np.zeros(len(sim.c_locs), dtype=np.bool_))
+
+
 
 @numba.njit(cache=True)
 def _cone(ops, mark):
-    keep = np.zeros(len(ops), dtype=np.bool_)
-    for i in range(len(ops)):
-        op = ops[i]
-        if mark[op[1]] or mark[op[2]] or mark[op[3]] or mark[op[4]] or mark[op[5]]:
-            mark[op[1]] = True
+    keep = np.zeros(ops.shape[0], dtype=np.bool_)
+    for i in range(ops.shape[0]):
+        if mark[ops[i, 1]] or mark[ops[i, 2]] or mark[ops[i, 3]] or mark[ops[i, 4]] or \
+                mark[ops[i, 5]]:
+            mark[ops[i, 1]] = True
             keep[i] = True
     return keep
 
@@ -185,14 +234,21 @@ class Machine:
         self.c_good = self.sim.c.copy()
         return unpack(self.sim.c[self.out_loc, 0], self.patterns)
 
-    def fault(self, line, value, flips=()):
+    def line_value(self, line):
+        """Good value of a line in every pattern, packed."""
+        return self.c_good[self.sim.c_locs[line], 0].copy()
+
+    def fault(self, line, value, flips=(), mask=None, probe=None):
         """Simulates one stuck-at fault on the fault's fanout cone only, with
-        the stimulus bits in flips (flop, pattern) inverted. Returns the flops
-        in the cone and their differences to the good machine, packed."""
+        the stimulus bits in flips (flop, pattern) inverted. The fault acts in
+        the patterns set in mask (all by default), and line -1 is no fault.
+        Returns the flops in the cone and their differences to the good
+        machine, packed, and the value of line probe if one is given."""
         c = self.sim.c
         locs = self.sim.c_locs
         mark = np.zeros(len(locs), dtype=np.bool_)
-        mark[line] = True
+        if line >= 0:
+            mark[line] = True
         flipped = []
         for flop, pattern in flips:
             ppi = self.sim.ppi_offset + self.netlist.state_in[flop]
@@ -200,15 +256,19 @@ class Machine:
             c[locs[ppi], 0, pattern // 8] ^= np.uint8(1 << (pattern % 8))
             flipped.append(locs[ppi])
         ops = self.sim.ops[_cone(self.sim.ops, mark)]
-        logic_sim._prop_cpu(ops, locs, c, int(line), self.all_patterns, int(value))
+        logic_sim._prop_cpu(ops, locs, c, int(line), self.all_patterns if mask is None else mask,
+                            int(value))
 
         cone = np.flatnonzero(mark[self.netlist.out_line])
         out = self.out_loc[cone]
         diff = c[out, 0] ^ self.c_good[out, 0]
+        probed = None if probe is None else c[locs[probe], 0].copy()
 
         touched = np.concatenate([locs[ops[:, 1]], np.array(flipped, dtype=locs.dtype)])
         c[touched] = self.c_good[touched]
-        return cone, diff
+        if probe is None:
+            return cone, diff
+        return cone, diff, probed
 
 
 def sequence(netlist, stimuli, fault=(-1, 0)):

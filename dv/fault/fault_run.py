@@ -24,6 +24,7 @@ for a failing interval k, and one SIGNATURE per interval follows, in hex.
 
 import argparse
 import hashlib
+import re
 import subprocess
 import sys
 import time
@@ -34,6 +35,7 @@ try:
 
     import cut_model
     import session as bist
+    import two_vector
 except ImportError as missing:
     print(f'FAIL fault-packages {missing}')
     sys.exit(1)
@@ -48,7 +50,9 @@ class Context:
     def __init__(self, args):
         self.args = args
         self.stitching = cut_model.Stitching(args.table)
-        self.netlist = cut_model.Netlist(args.netlist, self.stitching)
+        self.netlist = cut_model.Netlist(args.netlist, self.stitching,
+                                         Path(args.out) / 'amb_cut_gates.pkl')
+        self.compiled = None
         self.model = bist.Model(args.model, self.stitching)
         self.x_cone = self.netlist.x_cone()
         st = self.stitching
@@ -57,20 +61,42 @@ class Context:
         self.unknown = np.zeros(st.flops, dtype=bool)
         self.unknown[self.x_cone] = True
 
+    def circuit(self):
+        """Netlist compiled to Python without fault sites, made once."""
+        if self.compiled is None:
+            st = self.stitching
+            self.compiled = two_vector.Circuit(self.args.netlist, st.flops, st.ram_width, [])
+        return self.compiled
+
     def session(self, mode, patterns, interval_length, **extra):
+        """Session of a mode: plain, or kN with 20% non-shift chains, or kNhP
+        with P% non-shift chains."""
         st = self.stitching
         if mode == 'plain':
             settings = dict(plain=True)
         else:
-            settings = dict(k=int(mode[1:]), hold=st.chains // 5, stride=7 if st.chains > 8 else 3)
+            match = re.fullmatch(r'k(\d)(?:h(\d+))?', mode)
+            if not match:
+                raise ValueError(f'unknown mode {mode}')
+            percent = int(match[2] or 20)
+            settings = dict(k=int(match[1]), hold=st.chains * percent // 100,
+                            stride=7 if st.chains > 8 else 3)
         settings.update(extra)
         return bist.Session(mode, st, patterns, interval_length, seed=self.args.seed, **settings)
 
 
-def states(stimuli, captured):
+def describe(mode):
+    if mode == 'plain':
+        return 'plain'
+    match = re.fullmatch(r'k(\d)(?:h(\d+))?', mode)
+    return f'k = {match[1]}, {match[2] or 20}% non-shift'
+
+
+def states(stimuli, captured, patterns=None):
     """Flop values at each capture: the load's scan-in, or the previous capture
     in a held chain."""
-    patterns = stimuli.session.patterns if captured is None else len(captured)
+    if patterns is None:
+        patterns = stimuli.session.patterns if captured is None else len(captured)
     result = np.array(stimuli.value[:patterns])
     if not stimuli.loaded[0].all():
         raise RuntimeError('load 0 leaves flops unloaded')
@@ -84,24 +110,26 @@ def states(stimuli, captured):
     return result
 
 
-def sequential(ctx, all_stimuli):
+def sequential(ctx, all_stimuli, frames=1):
     """Good captures of the sessions with held chains, pattern by pattern and
-    all sessions at once, None for the others."""
+    all sessions at once, None for the others. They come from the netlist
+    compiled by two_vector.py, not from kyupy, which is four times slower
+    on one pattern at a time."""
     held = [s for s in all_stimuli if not s.loaded[1:s.session.patterns].all()]
     captured = []
     if held:
         patterns = held[0].session.patterns
-        captured = list(cut_model.sequence(
-            ctx.netlist, [(s.value[:patterns], s.loaded[:patterns]) for s in held]))
+        captured = two_vector.sequence(
+            ctx.circuit(), [(s.value[:patterns], s.loaded[:patterns]) for s in held], frames)
     return [captured.pop(0) if s in held else None for s in all_stimuli]
 
 
 def prepare(ctx, machine, stimuli, captured):
     """Pattern-parallel good machine of a session, checked against the
     sequential run. Returns the captures (patterns, flops)."""
-    patterns = stimuli.session.patterns
-    good = machine.good(states(stimuli, captured).T).T
-    if captured is not None and not np.array_equal(good, captured):
+    patterns = machine.patterns
+    good = machine.good(states(stimuli, captured, patterns).T).T
+    if captured is not None and not np.array_equal(good, captured[:patterns]):
         raise RuntimeError(f'{stimuli.session.name}: parallel and sequential runs differ')
     seen = stimuli.seen[1:patterns + 1]
     kept = ~stimuli.loaded[1:patterns + 1]
@@ -110,13 +138,14 @@ def prepare(ctx, machine, stimuli, captured):
     return good
 
 
-def fault_effect(machine, fault, seen, kept, to_end):
+def fault_effect(machine, fault, seen, kept, to_end, launch=None):
     """First observed difference of a fault, following held chains exactly.
 
     Returns (first detecting pattern or None, differences of every capture
     as (flops, bytes) when to_end is set). A pass is exact up to the first
     pattern whose differing capture stays in a held chain, so the next pass
-    starts after that pattern with the held flops inverted."""
+    starts after that pattern with the held flops inverted. With a launch
+    the fault is a transition fault, simulated on launch.second."""
     line, value = fault[0], fault[1]
     patterns = machine.patterns
     start = 0
@@ -124,7 +153,11 @@ def fault_effect(machine, fault, seen, kept, to_end):
     detected = None
     effect = np.zeros((len(seen), machine.nbytes), dtype=np.uint8) if to_end else None
     while True:
-        cone, diff = machine.fault(line, value, flips)
+        if launch is None:
+            cone, diff = machine.fault(line, value, flips)
+        else:
+            active, moved = launch.inputs(fault, start, flips)
+            cone, diff = machine.fault(line, value, moved, active)
         window = cut_model.pattern_range(machine.nbytes, start, patterns - 1)
         diff &= window
         hit = cut_model.first_pattern(diff & seen[cone])
@@ -144,11 +177,26 @@ def fault_effect(machine, fault, seen, kept, to_end):
         flips = [(int(cone[r]), start) for r in rows]
 
 
-def packed_masks(stimuli):
-    patterns = stimuli.session.patterns
+def packed_masks(stimuli, patterns=None):
+    patterns = patterns or stimuli.session.patterns
     seen = cut_model.pack(stimuli.seen[1:patterns + 1].T)
     kept = cut_model.pack(~stimuli.loaded[1:patterns + 1].T)
     return seen, kept
+
+
+# Most faults are detected within the first patterns, which simulate many
+# times faster than the whole session
+PREFIX = 64
+
+
+def first_hit(runs, fault):
+    """First detecting pattern of a fault or None. runs holds (machine, seen,
+    kept, launch) for the first PREFIX patterns and for the whole session."""
+    for machine, seen, kept, launch in runs:
+        hit, _ = fault_effect(machine, fault, seen, kept, False, launch)
+        if hit is not None:
+            return hit
+    return None
 
 
 # ============================================================================
@@ -267,16 +315,20 @@ def exactness(ctx, patterns, count):
 # ============================================================================
 
 
+def draw(ctx, faults, sample):
+    """Indices of the faults to run, all or a sample on the run's seed."""
+    if not sample:
+        return np.arange(len(faults)), f'all {len(faults)} faults'
+    chosen = np.sort(np.random.default_rng(ctx.args.seed).choice(len(faults), sample,
+                                                                 replace=False))
+    return chosen, f'a sample of {len(chosen)} faults (seed {ctx.args.seed})'
+
+
 def coverage(ctx, modes, patterns, sample):
     if 'plain' not in modes:
         raise RuntimeError('coverage needs plain mode as the baseline')
     faults = ctx.netlist.faults()
-    chosen = np.arange(len(faults))
-    if sample:
-        chosen = np.sort(np.random.default_rng(ctx.args.seed).choice(len(faults), sample,
-                                                                     replace=False))
-    what = f'a sample of {len(chosen)} faults (seed {ctx.args.seed})' if sample else \
-        f'all {len(faults)} faults'
+    chosen, what = draw(ctx, faults, sample)
     print(f'INFO fault-coverage {what} of a list of {len(faults)} (stuck-at 0 and 1 on every '
           f'stem and fanout branch), {patterns} patterns')
 
@@ -285,17 +337,19 @@ def coverage(ctx, modes, patterns, sample):
                 for mode in modes]
     all_stimuli = [bist.Stimuli(ctx.model, s) for s in sessions]
     all_captured = sequential(ctx, all_stimuli)
-    machine = cut_model.Machine(ctx.netlist, patterns)
+    machines = [cut_model.Machine(ctx.netlist, n) for n in sorted({min(PREFIX, patterns),
+                                                                  patterns})]
     print(f'INFO fault-coverage stimuli and sequential good machines in '
           f'{time.time() - started:.0f} s')
 
     result = {}
     for stimuli, captured in zip(all_stimuli, all_captured):
         started = time.time()
-        prepare(ctx, machine, stimuli, captured)
-        seen, kept = packed_masks(stimuli)
-        hits = np.array([fault_effect(machine, faults[index], seen, kept, False)[0]
-                         for index in chosen], dtype=float)
+        runs = []
+        for machine in machines:
+            prepare(ctx, machine, stimuli, captured)
+            runs.append((machine, *packed_masks(stimuli, machine.patterns), None))
+        hits = np.array([first_hit(runs, faults[index]) for index in chosen], dtype=float)
         mode = stimuli.session.name
         result[mode] = 100.0 * np.count_nonzero(hits == hits) / len(chosen)
         curve = ', '.join(f'{100.0 * np.count_nonzero(hits < n) / len(chosen):.2f}% at {n}'
@@ -319,6 +373,178 @@ def coverage(ctx, modes, patterns, sample):
 
 
 # ============================================================================
+# Transition faults
+# ============================================================================
+
+CAPTURES = ('loc', 'los')
+CAPTURE_NAMES = {'loc': 'launch-on-capture', 'los': 'launch-on-shift'}
+
+
+class Launch:
+    """Good machines of the two vectors of every pattern. first simulates v1
+    and second v2, whose capture is unloaded. In launch-on-capture v1 is the
+    loaded state and v2 its first capture. In launch-on-shift v1 is the
+    state before the last shift tick and v2 the loaded state."""
+
+    def __init__(self, ctx, patterns):
+        self.ctx = ctx
+        self.first = cut_model.Machine(ctx.netlist, patterns)
+        self.second = cut_model.Machine(ctx.netlist, patterns)
+        self.x_cone = {'loc': ctx.netlist.x_cone(2), 'los': ctx.x_cone}
+
+    def prepare(self, capture, stimuli, captured):
+        """Good machines of a session, checked against the sequential run.
+        Returns the unloaded captures (patterns, flops)."""
+        self.capture = capture
+        patterns = self.second.patterns
+        loaded = states(stimuli, captured, patterns)
+        if capture == 'los':
+            self.first.good(np.where(stimuli.launched[:patterns], stimuli.launch[:patterns],
+                                     loaded).T)
+            second = loaded
+        else:
+            second = self.first.good(loaded.T).T
+        good = self.second.good(second.T).T
+        name = f'{stimuli.session.name} {capture}'
+        if captured is not None and not np.array_equal(good, captured[:patterns]):
+            raise RuntimeError(f'{name}: parallel and sequential runs differ')
+        seen = stimuli.seen[1:patterns + 1]
+        kept = ~stimuli.loaded[1:patterns + 1]
+        x_cone = self.x_cone[capture]
+        if seen[:, x_cone].any() or kept[:, x_cone].any():
+            raise RuntimeError(f'{name}: an X-source flop is observed or held')
+        return good
+
+    def inputs(self, fault, start, flips):
+        """Patterns in which the fault is launched, because v1 holds its line
+        at the initial value (the stuck value), and the stimulus flips of the
+        capture frame, for a pass with the flops in flips inverted."""
+        line, value = fault[0], fault[1]
+        active = self.first.line_value(line)
+        if value == cut_model.STUCK_AT_0:
+            active = ~active
+        if not flips:
+            return active, flips
+        cone, diff, level = self.first.fault(-1, 0, flips, probe=line)
+        byte, bit = divmod(start, 8)
+        launched = int(level[byte]) >> bit & 1 == value
+        active[byte] = (int(active[byte]) & ~(1 << bit)) | (launched << bit)
+        if self.capture == 'los':
+            return active, flips
+        rows = np.flatnonzero(cut_model.unpack(diff, self.first.patterns)[:, start])
+        return active, [(int(cone[r]), start) for r in rows]
+
+
+def transition(ctx, modes, captures, patterns, sample):
+    if not set(captures) <= set(CAPTURES):
+        raise ValueError(f'unknown capture mode in {captures}')
+    faults = ctx.netlist.faults()
+    chosen, what = draw(ctx, faults, sample)
+    print(f'INFO fault-transition {what} of a list of {len(faults)} (slow-to-rise and '
+          f'slow-to-fall on every stem and fanout branch), {patterns} patterns')
+
+    started = time.time()
+    sessions = [ctx.session(mode, patterns, 64, seed_count=16, reseed_period=256)
+                for mode in modes]
+    all_stimuli = [bist.Stimuli(ctx.model, s) for s in sessions]
+    launches = [Launch(ctx, n) for n in sorted({min(PREFIX, patterns), patterns})]
+    print(f'INFO fault-transition stimuli in {time.time() - started:.0f} s')
+
+    for capture in captures:
+        started = time.time()
+        all_captured = sequential(ctx, all_stimuli, 2 if capture == 'loc' else 1)
+        print(f'INFO fault-transition {capture} sequential good machines in '
+              f'{time.time() - started:.0f} s')
+        for stimuli, captured in zip(all_stimuli, all_captured):
+            started = time.time()
+            runs = []
+            for launch in launches:
+                launch.prepare(capture, stimuli, captured)
+                runs.append((launch.second, *packed_masks(stimuli, launch.second.patterns),
+                             launch))
+            hits = np.array([first_hit(runs, faults[index]) for index in chosen], dtype=float)
+            figure = 100.0 * np.count_nonzero(hits == hits) / len(chosen)
+            curve = ', '.join(f'{100.0 * np.count_nonzero(hits < n) / len(chosen):.2f}% at {n}'
+                              for n in (64, 256, 1024) if n < patterns)
+            print(f'INFO fault-transition {capture} {stimuli.session.name} '
+                  f'({CAPTURE_NAMES[capture]}, {describe(stimuli.session.name)}) {figure:.2f}% '
+                  f'({curve}) in {time.time() - started:.0f} s')
+    return True
+
+
+def transition_check(ctx, modes, patterns, count):
+    """Transition faults of the flow against a tick-by-tick replay of the
+    session on the gate netlist (two_vector.py): every capture of the good
+    machine and of every faulty machine, and the first detecting pattern."""
+    faults = ctx.netlist.faults()
+    launch = Launch(ctx, patterns)
+    runs = []
+    for mode in modes:
+        session = ctx.session(mode, patterns, patterns // 4, seed_count=4, reseed_period=64)
+        stimuli = bist.Stimuli(ctx.model, session)
+        for capture in CAPTURES:
+            captured = sequential(ctx, [stimuli], 2 if capture == 'loc' else 1)[0]
+            good = launch.prepare(capture, stimuli, captured)
+            seen, kept = packed_masks(stimuli)
+
+            # Detected, undetected and any faults, drawn in an order of their
+            # own, and simulated to the end once picked
+            rng = np.random.default_rng([ctx.args.seed, len(runs)])
+            wanted = {'detected': count // 3, 'undetected': count // 4}
+            wanted['any'] = count - sum(wanted.values())
+            picked = {}
+            for index in rng.permutation(len(faults))[:50 * count]:
+                hit, _ = fault_effect(launch.second, faults[index], seen, kept, False, launch)
+                kind = 'undetected' if hit is None else 'detected'
+                if not wanted[kind]:
+                    kind = 'any'
+                if wanted[kind]:
+                    wanted[kind] -= 1
+                    _, effect = fault_effect(launch.second, faults[index], seen, kept, True, launch)
+                    faulty = good ^ cut_model.unpack(effect, patterns).T
+                    picked[index] = (-1 if hit is None else hit, faulty, bool((effect & kept).any()))
+                if len(picked) == count:
+                    break
+            if len(picked) < count:
+                raise RuntimeError(f'{mode} {capture}: {wanted} faults of each kind missing '
+                                   f'among the first {50 * count} drawn')
+            runs.append((mode, capture, stimuli, good, picked, captured is not None))
+
+    # Reference replays, one compiled netlist with a site for every fault
+    started = time.time()
+    names = sorted({faults[index][2] for run in runs for index in run[4]})
+    circuit = two_vector.Circuit(ctx.args.netlist, ctx.stitching.flops, ctx.stitching.ram_width,
+                                 names)
+    print(f'INFO fault-transition-check netlist with {len(names)} fault sites compiled in '
+          f'{time.time() - started:.0f} s')
+    passed = True
+    for mode, capture, stimuli, good, picked, held_chains in runs:
+        started = time.time()
+        values, first = two_vector.replay(circuit, stimuli, ctx.stitching,
+                                          [(faults[index][2], faults[index][1]) for index in picked], capture)
+        wrong = [] if np.array_equal(values[0], good) else ['good machine']
+        for m, (index, (hit, faulty, _)) in enumerate(picked.items(), 1):
+            if not np.array_equal(values[m], faulty) or first[m - 1] != hit:
+                direction = 'rise' if faults[index][1] == cut_model.STUCK_AT_0 else 'fall'
+                wrong.append(f'fault {index} ({faults[index][2]} slow-to-{direction})')
+        detected = sum(1 for hit, _, _ in picked.values() if hit >= 0)
+        held = sum(1 for *_, carried in picked.values() if carried)
+        name = f'fault-transition-check-{capture}-{mode}'
+        text = (f'{len(picked)} faults ({detected} detected, {held} carried in held chains), '
+                f'{patterns} patterns')
+        if held_chains and held == 0:
+            print(f'FAIL {name} {text}, none carried in a held chain')
+            passed = False
+        elif wrong:
+            print(f'FAIL {name} {text}, differ: {", ".join(wrong[:5])}')
+            passed = False
+        else:
+            print(f'PASS {name} {text}: every capture and first detection equal to the '
+                  f'tick-by-tick replay ({time.time() - started:.0f} s)')
+    return passed
+
+
+# ============================================================================
 # Diagnosis expectations
 # ============================================================================
 
@@ -329,22 +555,29 @@ def run_model(ctx, stimuli, captured, goldens):
     model = ctx.model
     st = ctx.stitching
     model.start(stimuli.session, goldens)
-    tick = 0
+    scan_in = np.frombuffer(model.scan_in, dtype=np.uint32)
+    seen_in = np.zeros((len(stimuli.scan_in), len(scan_in)), dtype=np.uint32)
+    loads = np.zeros(len(stimuli.scan_in), dtype=int)
     for p in range(len(stimuli.ticks)):
         if p == 0:
             value, x = stimuli.unload(0, np.zeros(st.flops, bool), np.ones(st.flops, bool))
         else:
             value, x = stimuli.unload(p, captured[p - 1], ctx.unknown)
-        for t in range(len(value)):
-            load, observe, scan_in, shift_en = model.next_tick()
-            if load != p or not np.array_equal(scan_in, stimuli.scan_in[tick]):
-                raise RuntimeError(f'model ticks changed at load {p}')
+        ticks = stimuli.ticks[p]
+        if (x & stimuli.observed[ticks]).any():
+            raise RuntimeError(f'an X reaches an observed chain in load {p}')
+        words = model.chain_words(value)
+        row = words.strides[0]
+        for t, tick in enumerate(range(ticks.start, ticks.stop)):
+            loads[tick], observe = model.step()
+            seen_in[tick] = scan_in
             if observe:
-                if (x[t] & stimuli.observed[tick]).any():
-                    raise RuntimeError(f'an X reaches an observed chain in load {p}')
-                model.observe(value[t])
-            tick += 1
-    if model.next_tick() is not None:
+                model.observe_words(words.ctypes.data + t * row)
+    if not np.array_equal(seen_in, model.chain_words(stimuli.scan_in)) or \
+            not np.array_equal(loads, np.repeat(np.arange(len(stimuli.ticks)),
+                                                [t.stop - t.start for t in stimuli.ticks])):
+        raise RuntimeError('model ticks changed')
+    if model.step() is not None:
         raise RuntimeError('model session runs past the last load')
     intervals = stimuli.session.intervals
     signatures = [model.signature(k) for k in range(intervals)]
@@ -352,14 +585,65 @@ def run_model(ctx, stimuli, captured, goldens):
     return signatures, model.fail_interval(), fail_map
 
 
+class Diagnosis:
+    """Session of the diagnosis table and its faults: stem faults drawn in
+    seed order until enough of each kind."""
+
+    def __init__(self, ctx, wanted, undetected_wanted):
+        self.session = ctx.session('k1', 256, 32, seed_count=4, reseed_period=16)
+        self.stimuli = bist.Stimuli(ctx.model, self.session)
+        captured = sequential(ctx, [self.stimuli])[0]
+        self.machine = cut_model.Machine(ctx.netlist, self.session.patterns)
+        self.good = prepare(ctx, self.machine, self.stimuli, captured)
+        self.seen, self.kept = packed_masks(self.stimuli)
+        self.picked, self.drawn = self.draw(ctx, wanted, undetected_wanted)
+        self.digest = hashlib.sha256(Path(ctx.args.netlist).read_bytes()).hexdigest()
+
+    def draw(self, ctx, wanted, undetected_wanted):
+        faults = ctx.netlist.faults()
+        order = np.random.default_rng(ctx.args.seed).permutation(len(faults))
+        picked = []
+        drawn = 0
+        detected_count = 0
+        undetected_count = 0
+        for index in order:
+            fault = faults[index]
+            if not fault[3]:
+                continue
+            drawn += 1
+            hit, _ = fault_effect(self.machine, fault, self.seen, self.kept, False)
+            if hit is not None and detected_count < wanted:
+                detected_count += 1
+            elif hit is None and undetected_count < undetected_wanted:
+                undetected_count += 1
+            else:
+                continue
+            picked.append((index, fault, hit is not None))
+            if detected_count == wanted and undetected_count == undetected_wanted:
+                break
+        return picked, drawn
+
+
+def diagnosis_sites(ctx, path, wanted, undetected_wanted):
+    """Fault lines of the diagnosis table without their results, which is
+    all that the gate-level testbench build needs."""
+    table = Diagnosis(ctx, wanted, undetected_wanted)
+    with open(path, 'w') as out:
+        out.write('# Fault sites of the diagnosis table, in table order\n')
+        out.write(f'netlist {table.digest}\n')
+        for index, fault, _ in table.picked:
+            out.write(f'fault {index} {fault[2]} {fault[1]}\n')
+    print(f'INFO fault-diag-sites {len(table.picked)} fault sites written to {path}')
+    return True
+
+
 def diagnosis(ctx, path, wanted, undetected_wanted):
     st = ctx.stitching
-    session = ctx.session('k1', 256, 32, seed_count=4, reseed_period=16)
-    stimuli = bist.Stimuli(ctx.model, session)
-    captured = sequential(ctx, [stimuli])[0]
-    machine = cut_model.Machine(ctx.netlist, session.patterns)
-    good = prepare(ctx, machine, stimuli, captured)
-    seen, kept = packed_masks(stimuli)
+    table = Diagnosis(ctx, wanted, undetected_wanted)
+    session, stimuli, machine = table.session, table.stimuli, table.machine
+    good, seen, kept, picked = table.good, table.seen, table.kept, table.picked
+    detected_count = sum(1 for *_, detected in picked if detected)
+    undetected_count = len(picked) - detected_count
 
     goldens, _, _ = run_model(ctx, stimuli, good, ())
     _, first_fail, fail_map = run_model(ctx, stimuli, good, goldens)
@@ -368,31 +652,7 @@ def diagnosis(ctx, path, wanted, undetected_wanted):
         return False
     print(f'PASS fault-diag-golden good machine matches its {len(goldens)} goldens')
 
-    # Draw stem faults until enough of each kind
-    faults = ctx.netlist.faults()
-    order = np.random.default_rng(ctx.args.seed).permutation(len(faults))
-    picked = []
-    drawn = 0
-    detected_count = 0
-    undetected_count = 0
-    for index in order:
-        fault = faults[index]
-        if not fault[3]:
-            continue
-        drawn += 1
-        hit, _ = fault_effect(machine, fault, seen, kept, False)
-        if hit is not None and detected_count < wanted:
-            detected_count += 1
-        elif hit is None and undetected_count < undetected_wanted:
-            undetected_count += 1
-        else:
-            continue
-        picked.append((index, fault, hit is not None))
-        if detected_count == wanted and undetected_count == undetected_wanted:
-            break
-
     # Expected block results
-    digest = hashlib.sha256(Path(ctx.args.netlist).read_bytes()).hexdigest()
     registers = dict(ctx.model.registers())
     misses = 0
     with open(path, 'w') as out:
@@ -400,7 +660,7 @@ def diagnosis(ctx, path, wanted, undetected_wanted):
             out.write(f'# {line}'.rstrip() + '\n')
         out.write(f'build {st.chains} {st.groups} {st.max_len} {st.lanes} {st.flops} '
                   f'{bist.PRPG_W} {bist.MISR_W}\n')
-        out.write(f'netlist {digest}\n')
+        out.write(f'netlist {table.digest}\n')
         for address, value in sorted(registers.items()):
             out.write(f'reg 0x{address:03X} 0x{value:08X}\n')
         for word, value in session.store(goldens):
@@ -421,7 +681,7 @@ def diagnosis(ctx, path, wanted, undetected_wanted):
                       f'0x{fail_map:X} ' + ' '.join(f'0x{sig:016X}' for sig in signatures) + '\n')
 
     print(f'INFO fault-diag {detected_count} detected and {undetected_count} undetected faults '
-          f'from {drawn} stem faults drawn, {session.patterns} patterns in '
+          f'from {table.drawn} stem faults drawn, {session.patterns} patterns in '
           f'{session.intervals} intervals, written to {path}')
     if detected_count < wanted:
         print(f'FAIL fault-diag only {detected_count} detected faults drawn')
@@ -437,7 +697,9 @@ def diagnosis(ctx, path, wanted, undetected_wanted):
 
 def main():
     parser = argparse.ArgumentParser(description='kyupy fault runs on the CUT netlist')
-    parser.add_argument('command', choices=['crosscheck', 'coverage', 'diagnosis'])
+    parser.add_argument('command', choices=['kernels', 'prepare', 'crosscheck', 'coverage',
+                                            'transition', 'transition-check',
+                                            'diagnosis-sites', 'diagnosis'])
     parser.add_argument('--table', required=True)
     parser.add_argument('--netlist', required=True)
     parser.add_argument('--model', required=True)
@@ -445,6 +707,7 @@ def main():
     parser.add_argument('--out', required=True)
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--modes', default='plain,k1')
+    parser.add_argument('--captures', default=','.join(CAPTURES))
     parser.add_argument('--patterns', type=int, default=4096)
     parser.add_argument('--sample', type=int, default=0)
     parser.add_argument('--faults', type=int, default=200)
@@ -455,6 +718,10 @@ def main():
     name = f'fault-{args.command}'
     try:
         started = time.time()
+        if args.command == 'kernels':
+            cut_model.compile_kernels()
+            print(f'INFO {name} compiled in {time.time() - started:.0f} s')
+            return 0
         ctx = Context(args)
         print(f'INFO {name} netlist and model loaded in {time.time() - started:.0f} s')
         if args.command == 'crosscheck':
@@ -462,6 +729,16 @@ def main():
                          + [exactness(ctx, args.patterns, 24)])
         elif args.command == 'coverage':
             passed = coverage(ctx, args.modes.split(','), args.patterns, args.sample)
+        elif args.command == 'prepare':
+            passed = True
+        elif args.command == 'transition':
+            passed = transition(ctx, args.modes.split(','), args.captures.split(','),
+                                args.patterns, args.sample)
+        elif args.command == 'transition-check':
+            passed = transition_check(ctx, args.modes.split(','), args.patterns, args.faults)
+        elif args.command == 'diagnosis-sites':
+            passed = diagnosis_sites(ctx, Path(args.out) / 'diag_sites.txt', args.faults,
+                                     args.undetected)
         else:
             passed = diagnosis(ctx, Path(args.out) / 'diag_expect.txt', args.faults,
                                args.undetected)

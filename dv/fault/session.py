@@ -67,6 +67,7 @@ class Model:
             if self.lib.amb_model_set_group_first(self.handle, group, first) != 0:
                 raise RuntimeError(f'reference model refused group {group}')
         self.lib.amb_model_reg_read.restype = ctypes.c_uint32
+        self.lib.amb_model_observe.argtypes = [ctypes.c_int, ctypes.c_void_p, ctypes.c_void_p]
         self.scan_in = (ctypes.c_uint32 * CHAIN_WORDS)()
         self.shift_en = (ctypes.c_uint32 * CHAIN_WORDS)()
         self.slice = (ctypes.c_uint32 * CHAIN_WORDS)()
@@ -89,29 +90,39 @@ class Model:
         return [(address, self.lib.amb_model_reg_read(self.handle, address))
                 for address in PROGRAMMING]
 
-    def next_tick(self):
-        """(load, observe, scan_in, shift_en) of the next tick, or None at the end."""
+    def step(self):
+        """(load, observe) of the next tick, or None at the end. The tick's
+        scan-in stays in scan_in as words."""
         status = self.lib.amb_model_next_tick(self.handle, self.scan_in, self.shift_en, self.info)
         if status == END:
             return None
         if status != OK:
             raise RuntimeError(f'next_tick returned {status}')
-        return (self.info[INFO_LOAD], bool(self.info[INFO_OBSERVE]),
-                self.chain_bits(self.scan_in), self.chain_bits(self.shift_en))
+        return self.info[INFO_LOAD], bool(self.info[INFO_OBSERVE])
 
-    def observe(self, scan_out):
-        packed = np.packbits(scan_out, bitorder='little')
-        words = np.zeros(4 * CHAIN_WORDS, dtype=np.uint8)
-        words[:len(packed)] = packed
-        pointer = words.ctypes.data_as(ctypes.POINTER(ctypes.c_uint32))
-        if self.lib.amb_model_observe(self.handle, pointer, None) != OK:
+    def observe_words(self, address):
+        """Observes one tick's scan-out, given as the address of its words
+        (see chain_words)."""
+        if self.lib.amb_model_observe(self.handle, address, None) != OK:
             raise RuntimeError('observe refused')
-        self.lib.amb_model_last_slice(self.handle, self.slice)
-        return self.chain_bits(self.slice)
 
-    def chain_bits(self, words):
-        raw = np.frombuffer(words, dtype=np.uint32).view(np.uint8)
-        return np.unpackbits(raw, bitorder='little', count=self.chains).astype(bool)
+    def last_slice(self):
+        """Words of the last observed tick after the drop vector."""
+        self.lib.amb_model_last_slice(self.handle, self.slice)
+        return bytes(self.slice)
+
+    @staticmethod
+    def chain_words(bits):
+        """Rows of per-chain bits (ticks, chains) as the model's words."""
+        packed = np.packbits(bits, axis=-1, bitorder='little')
+        words = np.zeros((len(bits), 4 * CHAIN_WORDS), dtype=np.uint8)
+        words[:, :packed.shape[-1]] = packed
+        return words.view(np.uint32)
+
+    def chain_rows(self, data):
+        """Per-chain bits of ticks whose words follow one another."""
+        raw = np.frombuffer(data, dtype=np.uint8).reshape(-1, 4 * CHAIN_WORDS)
+        return np.unpackbits(raw, axis=-1, bitorder='little', count=self.chains).astype(bool)
 
     def signature(self, interval):
         if self.lib.amb_model_signature(self.handle, interval, self.wide) != 0:
@@ -187,24 +198,28 @@ class Stimuli:
 
     def __init__(self, model, session):
         model.start(session)
-        ones = np.ones(model.chains, dtype=bool)
+        ones = model.chain_words(np.ones((1, model.chains), dtype=bool))
+        none = bytes(4 * CHAIN_WORDS)
         loads, scan_in, shift_en, observed = [], [], [], []
-        while (tick := model.next_tick()) is not None:
-            load, observe, tick_in, tick_shift = tick
+        while (tick := model.step()) is not None:
+            load, observe = tick
             loads.append(load)
-            scan_in.append(tick_in)
-            shift_en.append(tick_shift)
-            observed.append(model.observe(ones) if observe else np.zeros(model.chains, bool))
+            scan_in.append(bytes(model.scan_in))
+            shift_en.append(bytes(model.shift_en))
+            if observe:
+                model.observe_words(ones.ctypes.data)
+            observed.append(model.last_slice() if observe else none)
         loads = np.array(loads)
         if loads[-1] != session.patterns:
             raise RuntimeError(f'session {session.name} ended at load {loads[-1]}')
         starts = np.searchsorted(loads, np.arange(session.patterns + 2))
         self.ticks = [slice(starts[p], starts[p + 1]) for p in range(session.patterns + 1)]
-        self.scan_in = np.array(scan_in)
-        self.shift_en = np.array(shift_en)
-        self.observed = np.array(observed)
+        self.scan_in = model.chain_rows(b''.join(scan_in))
+        self.shift_en = model.chain_rows(b''.join(shift_en))
+        self.observed = model.chain_rows(b''.join(observed))
         self.session = session
         self.stitching = session.stitching
+        self.plans = {}
         self.per_flop()
 
     def shift_order(self, load):
@@ -216,12 +231,16 @@ class Stimuli:
     def per_flop(self):
         """Stimulus, reload and observation of every flop by load: value[p, f]
         and loaded[p, f] give the load's scan-in value, seen[p, f] marks the
-        flop's previous content as observed during load p."""
+        flop's previous content as observed during load p. launched[p, f]
+        marks the flops whose chain shifts in the last tick of the load, and
+        launch[p, f] their value before that tick."""
         st = self.stitching
         loads = len(self.ticks)
         self.value = np.zeros((loads, st.flops), dtype=bool)
         self.loaded = np.zeros((loads, st.flops), dtype=bool)
         self.seen = np.zeros((loads, st.flops), dtype=bool)
+        self.launch = np.zeros((loads, st.flops), dtype=bool)
+        self.launched = np.zeros((loads, st.flops), dtype=bool)
         cells = st.cell_flop >= 0
         chain_index = np.nonzero(cells)[0]
         cell_index = np.nonzero(cells)[1]
@@ -239,18 +258,30 @@ class Stimuli:
             self.value[p, flop] = shifting & self.scan_in[in_ticks, chain_index]
             self.seen[p, flop] = shifting & self.observed[out_ticks, chain_index]
 
+            # Launch shift. A chain as long as the load would launch the
+            # captured bit of its first cell into its last, which is not
+            # modelled.
+            launching = self.shift_en[self.ticks[p].stop - 1][chain_index]
+            before = count[chain_index] - 2 - cell_index
+            if np.any(launching & (before < 0)):
+                raise RuntimeError(f'load {p}: a chain as long as the load launches')
+            launch_ticks = order[np.maximum(before, 0), chain_index] + self.ticks[p].start
+            self.launched[p, flop] = launching
+            self.launch[p, flop] = launching & self.scan_in[launch_ticks, chain_index]
+
     def unload(self, load, content, unknown):
         """scan_out and X flags of every tick of a load, from the flop
         contents before it."""
-        st = self.stitching
-        order, _ = self.shift_order(load)
-        shift = self.shift_en[self.ticks[load]]
-        scan_in = self.scan_in[self.ticks[load]]
-        done = np.cumsum(shift, axis=0) - shift
-        cell = st.length[None, :] - 1 - done
-        chains = np.arange(st.chains)[None, :].repeat(len(shift), axis=0)
-        flop = st.cell_flop[chains, np.maximum(cell, 0)]
-        through = scan_in[order[np.maximum(-1 - cell, 0), chains], chains]
-        value = np.where(cell >= 0, content[flop], through)
-        x = np.where(cell >= 0, unknown[flop], False)
-        return value, x
+        if load not in self.plans:
+            st = self.stitching
+            order, _ = self.shift_order(load)
+            shift = self.shift_en[self.ticks[load]]
+            scan_in = self.scan_in[self.ticks[load]]
+            done = np.cumsum(shift, axis=0) - shift
+            cell = st.length[None, :] - 1 - done
+            chains = np.arange(st.chains)[None, :].repeat(len(shift), axis=0)
+            flop = st.cell_flop[chains, np.maximum(cell, 0)]
+            through = scan_in[order[np.maximum(-1 - cell, 0), chains], chains]
+            self.plans[load] = (cell >= 0, flop, through)
+        inside, flop, through = self.plans[load]
+        return np.where(inside, content[flop], through), inside & unknown[flop]
