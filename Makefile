@@ -117,17 +117,20 @@ poly-table:
 -include dv/formal/formal.mk
 -include dv/gate/gate.mk
 
-# Coverage sample and diagnosis sample side by side, once the fault flow's
-# shared inputs are built
+# Stuck-at sample, transition sample and diagnosis sample side by side, once
+# the fault flow's shared inputs are built
 .PHONY: fault-ci
 fault-ci:
 	@status=0; \
 	$(MAKE) --no-print-directory -s -f dv/fault/fault.mk fault-prepare || exit 1; \
 	$(MAKE) --no-print-directory -s fault-coverage-ci > $(BUILD_DIR)/fault-coverage-ci.log 2>&1 & \
 	coverage=$$!; \
+	$(MAKE) --no-print-directory -s fault-transition-ci > $(BUILD_DIR)/fault-transition-ci.log 2>&1 & \
+	transition=$$!; \
 	$(MAKE) --no-print-directory -s diag-ci || status=1; \
 	wait $$coverage || status=1; \
-	cat $(BUILD_DIR)/fault-coverage-ci.log; \
+	wait $$transition || status=1; \
+	cat $(BUILD_DIR)/fault-coverage-ci.log $(BUILD_DIR)/fault-transition-ci.log; \
 	exit $$status
 
 clean:

@@ -11,24 +11,21 @@ ifndef FAULT_DIAG
 include $(DIAG_ROOT)/dv/fault/fault.mk
 endif
 
-DIAG_BUILD := $(or $(BUILD_DIR),$(DIAG_ROOT)/build)/diag
+DIAG_BUILD := $(abspath $(or $(BUILD_DIR),$(DIAG_ROOT)/build))/diag
 DIAG_SIM   := $(DIAG_BUILD)/sim/Vamb_tb_top
-DIAG_TABLE ?= $(FAULT_DIAG)
 
-# The netlist is the default testbench build's CUT (256 chains, MAX_LEN 512)
-DIAG_LANES := 12
+# The fault sites come from the fault lines of the sites file or of a full
+# table. The netlist is the kyupy flow's, made for the default testbench
+# build (256 chains, MAX_LEN 512).
+DIAG_SITES ?= $(FAULT_SITES)
+
+# The netlist C++ is huge, and -O1 compiles it three times faster than -O2
+# with no loss in simulation speed
+DIAG_CFLAGS := -CFLAGS -O1
 
 # ----------------------------------------------------------------------------
 # Generated sources
 # ----------------------------------------------------------------------------
-
-$(DIAG_BUILD)/amb_cut_gates.v: $(DIAG_ROOT)/dv/tb/amb_cut_logic.sv $(DIAG_ROOT)/dv/scripts/cut_netlist.ys
-	@mkdir -p $(dir $@)
-	@rm -f $@
-	cd $(DIAG_ROOT) && TMPDIR=/tmp yosys -q -l $(DIAG_BUILD)/netlist.log \
-	  -p "read_slang -G LANES=$(DIAG_LANES) dv/tb/amb_cut_logic.sv; \
-	      script dv/scripts/cut_netlist.ys; \
-	      write_verilog -noattr -noexpr $@"
 
 # The behavioural logic stays in the build under another name for the goldens
 $(DIAG_BUILD)/amb_cut_logic_ref.sv: $(DIAG_ROOT)/dv/tb/amb_cut_logic.sv
@@ -36,8 +33,9 @@ $(DIAG_BUILD)/amb_cut_logic_ref.sv: $(DIAG_ROOT)/dv/tb/amb_cut_logic.sv
 	sed 's/^module amb_cut_logic /module amb_cut_logic_ref /' $< > $@
 	@grep -q '^module amb_cut_logic_ref ' $@ || { echo "module header not found in $<"; rm -f $@; exit 1; }
 
-$(DIAG_BUILD)/amb_cut_gates.sv: $(DIAG_BUILD)/amb_cut_gates.v $(DIAG_TABLE) $(DIAG_ROOT)/dv/fault/gate_cut.py
-	python3 $(DIAG_ROOT)/dv/fault/gate_cut.py $< $(DIAG_TABLE) $@
+$(DIAG_BUILD)/amb_cut_gates.sv: $(FAULT_NETLIST) $(DIAG_SITES) $(DIAG_ROOT)/dv/fault/gate_cut.py
+	@mkdir -p $(dir $@)
+	python3 $(DIAG_ROOT)/dv/fault/gate_cut.py $(FAULT_NETLIST) $(DIAG_SITES) $@
 
 # ----------------------------------------------------------------------------
 # Gate-level testbench
@@ -52,8 +50,8 @@ DIAG_CUT_SOURCES := $(TB_ROOT)/dv/tb/amb_cut_pkg.sv \
 $(DIAG_SIM): $(TB_DEPS) $(DIAG_CUT_SOURCES)
 	@mkdir -p $(dir $@)
 	@rm -f $@
-	verilator $(TB_VERILATOR_FLAGS) --output-split-cfuncs 1000 +define+AMB_GATE_CUT -Mdir $(dir $@) \
-	  -j $(or $(TB_JOBS),4) -F $(TB_ROOT)/rtl/amb.f $(DIAG_CUT_SOURCES) $(TB_SOURCES) \
+	verilator $(TB_VERILATOR_FLAGS) $(DIAG_CFLAGS) --output-split-cfuncs 1000 +define+AMB_GATE_CUT \
+	  -Mdir $(dir $@) -j $(or $(TB_JOBS),4) -F $(TB_ROOT)/rtl/amb.f $(DIAG_CUT_SOURCES) $(TB_SOURCES) \
 	  -LDFLAGS $(TB_MODEL_LIB) > $(dir $@)build.log 2>&1 \
 	  || (tail -n 40 $(dir $@)build.log; exit 1)
 

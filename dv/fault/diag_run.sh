@@ -7,7 +7,9 @@ set -u
 mode=${1:-full}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD_DIR:-$root/build}/diag
-table=${DIAG_TABLE:-${BUILD_DIR:-$root/build}/fault/diag_expect.txt}
+expected=${BUILD_DIR:-$root/build}/fault
+table=${DIAG_TABLE:-$expected/diag_expect.txt}
+sites=${DIAG_TABLE:-$expected/diag_sites.txt}
 sim=$build/sim/Vamb_tb_top
 logs=$build/logs
 jobs=${DIAG_JOBS:-2}
@@ -20,20 +22,48 @@ cd "$root" || exit 2
 # Build
 # ============================================================================
 
-# The expectation file comes from the kyupy flow in the same build folder
-if [ ! -f "$table" ] && [ -z "${DIAG_TABLE:-}" ]; then
-  make --no-print-directory -f dv/fault/fault.mk fault-diag > "$logs/expect.log" 2>&1
+# The expectation file comes from the kyupy flow in the same build folder.
+# The build needs only its fault sites, so the rest is computed meanwhile.
+expect=
+failed=0
+if [ -z "${DIAG_TABLE:-}" ] && { [ ! -f "$sites" ] || [ ! -f "$table" ]; }; then
+  rm -f "$sites" "$table"
+  make --no-print-directory -f dv/fault/fault.mk fault-diag-sites > "$logs/sites.log" 2>&1 \
+    || { grep -E '^FAIL ' "$logs/sites.log" || echo "FAIL diag-sites (see $logs/sites.log)"; exit 1; }
+  make --no-print-directory -f dv/fault/fault.mk fault-diag > "$logs/expect.log" 2>&1 &
+  expect=$!
+fi
+if [ -f "$sites" ]; then
+  make --no-print-directory -f dv/fault/diag.mk DIAG_SITES="$sites" TB_JOBS="${TB_JOBS:-2}" \
+    diag-build > "$logs/build.log" 2>&1
+  built=$?
+else
+  echo "FAIL diag-sites (no fault sites in $sites)"
+  built=1
+fi
+if [ -n "$expect" ]; then
+  wait "$expect"
+  status=$?
   grep -E '^(PASS|FAIL|INFO) ' "$logs/expect.log"
+  if [ $status -ne 0 ] || grep -q '^FAIL ' "$logs/expect.log"; then
+    grep -q '^FAIL ' "$logs/expect.log" || echo "FAIL diag-expect (exit $status, see $logs/expect.log)"
+    failed=1
+  fi
+fi
+if [ $built -ne 0 ]; then
+  tail -n 20 "$logs/build.log"
+  echo "FAIL diag-build (see $logs/build.log)"
+  exit 1
 fi
 if [ ! -f "$table" ]; then
   echo "FAIL diag-expect (no expectation file $table)"
   exit 1
 fi
 
-if ! make --no-print-directory -f dv/fault/diag.mk DIAG_TABLE="$table" TB_JOBS="${TB_JOBS:-2}" \
-     diag-build > "$logs/build.log" 2>&1; then
-  tail -n 20 "$logs/build.log"
-  echo "FAIL diag-build (see $logs/build.log)"
+# The compiled sites must be the table's faults in table order
+if ! cmp -s <(awk '$1 == "fault" { print $2, $3, $4 }' "$sites") \
+            <(awk '$1 == "fault" { print $2, $3, $4 }' "$table"); then
+  echo "FAIL diag-sites (the fault lines of $sites and $table differ)"
   exit 1
 fi
 faults=$(grep -c '^fault ' "$table")
@@ -76,7 +106,6 @@ results=$(printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}
 # Figures
 # ============================================================================
 
-failed=0
 while read -r name status log; do
   test=$(awk -v n="$name" '$1 == n { print $2 }' <(printf '%s\n' "${runs[@]}"))
   grep -h "^INFO $test " "$log" | grep -v '^INFO diag ' | sed "s/^INFO $test/INFO diag-$name/"

@@ -1,9 +1,9 @@
 # ============================================================================
-# fault.mk : kyupy stuck-at coverage and diagnosis expectations
+# fault.mk : kyupy fault coverage and diagnosis expectations
 # ============================================================================
 
 FAULT_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
-FAULT_BUILD := $(or $(BUILD_DIR),$(FAULT_ROOT)/build)/fault
+FAULT_BUILD := $(abspath $(or $(BUILD_DIR),$(FAULT_ROOT)/build))/fault
 
 ifndef MODEL_LIB
 include $(FAULT_ROOT)/dv/model/model.mk
@@ -14,15 +14,22 @@ FAULT_CHAINS  ?= 256
 FAULT_GROUPS  ?= 8
 FAULT_MAX_LEN ?= 512
 
-# The CI run takes a fixed sample of the fault list at the full pattern count
-FAULT_SAMPLE ?= 10000
-FAULT_SEED   ?= 1
+# The CI runs take fixed samples of the fault list at the full pattern count
+FAULT_SAMPLE            ?= 10000
+FAULT_TRANSITION_SAMPLE ?= 2000
+FAULT_SEED              ?= 1
+
+# Transition faults: plain, k = 1 without and with 20% non-shift chains
+FAULT_TRANSITION_MODES := plain,k1h0,k1
 
 FAULT_REPLAY  := $(FAULT_BUILD)/replay/Vamb_cut_replay_tb
 FAULT_TABLE   := $(FAULT_BUILD)/stitching.txt
 FAULT_NETLIST := $(FAULT_BUILD)/amb_cut_gates.v
+FAULT_KERNELS := $(FAULT_BUILD)/kernels
+FAULT_READY   := $(FAULT_BUILD)/ready
 
-# Written by fault-diag for the gate-level diagnosis test
+# Written by fault-diag-sites and fault-diag for the gate-level diagnosis test
+FAULT_SITES   := $(FAULT_BUILD)/diag_sites.txt
 FAULT_DIAG    := $(FAULT_BUILD)/diag_expect.txt
 
 FAULT_REPLAY_SOURCES := $(FAULT_ROOT)/dv/tb/cut_selftest/amb_cut_tb.vlt \
@@ -32,15 +39,19 @@ FAULT_REPLAY_SOURCES := $(FAULT_ROOT)/dv/tb/cut_selftest/amb_cut_tb.vlt \
                         $(FAULT_ROOT)/dv/tb/amb_cut.sv \
                         $(FAULT_ROOT)/dv/tb/cut_selftest/amb_cut_replay_tb.sv
 
-# Numba kernels and Python bytecode stay in the build folder, the kernels in
-# one folder per target because fault-ci runs two targets at once
-FAULT_RUN = cd $(FAULT_ROOT)/dv/fault && TMPDIR=/tmp NUMBA_CACHE_DIR=$(FAULT_BUILD)/numba/$@ \
+FAULT_PYTHON := $(addprefix $(FAULT_ROOT)/dv/fault/,fault_run.py cut_model.py session.py \
+                  two_vector.py gate_cut.py)
+
+# Every run shares the numba kernels and the pickled netlist made by the
+# kernels and ready steps, which no run rewrites
+FAULT_RUN = cd $(FAULT_ROOT)/dv/fault && TMPDIR=/tmp NUMBA_CACHE_DIR=$(FAULT_BUILD)/numba \
             PYTHONPYCACHEPREFIX=$(FAULT_BUILD)/pycache \
             $(or $(PYTHON),python3) fault_run.py --table $(FAULT_TABLE) \
             --netlist $(FAULT_NETLIST) --model $(abspath $(MODEL_LIB)) \
             --replay $(FAULT_REPLAY) --out $(FAULT_BUILD) --seed $(FAULT_SEED)
 
-.PHONY: fault-inputs fault-prepare fault-crosscheck fault-coverage fault-coverage-ci fault-diag
+.PHONY: fault-inputs fault-prepare fault-crosscheck fault-coverage fault-coverage-ci \
+        fault-transition fault-transition-ci fault-diag-sites fault-diag
 
 # ----------------------------------------------------------------------------
 # Inputs
@@ -69,11 +80,24 @@ $(FAULT_NETLIST): $(FAULT_ROOT)/dv/tb/amb_cut_logic.sv $(FAULT_ROOT)/dv/tb/amb_c
 	      script dv/scripts/cut_netlist.ys; \
 	      write_verilog -noattr -noexpr $@"
 
-fault-inputs: $(FAULT_NETLIST) $(MODEL_LIB)
+# The kernels take about a minute to compile and need no input, so they are
+# compiled while the netlist is made
+$(FAULT_KERNELS): $(FAULT_PYTHON)
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	$(FAULT_RUN) kernels > $(FAULT_BUILD)/kernels.log 2>&1 || { cat $(FAULT_BUILD)/kernels.log; exit 1; }
+	@touch $@
+
+$(FAULT_READY): $(FAULT_KERNELS) $(FAULT_NETLIST) $(FAULT_TABLE) $(MODEL_LIB) $(FAULT_PYTHON)
+	@rm -f $@
+	$(FAULT_RUN) prepare > $(FAULT_BUILD)/ready.log 2>&1 || { cat $(FAULT_BUILD)/ready.log; exit 1; }
+	@touch $@
+
+fault-inputs: $(FAULT_READY)
 
 # A build failure is reported as a FAIL line
 FAULT_PREPARE = @mkdir -p $(FAULT_BUILD); \
-	$(MAKE) --no-print-directory -f $(FAULT_ROOT)/dv/fault/fault.mk -C $(FAULT_ROOT) \
+	$(MAKE) --no-print-directory -j 2 -f $(FAULT_ROOT)/dv/fault/fault.mk -C $(FAULT_ROOT) \
 	  fault-inputs > $(FAULT_BUILD)/inputs.log 2>&1 \
 	  || { tail -n 20 $(FAULT_BUILD)/inputs.log; \
 	       echo "FAIL fault-inputs (see $(FAULT_BUILD)/inputs.log)"; exit 1; }
@@ -89,18 +113,53 @@ fault-crosscheck:
 	$(FAULT_PREPARE)
 	@$(FAULT_RUN) crosscheck --modes k1,plain --patterns 64
 
+# Cross-check and stuck-at sample side by side
 fault-coverage-ci:
 	$(FAULT_PREPARE)
 	@status=0; \
-	$(FAULT_RUN) crosscheck --modes k1,plain --patterns 64 || status=1; \
+	$(FAULT_RUN) crosscheck --modes k1,plain --patterns 64 > $(FAULT_BUILD)/crosscheck.log 2>&1 & \
+	crosscheck=$$!; \
 	$(FAULT_RUN) coverage --modes plain,k1 --patterns 4096 --sample $(FAULT_SAMPLE) \
-	  || status=1; \
+	  > $(FAULT_BUILD)/coverage-ci.log 2>&1 || status=1; \
+	wait $$crosscheck || status=1; \
+	cat $(FAULT_BUILD)/crosscheck.log $(FAULT_BUILD)/coverage-ci.log; \
 	exit $$status
 
-# The whole fault list, outside CI (about two hours on one core)
+# The whole fault list, outside CI
 fault-coverage:
 	$(FAULT_PREPARE)
 	@$(FAULT_RUN) coverage --modes plain,k1,k2,k3,k4 --patterns 4096
+
+# Transition-fault figures are reported, not checked. The CI sample runs
+# beside the check against the tick-by-tick replay, which can fail.
+fault-transition-ci:
+	$(FAULT_PREPARE)
+	@status=0; \
+	$(FAULT_RUN) transition-check --modes $(FAULT_TRANSITION_MODES) --patterns 256 --faults 16 \
+	  > $(FAULT_BUILD)/transition-check.log 2>&1 & \
+	check=$$!; \
+	$(FAULT_RUN) transition --modes $(FAULT_TRANSITION_MODES) --patterns 4096 \
+	  --sample $(FAULT_TRANSITION_SAMPLE) > $(FAULT_BUILD)/transition-ci.log 2>&1 || status=1; \
+	wait $$check || status=1; \
+	cat $(FAULT_BUILD)/transition-check.log $(FAULT_BUILD)/transition-ci.log; \
+	exit $$status
+
+# The whole fault list, outside CI, one capture mode per core
+fault-transition:
+	$(FAULT_PREPARE)
+	@status=0; \
+	$(FAULT_RUN) transition --modes $(FAULT_TRANSITION_MODES) --captures loc --patterns 4096 \
+	  > $(FAULT_BUILD)/transition-loc.log 2>&1 & \
+	loc=$$!; \
+	$(FAULT_RUN) transition --modes $(FAULT_TRANSITION_MODES) --captures los --patterns 4096 \
+	  > $(FAULT_BUILD)/transition-los.log 2>&1 || status=1; \
+	wait $$loc || status=1; \
+	cat $(FAULT_BUILD)/transition-loc.log $(FAULT_BUILD)/transition-los.log; \
+	exit $$status
+
+fault-diag-sites:
+	$(FAULT_PREPARE)
+	@$(FAULT_RUN) diagnosis-sites --faults 200 --undetected 8
 
 fault-diag:
 	$(FAULT_PREPARE)
