@@ -276,9 +276,9 @@ def crosscheck(ctx, mode, patterns):
 
 
 def exactness(ctx, patterns, count):
-    """Pattern-parallel fault simulation against a pattern-by-pattern kyupy run
-    with the fault injected in the whole netlist, on faults that reach a held
-    chain and on others."""
+    """Pattern-parallel fault simulation against a pattern-by-pattern run of
+    the netlist compiled by two_vector.py with the fault injected, on faults
+    that reach a held chain and on others."""
     session = ctx.session('k1', patterns, patterns, seed_count=4, reseed_period=16)
     stimuli = bist.Stimuli(ctx.model, session)
     captured = sequential(ctx, [stimuli])[0]
@@ -294,12 +294,18 @@ def exactness(ctx, patterns, count):
             picked[held].append(index)
         if len(picked[True]) + len(picked[False]) == count:
             break
+    chosen = picked[True] + picked[False]
+    names = [(faults[index][2], faults[index][1]) for index in chosen]
+    circuit = two_vector.Circuit(ctx.args.netlist, ctx.stitching.flops, ctx.stitching.ram_width,
+                                 [name for name, _ in names])
+    stimulus = [(stimuli.value[:patterns], stimuli.loaded[:patterns])]
+    reference = two_vector.sequence(circuit, stimulus, faults=names)
+    if not np.array_equal(reference[0], good):
+        raise RuntimeError('good machines of the pattern-by-pattern run differ')
     wrong = []
-    for index in picked[True] + picked[False]:
+    for index, faulty in zip(chosen, reference[1:]):
         _, effect = fault_effect(machine, faults[index], seen, kept, True)
-        stimulus = [(stimuli.value[:patterns], stimuli.loaded[:patterns])]
-        reference = cut_model.sequence(ctx.netlist, stimulus, faults[index][:2])[0]
-        if not np.array_equal(good ^ cut_model.unpack(effect, patterns).T, reference):
+        if not np.array_equal(good ^ cut_model.unpack(effect, patterns).T, faulty):
             wrong.append(int(index))
     name = 'fault-exact'
     if wrong or len(picked[True]) == 0:

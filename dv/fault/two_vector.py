@@ -242,25 +242,34 @@ def replay(circuit, stimuli, stitching, faults, capture):
     return values, first[1:]
 
 
-def sequence(circuit, stimuli, frames=1):
+def sequence(circuit, stimuli, frames=1, faults=()):
     """Good captures of sessions whose held chains carry captures into the
     next pattern, one pattern at a time and one session per bit. stimuli
     holds (value, loaded) pairs of (patterns, flops) arrays. With two frames
-    every pattern is captured twice, as in launch-on-capture."""
-    sessions = len(stimuli)
-    all_bits = (1 << sessions) - 1
+    every pattern is captured twice, as in launch-on-capture. Stuck-at
+    faults (name, value) run one session as the good machine and one machine
+    per fault, and the captures of every machine are returned."""
+    machines = len(faults) + 1 if faults else len(stimuli)
+    if faults and len(stimuli) != 1:
+        raise ValueError('faults need exactly one session')
+    all_bits = (1 << machines) - 1
     patterns, flops = stimuli[0][0].shape
     value = np.zeros((patterns, flops), dtype=np.int64)
     loaded = np.zeros((patterns, flops), dtype=np.int64)
     for s, (session_value, session_loaded) in enumerate(stimuli):
-        value |= session_value[:patterns].astype(np.int64) << s
-        loaded |= session_loaded[:patterns].astype(np.int64) << s
+        bits = all_bits if faults else 1 << s
+        value |= np.where(session_value[:patterns], bits, 0)
+        loaded |= np.where(session_loaded[:patterns], bits, 0)
+    forced = {}
+    for m, (name, stuck) in enumerate(faults, 1):
+        low, high = forced.get(circuit.site[name], (0, 0))
+        forced[circuit.site[name]] = (low | (1 << m), high) if stuck == 0 else (low, high | (1 << m))
     captured = np.zeros((patterns, flops), dtype=np.int64)
     previous = np.zeros(flops, dtype=np.int64)
     for p in range(patterns):
         state = ((value[p] & loaded[p]) | (previous & ~loaded[p])).tolist()
         for _ in range(frames):
-            state, _ = circuit.evaluate(state, {}, all_bits)
+            state, _ = circuit.evaluate(state, forced, all_bits)
         previous = np.array(state, dtype=np.int64)
         captured[p] = previous
-    return [(captured >> s & 1).astype(bool) for s in range(sessions)]
+    return [(captured >> m & 1).astype(bool) for m in range(machines)]
