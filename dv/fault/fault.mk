@@ -130,18 +130,24 @@ fault-coverage:
 	$(FAULT_PREPARE)
 	@$(FAULT_RUN) coverage --modes plain,k1,k2,k3,k4 --patterns 4096
 
-# Transition-fault figures are reported, not checked. The CI sample runs
-# beside the check against the tick-by-tick replay, which can fail.
+# Transition-fault figures are reported, not checked. The CI sample of each
+# capture mode runs beside the check against the tick-by-tick replay, which
+# can fail.
 fault-transition-ci:
 	$(FAULT_PREPARE)
 	@status=0; \
 	$(FAULT_RUN) transition-check --modes $(FAULT_TRANSITION_MODES) --patterns 256 --faults 16 \
 	  > $(FAULT_BUILD)/transition-check.log 2>&1 & \
 	check=$$!; \
-	$(FAULT_RUN) transition --modes $(FAULT_TRANSITION_MODES) --patterns 4096 \
-	  --sample $(FAULT_TRANSITION_SAMPLE) > $(FAULT_BUILD)/transition-ci.log 2>&1 || status=1; \
+	$(FAULT_RUN) transition --modes $(FAULT_TRANSITION_MODES) --captures loc --patterns 4096 \
+	  --sample $(FAULT_TRANSITION_SAMPLE) > $(FAULT_BUILD)/transition-ci-loc.log 2>&1 & \
+	loc=$$!; \
+	$(FAULT_RUN) transition --modes $(FAULT_TRANSITION_MODES) --captures los --patterns 4096 \
+	  --sample $(FAULT_TRANSITION_SAMPLE) > $(FAULT_BUILD)/transition-ci-los.log 2>&1 || status=1; \
 	wait $$check || status=1; \
-	cat $(FAULT_BUILD)/transition-check.log $(FAULT_BUILD)/transition-ci.log; \
+	wait $$loc || status=1; \
+	cat $(FAULT_BUILD)/transition-check.log $(FAULT_BUILD)/transition-ci-loc.log \
+	  $(FAULT_BUILD)/transition-ci-los.log; \
 	exit $$status
 
 # The whole fault list, outside CI, one capture mode per core

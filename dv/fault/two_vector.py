@@ -1,13 +1,15 @@
 # ============================================================================
 # two_vector.py : plain two-vector simulation of the CUT netlist
 # ============================================================================
-"""Reference for the transition-fault flow, sharing no code with kyupy.
+"""Pattern-by-pattern simulation of the CUT netlist, sharing no code with
+kyupy. It gives the sequential good machines of the flow and is the
+reference of its held-chain and transition-fault checks.
 
 The Yosys netlist is read with the parser of gate_cut.py and compiled into
 one Python function of bitwise operations on integers, bit m of every value
-belonging to machine m (machine 0 is the good machine). The scan chains are
-shifted tick by tick from the reference model's scan-in and shift-enable
-vectors, so v1 and v2 come from the chain contents themselves.
+belonging to machine m. In a replay the scan chains are shifted tick by tick
+from the reference model's scan-in and shift-enable vectors, so v1 and v2
+come from the chain contents themselves.
 """
 
 import numpy as np
@@ -185,6 +187,8 @@ def replay(circuit, stimuli, stitching, faults, capture):
     whose unload shows each faulty machine differ from the good one, -1 when
     none."""
     machines = len(faults) + 1
+    if machines > 64:
+        raise ValueError(f'{len(faults)} faults do not fit the 64-bit captures')
     all_bits = (1 << machines) - 1
     patterns = stimuli.session.patterns
     sites = [circuit.site[name] for name, _ in faults]
@@ -226,12 +230,12 @@ def replay(circuit, stimuli, stitching, faults, capture):
         # Launch and capture
         if capture == 'los':
             v2 = flops(chains)
-            _, nets = circuit.evaluate(flops(before), {}, all_bits)
+            _, probed = circuit.evaluate(flops(before), {}, all_bits)
         else:
-            v2, nets = circuit.evaluate(flops(chains), {}, all_bits)
+            v2, probed = circuit.evaluate(flops(chains), {}, all_bits)
         forced = {}
         for m, ((_, stuck), site, probe) in enumerate(zip(faults, sites, probes), 1):
-            if (nets[probe] >> m & 1) == stuck:
+            if (probed[probe] >> m & 1) == stuck:
                 low, high = forced.get(site, (0, 0))
                 forced[site] = (low | (1 << m), high) if stuck == 0 else (low, high | (1 << m))
         state, _ = circuit.evaluate(v2, forced, all_bits)
