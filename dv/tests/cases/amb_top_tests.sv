@@ -1583,7 +1583,7 @@ task automatic test_register_readback();
   bit [31:0] written;
   max_cycles = 200_000;
   apb.read_ok(REG_BUILD2, value);
-  if (value != {4'($clog2(STORE_WORDS)), 3'd0, 9'(INTERVALS), 7'd0, 9'(SEEDS)}) begin
+  if (value != {4'($clog2(STORE_WORDS)), 3'(SE_PIPE), 9'(INTERVALS), 7'd0, 9'(SEEDS)}) begin
     tb_error($sformatf("BUILD2 %08h", value));
   end
   apb.read_ok(REG_ID, value);
