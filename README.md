@@ -80,7 +80,7 @@ The targets that CI runs are listed below.
 | `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` |
 | `make elab` | Yosys (`read_slang`) on the default and largest builds, failing on latches, loops, undriven or multiply driven nets |
 | `make formal-ci` | every SymbiYosys proof of `doc/formal.rst` except the two slowest (the signature word order and the 13-chain rotation), which `make formal` adds |
-| `make test` | unit tests (`dv/unit`), the CUT self-test, the C model self-test, the top-up encoding sample (`make topup-sweep-ci`, 21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), all built with coverage. It also runs the kyupy cross-check, a 10,000-fault sample at 4,096 patterns and the diagnosis of every tenth fault of the 208-fault table plus every undetected one |
+| `make test` | unit tests (`dv/unit`), the CUT self-test, the C model self-test, the top-up encoding sample (`make topup-sweep-ci`, 21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), all built with coverage. It also runs the kyupy cross-check, a 10,000-fault stuck-at sample at 4,096 patterns, a 2,000-fault transition sample of both launch modes checked against an independent tick-by-tick replay of the gate netlist (`make fault-transition-ci`), and the diagnosis of every tenth fault of the 208-fault table plus every undetected one |
 | `make coverage` | line and branch coverage per RTL file (at least 90% each, exclusions in `dv/coverage/exclusions.txt` with their reasons), every `AMB_COVER` point, the top's port toggles and the top-level covergroups (`dv/scripts/fcov.py`). In CI it reports on the data of the test step |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` |
 
@@ -95,6 +95,7 @@ The runs below stay outside CI because of their length.
 | `make topup-sweep` | the whole top-up encoding sweep, 587 rows |
 | `make tb-long` | the long top-level tests on the largest builds and the 4,096-pattern launch-on-shift key-on session |
 | `make fault-coverage`, `make diag` | the whole stuck-at fault list at 4,096 patterns and every fault of the diagnosis table |
+| `make fault-transition` | transition-fault coverage of the whole fault list at 4,096 patterns, launch-on-capture and launch-on-shift, in plain mode and at k = 1 with 0% and 20% non-shift chains |
 | `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which prints the layout figures and fails on a missing report or any breach of the release rule. `make pnr PNR_BUILD=xmask_full` lays out `amb_xmask` alone at 1,024 chains, MISR_W 128 and 16 channels |
 | `make gate-sim`, `make gate-x` | `smoke` and `keyon_short` on the default build's netlist under Verilator, and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state |
 | `make ps-separation` | the measured phase-shifter separation of every tested build |
@@ -136,6 +137,7 @@ that measured it.
 | Stuck-at coverage at k = 2, 3 and 4, 20% non-shift, 4,096 patterns | reported | 98.83%, 98.73% and 98.81% over the whole list. The five modes take about 100 minutes on one core | `make fault-coverage` |
 | Same, sampled in CI | within 1.0 point | 10,000 faults drawn on seed 1: 98.73% against 98.65% (+0.08 points) | `make test` (`make fault-coverage-ci`) |
 | kyupy and SystemVerilog CUT models agree | equal responses over 64 patterns | 264,556 and 261,276 known scan-out bits agree (k = 1 and plain), X flags equal | `make test` (`make fault-coverage-ci`) |
+| Transition-fault coverage, 4,096 patterns (design review L6) | reported | sample of 2,000 faults drawn on seed 1: launch-on-capture 95.50% (plain), 95.10% (k = 1, 0% non-shift), 95.60% (k = 1, 20% non-shift); launch-on-shift 98.20%, 97.65% and 97.65% | `make test` (`make fault-transition-ci`) |
 | Diagnosis: dumped signatures against the C model | at least 98% of detected faults | 200 of 200 detected faults match (100%), failing interval and fail map as predicted, 8 of 8 undetected faults pass | `make diag` (gate-level CUT with the faulty net forced) |
 | Same, sampled in CI | at least 98% | every tenth fault of the table and every undetected fault | `make test` (`make diag-ci`) |
 | Top-up encoding, 80% care-bit fill, across the parameter range | at least 95% of cubes | every one of 587 rows passes (CHAINS 8 to 1,024, PRPG_W 24 to 128, every C from 1 to 16 within the channel limit, L 16 to 4,096, separations 0 and 1 included). Worst row 97.0% (8 chains, PRPG_W 128, 16 channels, C = 1, L = 4,096). 19 minutes with 3 jobs | `make topup-sweep` |
