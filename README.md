@@ -156,6 +156,7 @@ that measured it.
 | Routed netlist simulation (same RTL as the routed row) | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
 | Routed netlist from X (same RTL as the routed row) | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
 | Synthesized netlist of this release from X | every output known and at its reset value after reset | pass in Icarus (netlist of `make synth` at commit c40643c, the RTL of this release) | `make gate-x` |
+| Synthesized netlist simulation of this release (same netlist) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked | `make gate-sim` |
 
 Three reachable coverage holes are left, each in a file above the limits:
 the grant withdrawn while a late prefetch is still pending (`amb_seq.sv`
