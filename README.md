@@ -67,11 +67,14 @@ From four cores up, lint, elab, formal, test and mutants run side by side,
 the mutants at low priority, and coverage reports after the tests. On fewer
 cores the steps run in turn. Job counts follow `nproc`.
 
-A whole `.ci/run` on a clean clone with an empty HOME took 22 minutes
-(1,337 s) on six cores and ended with 529 passed, 0 failed and 5 known: the
-test `reset_short_pulse` and the four mutant proofs that run outside CI.
-Pinned to two cores, an earlier run of the same steps took 72 minutes
-(4,317 s), within the 120-minute limit.
+A whole `.ci/run` of release 1.0 on a clean clone with an empty HOME took
+22 minutes (1,337 s) on six cores and ended with 529 passed, 0 failed and 5
+known: the test `reset_short_pulse` and the four mutant proofs that run
+outside CI. Pinned to two cores, an earlier run of the same steps took 72
+minutes (4,317 s), within the 120-minute limit. The run time of release 1.1
+has not been measured on an unloaded machine (see known issues). The fault
+step now shares the kyupy netlist with the diagnosis build, compiles the
+gate-level testbench at `-O1` and runs its three samples side by side.
 
 The targets that CI runs are listed below.
 
@@ -187,4 +190,5 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 | Layout of `amb_xmask` at full size not done | the `xmask_full` row was synthesized (26,065 cells, +892 ps before placement) and its layout started, but was not run to its end. The full-size figures above are before placement and have no wire delay |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
+| CI run time of release 1.1 not measured | the one whole `.ci/run` of this release shared the machine with other runs (load average about 50 on 8 cores) and was stopped before its test step had built the top-level testbench. Its finished steps gave lint 36 of 36, elab 2 of 2, mutants 108 killed or proved and 6 proofs left to `make mutants-proofs` with none failed, and formal 29 of 30, where `amb_decomp` `word_order` timed out at 900 s under that load and then proved alone in 128 s. The target of 25 minutes on 8 cores is therefore unconfirmed |
 | Test `reset_short_pulse` fails | an `rst_ni` pulse that spans no rising edge is outside the reset contract of the specification. The flops clear, but the register file's assertion `locked_program_stable` compares with values sampled before the pulse |
