@@ -486,7 +486,7 @@ static const struct reg_def {
   int      addr;
   uint32_t mask;
 } reg_defs[R_COUNT] = {
-    {AMB_REG_MODE, 0x00001F3Fu},       {AMB_REG_LENGTH, 0x00001FFFu},
+    {AMB_REG_MODE, 0x00001F7Fu},       {AMB_REG_LENGTH, 0x00001FFFu},
     {AMB_REG_CAPTURE, 0x00000FFFu},    {AMB_REG_SHAPE, 0x00FFFFFFu},
     {AMB_REG_HOLD, 0x07FF07FFu},       {AMB_REG_PATTERNS, 0x01FFFFFFu},
     {AMB_REG_RESEED, 0x01FFFFFFu},     {AMB_REG_TOPUP, 0x0000001Fu},
