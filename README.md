@@ -137,10 +137,11 @@ that measured it.
 | Scan-input toggle probability, k = 1 to 4 | within 5% of 0.5 x 2^-k | 0.24988, 0.12500, 0.06248, 0.03126 | `make test`, test `toggle_k` |
 | Scan-cell toggles, k = 1, 20% non-shift, 1,024 patterns | at most 60% of plain | 53.7% (held fraction 0.195, response toggle rate 0.480) | `make test`, test `toggle_hold` |
 | Stuck-at coverage, k = 1 with 20% non-shift against plain, 4,096 patterns | within 1.0 point | whole list of 188,142 faults (stuck-at 0 and 1 on every stem and fanout branch): 98.88% against 98.79% (+0.09 points) | `make fault-coverage` |
-| Stuck-at coverage at k = 2, 3 and 4, 20% non-shift, 4,096 patterns | reported | 98.83%, 98.73% and 98.81% over the whole list. The five modes take about 100 minutes on one core | `make fault-coverage` |
+| Stuck-at coverage at k = 2, 3 and 4, 20% non-shift, 4,096 patterns | reported | 98.83%, 98.73% and 98.81% over the whole list. | `make fault-coverage` |
 | Same, sampled in CI | within 1.0 point | 10,000 faults drawn on seed 1: 98.73% against 98.65% (+0.08 points) | `make test` (`make fault-coverage-ci`) |
 | kyupy and SystemVerilog CUT models agree | equal responses over 64 patterns | 264,556 and 261,276 known scan-out bits agree (k = 1 and plain), X flags equal | `make test` (`make fault-coverage-ci`) |
-| Transition-fault coverage, 4,096 patterns (design review L6) | reported | sample of 2,000 faults drawn on seed 1: launch-on-capture 95.50% (plain), 95.10% (k = 1, 0% non-shift), 95.60% (k = 1, 20% non-shift); launch-on-shift 98.20%, 97.65% and 97.65% | `make test` (`make fault-transition-ci`) |
+| Transition-fault coverage, 4,096 patterns, whole list of 188,142 faults (design review L6) | reported | launch-on-capture 95.62% (plain), 95.39% (k = 1, 0% non-shift), 95.49% (k = 1, 20% non-shift); launch-on-shift 98.11%, 97.78% and 97.88%; 33 minutes on two cores | `make fault-transition` |
+| Same, sampled in CI | reported | sample of 2,000 faults drawn on seed 1: launch-on-capture 95.50% (plain), 95.10% (k = 1, 0% non-shift), 95.60% (k = 1, 20% non-shift); launch-on-shift 98.20%, 97.65% and 97.65% | `make test` (`make fault-transition-ci`) |
 | Diagnosis: dumped signatures against the C model | at least 98% of detected faults | 200 of 200 detected faults match (100%), failing interval and fail map as predicted, 8 of 8 undetected faults pass | `make diag` (gate-level CUT with the faulty net forced) |
 | Same, sampled in CI | at least 98% | every tenth fault of the table and every undetected fault | `make test` (`make diag-ci`) |
 | Top-up encoding, 80% care-bit fill, across the parameter range | at least 95% of cubes | every one of 587 rows passes (CHAINS 8 to 1,024, PRPG_W 24 to 128, every C from 1 to 16 within the channel limit, L 16 to 4,096, separations 0 and 1 included). Worst row 97.0% (8 chains, PRPG_W 128, 16 channels, C = 1, L = 4,096). 19 minutes with 3 jobs | `make topup-sweep` |
