@@ -83,6 +83,18 @@ of its range.
      - 0 to 4
      - 2
      - scan-enable pipeline stages in the tile (section 2.1)
+   * - ``PHASES``
+     - 1 to 8
+     - 4
+     - test-point phases of a BIST session (section 17)
+   * - ``TP_CTRL``
+     - 1 to 64
+     - 16
+     - control-point enables of the tile
+   * - ``TP_OBS``
+     - 1 to 64
+     - 16
+     - observe-point enables of the tile
 
 Capture groups are contiguous ranges of chains. Group ``g`` covers chains
 ``GROUP_FIRST_CHAIN[g]`` up to ``GROUP_FIRST_CHAIN[g+1]-1`` (the last group up
@@ -93,8 +105,8 @@ to ``CHAINS-1``). The default split puts group ``g`` at chain
 =======
 
 All outputs leave flops. Every input is synchronous to ``clk_i`` except the
-three handshake acknowledges and the TDR inputs, which are synchronized
-inside the block. The port list of ``amb_top`` is given below.
+three handshake acknowledges, the TDR inputs and the 1687 client inputs,
+which are synchronized inside the block. The port list of ``amb_top`` is given below.
 
 .. list-table::
    :header-rows: 1
@@ -159,6 +171,30 @@ inside the block. The port list of ``amb_top`` is given below.
      - out
      - 1
      - TDR serial output
+   * - ``ijtag_tck_i``
+     - in
+     - 1
+     - 1687 network clock (TCK), oversampled
+   * - ``ijtag_reset_ni``
+     - in
+     - 1
+     - 1687 network reset, active low, clears the client alone
+   * - ``ijtag_select_i``
+     - in
+     - 1
+     - the network has selected the client's segment
+   * - ``ijtag_capture_en_i``, ``ijtag_shift_en_i``, ``ijtag_update_en_i``
+     - in
+     - 1
+     - 1687 capture, shift and update enables, TCK domain
+   * - ``ijtag_si_i``
+     - in
+     - 1
+     - 1687 scan input
+   * - ``ijtag_so_o``
+     - out
+     - 1
+     - 1687 scan output (section 18)
    * - ``quiesce_req_o``, ``quiesce_ack_i``
      - out, in
      - 1
@@ -199,6 +235,14 @@ inside the block. The port list of ``amb_top`` is given below.
      - out
      - ``GROUPS``
      - per-group capture clock enable
+   * - ``tp_ctrl_en_o``
+     - out
+     - ``TP_CTRL``
+     - control-point enables of the tile (section 17)
+   * - ``tp_obs_en_o``
+     - out
+     - ``TP_OBS``
+     - observe-point enables of the tile (section 17)
    * - ``chan_in_i``
      - in
      - ``CHANNELS``
@@ -241,8 +285,8 @@ inside the block. The port list of ``amb_top`` is given below.
      - first failing interval of the last session
    * - ``sm_source_o``
      - out
-     - 2
-     - start source of the last session
+     - 3
+     - start source of the last session (codes of ``STATUS.source``)
    * - ``sm_refused_o``
      - out
      - 1
@@ -282,10 +326,10 @@ with the block.
 3.1 Starts
 ----------
 
-A session starts from the CTRL register (``start``), the TDR (a TDR write of
-CTRL) or a rising level of ``sm_start_i``. Starts that meet in one cycle give
-one session, and its source is recorded with the priority ``sm_start_i``,
-then APB, then TDR. A start while the sequencer is not idle is refused. A
+A session starts from the CTRL register (``start``), written from APB, the
+TDR or the 1687 client, or from a rising level of ``sm_start_i``. Starts
+that meet in one cycle give one session, and its source is recorded with the
+priority ``sm_start_i``, then APB, then TDR, then the 1687 client. A start while the sequencer is not idle is refused. A
 refused start is logged (``ERR_START_REFUSED``, its source in the log entry),
 sets the ``refused`` interrupt bit, and pulses ``sm_refused_o`` when it came
 from ``sm_start_i``. It never changes the running session or the posted
@@ -309,9 +353,9 @@ The sequencer then performs the steps below in order.
    ``pwr_grant_i``, then raises ``quiesce_req_o`` and waits for
    ``quiesce_ack_i``.
 4. It asserts ``isolate_o``, and ``test_mode_o`` in the next cycle. It loads
-   the static mask and seed 0 from the store, fills the CSR, raises
-   ``scan_en_o`` and starts the pattern loop ``SETTLE`` cycles after ``se``
-   rises.
+   the static mask and seed 0 from the store, fills the CSR and raises
+   ``scan_en_o``. The first tick of load 0 comes ``SETTLE + 2`` cycles after
+   ``se`` rises, later by any tick held back.
 5. It runs the pattern loop (section 4).
 6. ``se`` falls ``d`` cycles after the last tick of the final unload
    (``scan_en_o`` ``SE_PIPE`` cycles earlier). Once the last interval has
@@ -412,6 +456,8 @@ table, is reported as the detail of ``ERR_CONFIG``.
      - launch-on-shift only: ``SETTLE <= SE_PIPE``
    * - 21
      - launch-on-shift only: ``STAGGER`` clear
+   * - 22
+     - test-point phase table (section 17.1), in both kinds of session: ``1 <= TP_PHASES <= PHASES``, ``TP_START0 = 0``, and for ``0 < j < TP_PHASES`` ``TP_START[j-1] < TP_START[j] < P``
 
 ``SW = ceil(PRPG_W/64)``, ``MW = ceil(MISR_W/64)`` and ``CW = ceil(CHAINS/64)``
 are the store words of a seed, a signature and a chain mask.
@@ -434,10 +480,10 @@ and 0 disables it. The action for each event is listed below.
      - requests left to complete in the background (section 3.3), ``isolate_o`` never asserted, idle, incomplete
    * - grant withdrawn during the pattern loop
      - pause before the next load, resume when the grant returns, ``ERR_GRANT_TIMEOUT`` and abort when the power timeout expires
-   * - abort (CTRL, TDR, ``sm_abort_i``) or watchdog before ``isolate_o``
+   * - abort (CTRL from APB, the TDR or the 1687 client, ``sm_abort_i``) or watchdog before ``isolate_o``
      - requests left to complete in the background, no tile reset, idle, incomplete
    * - abort or watchdog after ``isolate_o``
-     - ``scan_en_o``, ``chain_shift_en_o`` and ``capture_en_o`` low from the second cycle after the request, also inside a double pulse or a launch-on-shift window, then steps 6 and 7, incomplete
+     - ``scan_en_o``, ``chain_shift_en_o``, ``capture_en_o``, ``tp_ctrl_en_o`` and ``tp_obs_en_o`` low from the second cycle after the request, also inside a double pulse or a launch-on-shift window, then steps 6 and 7, incomplete
    * - abort or watchdog during steps 6 and 7
      - ignored, the sequence completes
    * - abort while idle or in the cycle the result is posted
@@ -461,7 +507,8 @@ Every shift and capture enable is already low from the cycle in which
 An abort reaches idle within 64 cycles of the request when the tile
 acknowledges reset within 16 cycles and the power and quiesce
 acknowledges are already high. The request cycle is the cycle in which
-``sm_abort_i`` rises, or the last cycle of the APB or TDR write.
+``sm_abort_i`` rises, or the last cycle of the APB, TDR or 1687 client
+write.
 
 4 Pattern loop
 ==============
@@ -570,7 +617,7 @@ groups take their pulses in ascending group order with ``G`` cycles between
 one group's last pulse and the next group's first, so
 ``span = n*pulses + (n-1)*G`` for ``n`` enabled groups. Groups not enabled
 never see ``capture_en_o``. No ``capture_en_o`` bit is high while ``se`` is
-high or within ``S`` cycles of a change of ``se``.
+high or in the ``S`` cycles that begin with a change of ``se``.
 
 A launch-on-shift capture is one pulse on every enabled group at once, in
 the cycle after the last tick of the load, whatever ``d`` is. The last tick
@@ -1179,7 +1226,9 @@ waited three cycles, the next slot. A read returns its data
 The store appears at byte addresses ``0x8000`` to ``0x8000 + 8*STORE_WORDS - 1``.
 Byte address ``A`` selects word ``(A - 0x8000)/8``, low lane for
 ``A[2] = 0`` and high lane for ``A[2] = 1``. A store access completes with
-between 1 and 7 wait states. A write must have ``PSTRB = 4'b1111``, else it
+between 1 and 7 wait states while neither the TDR nor the 1687 client holds
+the APB store port, and a TDR or client store access holding it delays the
+APB access by up to 7 more. A write must have ``PSTRB = 4'b1111``, else it
 ends with PSLVERR and writes nothing. A write while a session is in progress
 ends with PSLVERR and writes nothing. Reads are always allowed, and a read of
 a word that the sequencer writes in the same cycle returns the old or the
@@ -1193,15 +1242,22 @@ ignored). A register access completes with exactly one wait state. An
 access to an unmapped address below ``0x8000`` or a write to a read-only
 register ends with PSLVERR and has no effect. Reserved bits read as zero,
 and the GROUP_ENABLE and SHAPE fields of groups at or above ``GROUPS`` are
-reserved.
+reserved. The TP_START, TP_CTRL and TP_OBS registers of phases at or above
+``PHASES`` are unmapped.
 
-Programming registers (``0x080`` to ``0x1FF``) are locked from the accepted
+Release 1.3 widened the start source to three bits, to make room for the
+1687 client's code 4: ``STATUS.source`` at bits 11:9, the source field of
+the error log entries (bits 10:8, whose old codes are unchanged) and
+``sm_source_o``. STATUS bits 5:4 keep the two-bit field of release 1.1,
+which reads 0 for a session started by the client.
+
+Programming registers (``0x080`` to ``0x2FF``) are locked from the accepted
 start until the sequencer is idle again. A write while locked ends with
 PSLVERR and leaves the register unchanged. CTRL, IRQ_STATUS and IRQ_ENABLE
 stay writable.
 
 ID holds the device code ``0x414D42`` and the release as a major and a
-minor revision. This release is 1.1.
+minor revision. This release is 1.3.
 
 11.1 Map
 --------
@@ -1220,7 +1276,7 @@ The register map is listed below.
      - ID
      - RO
      - 3:0 minor revision, 7:4 major revision, 31:8 device
-     - 0x414D4211
+     - 0x414D4213
    * - 0x004
      - BUILD0
      - RO
@@ -1244,7 +1300,7 @@ The register map is listed below.
    * - 0x014
      - STATUS
      - RO
-     - 0: busy, 1: done, 3:2 result (0 none, 1 pass, 2 fail, 3 incomplete), 5:4 source (0 none, 1 SM, 2 APB, 3 TDR), 6: halted, 7: paused, 8: error, 16:12 state (section 11.3)
+     - 0: busy, 1: done, 3:2 result (0 none, 1 pass, 2 fail, 3 incomplete), 5:4 source of release 1.1 (0 none or 1687 client, 1 SM, 2 APB, 3 TDR), 6: halted, 7: paused, 8: error, 11:9 source (0 none, 1 SM, 2 APB, 3 TDR, 4 1687 client), 16:12 state (section 11.3)
      - 0
    * - 0x018
      - FAIL_INTERVAL
@@ -1279,13 +1335,18 @@ The register map is listed below.
    * - 0x030 to 0x04C
      - ERR_LOG0 to ERR_LOG7
      - RO
-     - 7:0 code, 9:8 source, 31:16 detail
+     - 7:0 code, 10:8 source (codes of ``STATUS.source``), 31:16 detail
      - 0
    * - 0x050 to 0x06C
      - FAIL_MAP0 to FAIL_MAP7
      - RO
      - bit ``k mod 32`` of FAIL_MAP ``k/32`` for interval ``k``
      - 0
+   * - 0x070
+     - BUILD3
+     - RO
+     - 3:0 PHASES, 14:8 TP_CTRL, 22:16 TP_OBS
+     - build
    * - 0x080
      - MODE
      - RW, locked
@@ -1381,11 +1442,31 @@ The register map is listed below.
      - RW, locked
      - 11:0 words
      - 0
+   * - 0x0D0
+     - TP_PHASES
+     - RW, locked
+     - 3:0 phases in use
+     - 1
    * - 0x100 to 0x10C
      - POLY0 to POLY3
      - RW, locked
      - bits ``32n+31`` to ``32n`` of the ring feedback mask, bits at or above ``PRPG_W`` read 0
      - default polynomial
+   * - 0x200 to 0x21C
+     - TP_START0 to TP_START7
+     - RW, locked
+     - 23:0 first pattern of phase ``j`` (register ``0x200 + 4*j``)
+     - 0
+   * - 0x240 to 0x27C
+     - TP_CTRL0 to TP_CTRL15
+     - RW, locked
+     - control-point enable mask of phase ``j``, bits ``32*w+31`` to ``32*w`` in register ``0x240 + 8*j + 4*w``, bits at or above ``TP_CTRL`` read 0
+     - 0
+   * - 0x280 to 0x2BC
+     - TP_OBS0 to TP_OBS15
+     - RW, locked
+     - observe-point enable mask of phase ``j``, bits ``32*w+31`` to ``32*w`` in register ``0x280 + 8*j + 4*w``, bits at or above ``TP_OBS`` read 0
+     - 0
    * - 0x8000 up
      - store window
      - RW
@@ -1496,8 +1577,9 @@ Update-DR is acted on at the falling edge inside Update-DR. ``tdo_o`` changes
 after each synchronized falling edge, presenting the next bit a whole TCK
 period before the TAP samples it, and presents bit 0 of the captured value
 while Capture-DR is seen. A register access completes in about 4 cycles and a
-store access in at most 16, so at ``clk_i/8`` a store read needs one
-Run-Test/Idle cycle before the next Capture-DR. An APB access and a TDR
+store access in at most 16 when the 1687 client leaves the store port free,
+so at ``clk_i/8`` a store read needs one Run-Test/Idle cycle before the next
+Capture-DR. An APB access and a TDR
 access performed in the same cycle are both performed, APB first.
 ``tap_reset_i`` clears the TDR alone, and a command already in progress
 completes with its response discarded.
@@ -1531,7 +1613,7 @@ error sets the overflow flag and is not stored. The codes are listed below.
      - load number, bits 15:0
    * - 0x05
      - ERR_ABORT
-     - abort source in bits 1:0
+     - abort source in bits 2:0
    * - 0x06
      - ERR_WATCHDOG
      - load number, bits 15:0
@@ -1572,10 +1654,22 @@ TDR ignores the TAP. The tile's scan-enable stages are not cleared by
 shift and capture enable is low from the first cycle of the reset, so no
 chain is clocked in those cycles. Acknowledges that are high when ``rst_ni`` rises are
 treated as handshakes in progress (section 3.3). The first APB access after
-``rst_ni`` rises is served normally.
+``rst_ni`` rises is served normally. A store word that an APB, TDR or client
+write is writing when ``rst_ni`` falls is undefined afterwards, and every
+other word keeps its value.
+
+After power-up ``se`` is unknown until ``SE_PIPE`` rising edges of
+``clk_i`` have passed with ``rst_ni`` low, because the tile's stages have no
+reset of their own.
 
 ``tap_reset_i`` clears the TDR shift register, its captured value and its
 Capture-DR flag, and has no other effect.
+
+A low ``ijtag_reset_ni`` clears the 1687 client alone (section 18.4). While
+``rst_ni`` is low the client is held in reset with ``ijtag_so_o`` low, and
+its SIB is closed afterwards, so the SoC resets the network together with the
+block, or the retargeter reads the path again, before the next access
+through the client.
 
 15 Requests that meet
 =====================
@@ -1588,12 +1682,16 @@ resource is listed below.
 
    * - Case
      - Outcome
-   * - starts from two or three sources in one cycle
-     - one session, source by priority ``sm_start_i``, APB, TDR
+   * - starts from two, three or four sources in one cycle
+     - one session, source by priority ``sm_start_i``, APB, TDR, 1687 client
    * - start while not idle
      - refused, logged, no effect on the session
-   * - APB and TDR access in one cycle
-     - both performed, APB first
+   * - APB, TDR and 1687 client accesses in one cycle, on one register or on different ones
+     - all performed, APB first, then the TDR, then the client, so a register written by all three keeps the client's value and a read sees the writes that come before it in that order
+   * - CTRL written by two or three of APB, the TDR and the 1687 client in one cycle
+     - the written bits are combined, then clear, start and abort act in that order (section 11.2), a start gives one session with the source by priority and no refusal is logged for the others
+   * - TDR or 1687 client access while the other, or APB, uses the APB store port
+     - waits until the port is free, then APB before the TDR before the client
    * - abort and result posting in one cycle
      - the result stands, the abort is ignored
    * - clear while busy
@@ -1678,3 +1776,269 @@ ones are listed below.
      - ``err_report_t``, ``result_post_t``
      - amb_seq to amb_status
      - one logged error, one posted result
+   * - ``tdr_req``, ``tdr_rsp``, ``ijtag_req``, ``ijtag_rsp``
+     - ``bus_req_t``, ``bus_rsp_t``
+     - amb_tdr, amb_ijtag to amb_regs
+     - one register or store command, request held until its ``done`` pulse
+   * - ``status``
+     - ``status_t``
+     - amb_status to amb_regs, amb_ijtag
+     - status image of the registers and of the client's status register
+   * - ``cfg.tp``
+     - ``tp_cfg_t``
+     - amb_regs to amb_tp
+     - shadow phase table
+   * - ``test_mode_next``
+     - logic
+     - amb_seq to amb_tp
+     - level of ``test_mode_o`` in the next cycle
+
+17 Test-point enables
+=====================
+
+The tile can carry ``TP_CTRL`` control points and ``TP_OBS`` observe points,
+inserted where random patterns find faults hard to excite or to observe.
+Each point has an enable from the block. A control point forces its node
+while enabled, and an observe point captures its node into a scan cell
+while enabled. A BIST session is split into up to ``PHASES`` phases, each
+with its own pair of enable masks, in the manner of multi-phase test-point
+insertion. With every enable low the tile behaves as it does without test
+points.
+
+17.1 Phase table
+----------------
+
+The phase table is held in registers (TP_PHASES, TP_START, TP_CTRL and
+TP_OBS), which are programming registers, shadowed at the start and locked
+in a session like the others. It adds no store traffic. Phase ``j`` is in
+use when ``j < TP_PHASES`` and covers the patterns from ``TP_START[j]`` up to
+``TP_START[j+1] - 1``, the last phase in use up to ``P - 1``. Its enables are
+``TP_CTRL`` mask ``j`` on ``tp_ctrl_en_o`` and ``TP_OBS`` mask ``j`` on
+``tp_obs_en_o``. The configuration check (code 22) refuses a table whose
+phase 0 does not start at pattern 0 or whose starts do not ascend strictly
+below ``P``. A phase may start on any pattern, a reseed, an interval's last
+pattern and a pattern with a mask entry included. With the reset values
+(one phase, both masks zero) every enable stays low.
+
+17.2 Enable timing
+------------------
+
+``tp_ctrl_en_o`` and ``tp_obs_en_o`` are low in every cycle in which
+``test_mode_o`` is low. In a BIST session they take the masks of the phase of
+pattern ``p`` in the cycle of the first tick of load ``p``, the cycle in
+which ``chain_shift_en_o`` first shows that load's first tick (section 4.2,
+the first tick of the outer pass of a split load), and keep them until the
+first tick of load ``p+1``. They change in no other cycle of the session, so the
+enables are stable from the first tick of a load through its capture window,
+and every capture sees the enables of its own pattern. Through the final
+unload they keep the masks of pattern ``P - 1``, and they fall in the cycle
+in which ``test_mode_o`` falls. A top-up session uses the masks of phase 0
+from the first tick of load 0 that shifts the chains (the first tick after
+its warm-up ticks) until ``test_mode_o`` falls.
+
+After an abort or a watchdog that section 3.6 acts on after ``isolate_o``,
+the enables are low from the second cycle after the request, with the shift
+and capture enables. An abort that section 3.6 ignores leaves them as they
+are. A low
+``rst_ni`` clears them at once.
+
+The enables change at the clock edge that begins the first tick, together
+with ``chain_shift_en_o``. Shifting cells take the scan path, so the control
+points' forcing gates have the whole load and the settle cycles to settle
+before the capture that uses them.
+
+18 IEEE 1687 client
+===================
+
+The 1687 client lets an IJTAG network reach the block beside the 1149.1
+TDR. It behaves as a rising-edge segment of the network. A
+segment-insertion bit (SIB) heads its segment. With the SIB closed the
+segment is the SIB alone, and with it open the segment also holds a command
+register in the TDR's format and a status register, so that a status poll
+needs no command.
+
+18.1 Segment
+------------
+
+The scan path of the open segment is listed below from ``ijtag_si_i`` to
+``ijtag_so_o``. Bits leave at ``ijtag_so_o`` in the order SIB, status bit 0
+to 31, command bit 0 to 49. The closed segment is the SIB alone, which then
+takes ``ijtag_si_i`` directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Captures
+     - Update
+   * - command
+     - 50
+     - result of the last command, as the TDR (section 12)
+     - performs the command, as the TDR
+   * - status
+     - 32
+     - the status image below
+     - none, shifted-in bits are discarded
+   * - SIB
+     - 1
+     - its update stage (1 open)
+     - its update stage takes the shifted bit
+
+The SIB has a shift stage and an update stage, and the update stage selects
+the path. The command and status registers capture, shift and update only
+while the SIB's update stage is 1. At an update the SIB and the command
+register act on the bits shifted in that scan, so a scan that opens the SIB
+performs no command, and a scan that closes it performs the command shifted
+in with it.
+
+The status image is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - busy (``sm_busy_o``)
+   * - 1
+     - done (``sm_done_o``)
+   * - 2
+     - pass (``sm_pass_o``)
+   * - 3
+     - fail (``sm_fail_o``)
+   * - 4
+     - error (``sm_error_o``)
+   * - 6:5
+     - result (``STATUS.result``)
+   * - 7
+     - first failing interval valid
+   * - 15:8
+     - first failing interval
+   * - 19:16
+     - error-log entries
+   * - 20
+     - error-log overflow
+   * - 21
+     - halted
+   * - 22
+     - paused
+   * - 31:24
+     - code of the first error-log entry, 0 when the log is empty
+
+18.2 Commands
+-------------
+
+A command is performed as an APB access with the same locks and errors,
+exactly as a TDR command (section 12): a write when bit 48 is set, else a
+read. The next capture loads the data of the last read (zero after a write
+or an error), the address and write flag of the last command and its error
+flag. A command still in progress at a capture is captured with the error
+flag set and zero data, and an update while a command is in progress
+records the new command with the error flag and performs nothing. A CTRL
+write from the client starts, aborts or clears with the source code 4. An
+APB, a TDR and a client access performed in the same cycle are all
+performed, in that order.
+
+An update is acted on only when, since the client's last update or reset,
+a capture and then at least one shift have been seen with the client
+selected. Every update clears this record, whether it is acted on or not and
+whether the client is selected or not. A reset in mid-shift therefore never
+performs a partial command or opens the SIB, and a capture followed by an
+update with no shift performs nothing.
+
+Every other update with the SIB open performs the command shifted in, so a
+scan that only polls the status register must shift in a harmless command.
+A read has no side effect. The ICL gives the command register a default
+load value of zero, a read of ID, and the shipped PDL procedures write every
+command field in each scan, shifting a read of STATUS where they only poll.
+
+18.3 Timing
+-----------
+
+``ijtag_tck_i`` and the other six inputs pass through two-flop synchronizers
+and TCK edges are detected in ``clk_i``. At a synchronized rising edge of TCK
+the client shifts or captures, taking ``ijtag_si_i`` from the sample taken
+together with the last low sample of TCK. ``ijtag_so_o`` is the shift stage of
+the SIB and changes at the ``clk_i`` edge that ends the cycle in which the
+synchronized rising edge is seen, two to three ``clk_i`` cycles after the true
+rising edge. Select and the three enables are taken from the last high
+sample of TCK, before the synchronized falling edge, so a parent SIB that
+deselects the client at the falling edge of its own update does not cut that
+update short. They are acted on at the next synchronized rising edge (capture
+and shift), and an update is acted on at the synchronized falling edge that
+ends a TCK high phase with the update enable and select high. A
+command is captured as still in progress when its request is held in the
+cycle in which the rising edge of the capture is seen.
+
+A TCK edge inside the sampling window of the first synchronizer flop can be
+resolved either way and then be seen one cycle later. Counting this, the
+sample of ``ijtag_si_i`` is taken between one ``clk_i`` cycle plus the flop's
+hold time before the true rising edge and its setup time after it, and ``ijtag_so_o`` changes at
+most three ``clk_i`` cycles plus the sampling window and the clock-to-output
+delay after the true rising edge. Every TCK phase must be longer than one
+cycle plus the sampling window, so that the first flop takes a clean sample of
+each level, which two cycles give. A rising-edge segment after the client
+takes ``ijtag_so_o`` one period after the rising edge, so the period must be
+at least four cycles. A falling-edge TDO flop takes it at the falling edge, so
+the high phase must be at least four cycles. Another client of this design
+samples its scan input up to one cycle ahead of the edge, which adds a cycle
+to the period. At 320 MHz the spare cycle covers the sampling window, the
+clock-to-output delay and the next flop's setup time. The TCK limits are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - What follows the client
+     - TCK high phase
+     - TCK low phase
+     - TCK period
+     - TCK at 50% duty
+   * - a rising-edge segment
+     - at least 2 ``clk_i`` cycles
+     - at least 2 ``clk_i`` cycles
+     - at least 4 ``clk_i`` cycles
+     - at most ``clk_i/4``
+   * - a falling-edge TDO flop
+     - at least 4 ``clk_i`` cycles
+     - at least 2 ``clk_i`` cycles
+     - at least 6 ``clk_i`` cycles
+     - at most ``clk_i/8``
+   * - another 1687 client of this design
+     - at least 2 ``clk_i`` cycles
+     - at least 2 ``clk_i`` cycles
+     - at least 5 ``clk_i`` cycles
+     - at most ``clk_i/5``
+
+``ijtag_si_i`` must be stable from one ``clk_i`` cycle plus the synchronizer
+flop's setup and hold time before each rising edge of TCK at ``ijtag_tck_i``
+until that setup and hold time after it, so TCK at the client may lag TCK at
+the segment before it by less than that segment's clock-to-output delay less
+the setup and hold time. Select and the
+enables must be stable from one ``clk_i`` cycle plus the synchronizer flop's
+setup and hold time before each falling edge of TCK at ``ijtag_tck_i`` until
+that hold time after it. Select may change at the falling edge itself, as it
+does behind a parent SIB, so TCK at the client may lag TCK at the parent SIB
+by less than the parent's clock-to-output delay less the hold time.
+``ijtag_reset_ni`` must stay low for at least two ``clk_i`` cycles.
+
+A register command completes in about 4 cycles and a store command in at most
+16 when APB and the TDR leave the store port free. A command is finished at
+the next capture when it completes within 3P - H - 3 cycles of its request,
+where P and H are the TCK period and high phase in ``clk_i`` cycles and
+Update-DR leads straight to Select-DR-Scan. Every Run-Test/Idle cycle in
+between adds P, so at ``clk_i/4`` a store command needs three.
+
+18.4 Resets
+-----------
+
+A low ``ijtag_reset_ni`` closes the SIB, clears both stages of the SIB, the
+command register, its last result and the record of a capture and shift,
+and has no other effect. A command in progress completes with its response
+discarded, and a running session, the TDR and APB are not touched. While
+``rst_ni`` is low the client is reset, ``ijtag_so_o`` is low, no bit is
+taken and no command is performed, so the network reads zeros from the
+client and loses the bits shifted into it. After either reset the first
+scan of the network sees the closed segment.
+

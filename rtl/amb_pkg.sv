@@ -18,6 +18,8 @@ package amb_pkg;
   localparam int unsigned MAX_INTERVALS   = 256;
   localparam int unsigned MAX_K           = 4;
   localparam int unsigned MAX_SE_PIPE     = 4;
+  localparam int unsigned MAX_PHASES      = 8;
+  localparam int unsigned MAX_TP          = 64;
 
   // ==========================================================================
   // Field widths
@@ -41,6 +43,8 @@ package amb_pkg;
   localparam int unsigned APB_DW      = 32;
   localparam int unsigned ERR_DEPTH   = 8;
   localparam int unsigned MEM_LATENCY = 2;
+  localparam int unsigned TP_PHASE_W  = 4;
+  localparam int unsigned SOURCE_W    = 3;
 
   // Timeout and watchdog units in clock cycles
   localparam int unsigned TIMEOUT_UNIT  = 16;
@@ -64,6 +68,7 @@ package amb_pkg;
   localparam logic [APB_AW-1:0] REG_ERR_STATUS    = 16'h002C;
   localparam logic [APB_AW-1:0] REG_ERR_LOG0      = 16'h0030;
   localparam logic [APB_AW-1:0] REG_FAIL_MAP0     = 16'h0050;
+  localparam logic [APB_AW-1:0] REG_BUILD3        = 16'h0070;
   localparam logic [APB_AW-1:0] REG_MODE          = 16'h0080;
   localparam logic [APB_AW-1:0] REG_LENGTH        = 16'h0084;
   localparam logic [APB_AW-1:0] REG_CAPTURE       = 16'h0088;
@@ -83,24 +88,29 @@ package amb_pkg;
   localparam logic [APB_AW-1:0] REG_PMASK_COUNT   = 16'h00C4;
   localparam logic [APB_AW-1:0] REG_STREAM_BASE   = 16'h00C8;
   localparam logic [APB_AW-1:0] REG_STREAM_WORDS  = 16'h00CC;
+  localparam logic [APB_AW-1:0] REG_TP_PHASES     = 16'h00D0;
   localparam logic [APB_AW-1:0] REG_POLY0         = 16'h0100;
+  localparam logic [APB_AW-1:0] REG_TP_START0     = 16'h0200;
+  localparam logic [APB_AW-1:0] REG_TP_CTRL0      = 16'h0240;
+  localparam logic [APB_AW-1:0] REG_TP_OBS0       = 16'h0280;
   localparam logic [APB_AW-1:0] STORE_WINDOW      = 16'h8000;
 
-  // Identifier and release, 1.1
+  // Identifier and release, 1.3
   localparam logic [23:0]       ID_DEVICE   = 24'h414D42;
   localparam logic [3:0]        ID_MAJOR    = 4'd1;
-  localparam logic [3:0]        ID_MINOR    = 4'd1;
+  localparam logic [3:0]        ID_MINOR    = 4'd3;
   localparam logic [APB_DW-1:0] ID_VALUE    = {ID_DEVICE, ID_MAJOR, ID_MINOR};
 
   // ==========================================================================
   // Session enums
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    SRC_NONE = 2'd0,
-    SRC_SM   = 2'd1,
-    SRC_APB  = 2'd2,
-    SRC_TDR  = 2'd3
+  typedef enum logic [SOURCE_W-1:0] {
+    SRC_NONE  = 3'd0,
+    SRC_SM    = 3'd1,
+    SRC_APB   = 3'd2,
+    SRC_TDR   = 3'd3,
+    SRC_IJTAG = 3'd4
   } source_e;
 
   typedef enum logic [1:0] {
@@ -147,7 +157,8 @@ package amb_pkg;
     CHECK_CAPTURE_MODE = 5'd18,
     CHECK_LOS_PIPE     = 5'd19,
     CHECK_LOS_SETTLE   = 5'd20,
-    CHECK_LOS_STAGGER  = 5'd21
+    CHECK_LOS_STAGGER  = 5'd21,
+    CHECK_TP_TABLE     = 5'd22
   } check_e;
 
   typedef enum logic [4:0] {
@@ -182,6 +193,14 @@ package amb_pkg;
   // ==========================================================================
   // Configuration shadow
   // ==========================================================================
+
+  // Phase table of the test-point enables, bits above the build's counts zero
+  typedef struct packed {
+    logic [TP_PHASE_W-1:0]                  phases;
+    logic [MAX_PHASES-1:0][PATTERN_W-1:0]   start;
+    logic [MAX_PHASES-1:0][MAX_TP-1:0]      ctrl;
+    logic [MAX_PHASES-1:0][MAX_TP-1:0]      obs;
+  } tp_cfg_t;
 
   typedef struct packed {
     logic                                   topup;
@@ -221,6 +240,7 @@ package amb_pkg;
     logic [STORE_AW-1:0]                    stream_base;
     logic [STORE_AW-1:0]                    stream_words;
     logic [MAX_PRPG_W-1:0]                  poly;
+    tp_cfg_t                                tp;
   } cfg_t;
 
   // ==========================================================================
@@ -298,7 +318,25 @@ package amb_pkg;
     logic [APB_DW-1:0] rdata;
   } apb_store_rsp_t;
 
-  // Register access from the TDR
+  // Command word of the TDR and the 1687 client, shifted in from bit 0
+  typedef struct packed {
+    logic              error;
+    logic              write;
+    logic [APB_AW-1:0] addr;
+    logic [APB_DW-1:0] data;
+  } command_word_t;
+
+  // An unfinished command is captured as an error with zero data
+  function automatic command_word_t capture_command(command_word_t result, logic busy);
+    command_word_t word = result;
+    if (busy) begin
+      word.error = 1'b1;
+      word.data  = '0;
+    end
+    return word;
+  endfunction
+
+  // Register access from the TDR and the 1687 client
   typedef struct packed {
     logic              valid;
     logic              write;
@@ -311,6 +349,12 @@ package amb_pkg;
     logic              error;
     logic [APB_DW-1:0] rdata;
   } bus_rsp_t;
+
+  // Register access ports, in the order of their accesses within a cycle
+  localparam int unsigned PORT_APB   = 0;
+  localparam int unsigned PORT_TDR   = 1;
+  localparam int unsigned PORT_IJTAG = 2;
+  localparam int unsigned PORTS      = 3;
 
   // Sequencer-side store clients, highest priority first
   localparam int unsigned CLIENT_DUMP   = 0;

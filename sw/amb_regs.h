@@ -26,6 +26,7 @@
 #define AMB_ERR_STATUS_OFFSET      0x02Cu
 #define AMB_ERR_LOG0_OFFSET        0x030u
 #define AMB_FAIL_MAP0_OFFSET       0x050u
+#define AMB_BUILD3_OFFSET          0x070u
 #define AMB_MODE_OFFSET            0x080u
 #define AMB_LENGTH_OFFSET          0x084u
 #define AMB_CAPTURE_OFFSET         0x088u
@@ -45,29 +46,41 @@
 #define AMB_PMASK_COUNT_OFFSET     0x0C4u
 #define AMB_STREAM_BASE_OFFSET     0x0C8u
 #define AMB_STREAM_WORDS_OFFSET    0x0CCu
+#define AMB_TP_PHASES_OFFSET       0x0D0u
 #define AMB_POLY0_OFFSET           0x100u
+#define AMB_TP_START0_OFFSET       0x200u
+#define AMB_TP_CTRL0_OFFSET        0x240u
+#define AMB_TP_OBS0_OFFSET         0x280u
 #define AMB_STORE_OFFSET           0x8000u
 
 #define AMB_ERR_LOGS               8u
 #define AMB_FAIL_MAPS              8u
 #define AMB_POLYS                  4u
+#define AMB_TP_PHASES_MAX          8u
+#define AMB_TP_MASK_WORDS          2u
 
 #define AMB_ERR_LOG_OFFSET(n)      (AMB_ERR_LOG0_OFFSET + 4u * (n))
 #define AMB_FAIL_MAP_OFFSET(n)     (AMB_FAIL_MAP0_OFFSET + 4u * (n))
 #define AMB_POLY_OFFSET(n)         (AMB_POLY0_OFFSET + 4u * (n))
+
+/* Phase j of the phase table, mask word w for points 32w to 32w+31. The
+ * registers of phases at or above BUILD3.PHASES are unmapped. */
+#define AMB_TP_START_OFFSET(j)     (AMB_TP_START0_OFFSET + 4u * (j))
+#define AMB_TP_CTRL_OFFSET(j, w)   (AMB_TP_CTRL0_OFFSET + 8u * (j) + 4u * (w))
+#define AMB_TP_OBS_OFFSET(j, w)    (AMB_TP_OBS0_OFFSET + 8u * (j) + 4u * (w))
 
 /* Store word w, lane 0 for bits 31:0 and lane 1 for bits 63:32 */
 #define AMB_STORE_LANE_OFFSET(w, lane) (AMB_STORE_OFFSET + 8u * (w) + 4u * (lane))
 
 /* Programming registers, locked while a session runs */
 #define AMB_PROGRAM_FIRST_OFFSET   0x080u
-#define AMB_PROGRAM_LAST_OFFSET    0x1FFu
+#define AMB_PROGRAM_LAST_OFFSET    0x2FFu
 
 /* ============================================================================
  * Reset values
  * ============================================================================ */
 
-#define AMB_ID_VALUE               0x414D4211u
+#define AMB_ID_VALUE               0x414D4213u
 #define AMB_LENGTH_RESET           0x00000010u
 #define AMB_CAPTURE_RESET          0x00000112u
 #define AMB_SHAPE_RESET            0x00249249u
@@ -77,6 +90,7 @@
 #define AMB_TOPUP_RESET            0x00000001u
 #define AMB_TIMEOUT0_RESET         0x01000100u
 #define AMB_TIMEOUT1_RESET         0x00000100u
+#define AMB_TP_PHASES_RESET        0x00000001u
 
 /* MODE resets to GROUP_ENABLE set for every existing group, and POLY0 to
  * POLY3 to the default polynomial of the build's PRPG_W. */
@@ -115,6 +129,13 @@
 #define AMB_BUILD2_STORE_LOG2_SHIFT    28u
 #define AMB_BUILD2_STORE_LOG2_MASK     0xF0000000u
 
+#define AMB_BUILD3_PHASES_SHIFT        0u
+#define AMB_BUILD3_PHASES_MASK         0x0000000Fu
+#define AMB_BUILD3_TP_CTRL_SHIFT       8u
+#define AMB_BUILD3_TP_CTRL_MASK        0x00007F00u
+#define AMB_BUILD3_TP_OBS_SHIFT        16u
+#define AMB_BUILD3_TP_OBS_MASK         0x007F0000u
+
 /* ============================================================================
  * Control and status
  * ============================================================================ */
@@ -127,11 +148,13 @@
 #define AMB_STATUS_DONE                0x00000002u
 #define AMB_STATUS_RESULT_SHIFT        2u
 #define AMB_STATUS_RESULT_MASK         0x0000000Cu
-#define AMB_STATUS_SOURCE_SHIFT        4u
-#define AMB_STATUS_SOURCE_MASK         0x00000030u
 #define AMB_STATUS_HALTED              0x00000040u
 #define AMB_STATUS_PAUSED              0x00000080u
 #define AMB_STATUS_ERROR               0x00000100u
+#define AMB_STATUS_SOURCE_OLD_SHIFT    4u
+#define AMB_STATUS_SOURCE_OLD_MASK     0x00000030u
+#define AMB_STATUS_SOURCE_SHIFT        9u
+#define AMB_STATUS_SOURCE_MASK         0x00000E00u
 #define AMB_STATUS_STATE_SHIFT         12u
 #define AMB_STATUS_STATE_MASK          0x0001F000u
 
@@ -163,6 +186,7 @@
 #define AMB_SOURCE_SM                  1u
 #define AMB_SOURCE_APB                 2u
 #define AMB_SOURCE_TDR                 3u
+#define AMB_SOURCE_IJTAG               4u
 
 #define AMB_FAIL_INTERVAL_SHIFT        0u
 #define AMB_FAIL_INTERVAL_MASK         0x000000FFu
@@ -198,7 +222,7 @@
 #define AMB_ERR_LOG_CODE_SHIFT         0u
 #define AMB_ERR_LOG_CODE_MASK          0x000000FFu
 #define AMB_ERR_LOG_SOURCE_SHIFT       8u
-#define AMB_ERR_LOG_SOURCE_MASK        0x00000300u
+#define AMB_ERR_LOG_SOURCE_MASK        0x00000700u
 #define AMB_ERR_LOG_DETAIL_SHIFT       16u
 #define AMB_ERR_LOG_DETAIL_MASK        0xFFFF0000u
 
@@ -236,6 +260,11 @@
 #define AMB_CHECK_LOS_PIPE             19u
 #define AMB_CHECK_LOS_SETTLE           20u
 #define AMB_CHECK_LOS_STAGGER          21u
+#define AMB_CHECK_TP_TABLE             22u
+
+/* Detail of ERR_ABORT: the abort source, codes of STATUS.source */
+#define AMB_ERR_ABORT_SOURCE_SHIFT     16u
+#define AMB_ERR_ABORT_SOURCE_MASK      0x00070000u
 
 /* ============================================================================
  * Programming registers
@@ -302,6 +331,12 @@
 /* SEED_BASE to STREAM_WORDS: store word address or count */
 #define AMB_WORD_ADDR_SHIFT            0u
 #define AMB_WORD_ADDR_MASK             0x00000FFFu
+
+#define AMB_TP_PHASES_SHIFT            0u
+#define AMB_TP_PHASES_MASK             0x0000000Fu
+
+#define AMB_TP_START_SHIFT             0u
+#define AMB_TP_START_MASK              0x00FFFFFFu
 
 /* Timeout units in clock cycles */
 #define AMB_TIMEOUT_UNIT_CYCLES        16u
