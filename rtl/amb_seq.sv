@@ -14,7 +14,8 @@ module amb_seq
   parameter int unsigned SEEDS       = 64,
   parameter int unsigned INTERVALS   = 64,
   parameter int unsigned STORE_WORDS = 512,
-  parameter int unsigned SE_PIPE     = 2
+  parameter int unsigned SE_PIPE     = 2,
+  parameter int unsigned PHASES      = 4
 ) (
   input logic clk_i,
   /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
@@ -36,6 +37,7 @@ module amb_seq
   input  logic tile_reset_ack_i,
   output logic isolate_o,
   output logic test_mode_o,
+  output logic test_mode_next_o,
 
   // Register file
   output logic busy_o,
@@ -185,7 +187,8 @@ module amb_seq
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
     .STORE_WORDS(STORE_WORDS),
-    .SE_PIPE    (SE_PIPE)
+    .SE_PIPE    (SE_PIPE),
+    .PHASES     (PHASES)
   ) u_check (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -589,6 +592,7 @@ module amb_seq
 
   assign isolate_o        = isolate_q;
   assign test_mode_o      = test_mode_q;
+  assign test_mode_next_o = test_mode_d;
   assign busy_o           = state_q != SEQ_IDLE;
   assign shadow_load_o    = shadow_load_q;
   assign abort_o          = abort_out;

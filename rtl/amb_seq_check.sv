@@ -14,7 +14,8 @@ module amb_seq_check
   parameter int unsigned SEEDS       = 64,
   parameter int unsigned INTERVALS   = 64,
   parameter int unsigned STORE_WORDS = 512,
-  parameter int unsigned SE_PIPE     = 2
+  parameter int unsigned SE_PIPE     = 2,
+  parameter int unsigned PHASES      = 4
 ) (
   input logic clk_i,
   /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
@@ -42,8 +43,16 @@ module amb_seq_check
   localparam int unsigned CW = words_of(CHAINS);
   localparam int unsigned CHAN_LIMIT = (CHANNELS < PRPG_W - 16) ? CHANNELS : PRPG_W - 16;
 
+  // Codes run from 0 to the last one declared
+  function automatic int unsigned check_count();
+    check_e code;
+    code = code.last();
+    return 32'(code) + 1;
+  endfunction
+
   localparam int unsigned REGION_W = 20;
-  localparam int unsigned CHECKS = 22;
+  localparam int unsigned CHECKS = check_count();
+  localparam int unsigned TOTAL_W = $bits(cfg_i.interval_length) + COUNT_W;
   localparam int unsigned CHECK_STEP_W = 3;
 
   localparam logic [REGION_W-1:0] STORE_END = REGION_W'(STORE_WORDS);
@@ -70,12 +79,33 @@ module amb_seq_check
   logic                      check_bad;
   check_e                    check_first;
   logic                      k_bad;
+  logic   [     TOTAL_W-1:0] patterns_q;
+  logic                      tp_count_bad;
+  logic                      tp_order_bad;
+  logic                      tp_order_q;
+  logic                      tp_range_bad;
+  logic                      tp_range_q;
 
   always_comb begin
     k_bad = 1'b0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
       if (cfg_i.k[g] > K_W'(MAX_K)) begin
         k_bad = 1'b1;
+      end
+    end
+  end
+
+  // Phase table: a count, starts that ascend from 0, and starts below P
+  assign tp_count_bad = (cfg_i.tp.phases == '0) || (32'(cfg_i.tp.phases) > PHASES) ||
+                        (cfg_i.tp.start[0] != '0);
+
+  always_comb begin
+    tp_order_bad = 1'b0;
+    tp_range_bad = 1'b0;
+    for (int unsigned j = 1; j < PHASES; j++) begin
+      if (j < 32'(cfg_i.tp.phases)) begin
+        if (cfg_i.tp.start[j-1] >= cfg_i.tp.start[j]) tp_order_bad = 1'b1;
+        if (TOTAL_W'(cfg_i.tp.start[j]) >= patterns_q) tp_range_bad = 1'b1;
       end
     end
   end
@@ -112,6 +142,7 @@ module amb_seq_check
     check_fail_d[CHECK_LOS_PIPE] = cfg_i.launch_on_shift && (SE_PIPE == 0);
     check_fail_d[CHECK_LOS_SETTLE] = cfg_i.launch_on_shift && (32'(cfg_i.settle) > SE_PIPE);
     check_fail_d[CHECK_LOS_STAGGER] = cfg_i.launch_on_shift && cfg_i.stagger;
+    check_fail_d[CHECK_TP_TABLE] = tp_count_bad || tp_order_q || tp_range_q;
   end
 
   // Lowest failing check wins
@@ -134,6 +165,9 @@ module amb_seq_check
       pmask_end_q   <= '0;
       pmask_words_q <= '0;
       stream_end_q  <= '0;
+      patterns_q    <= '0;
+      tp_order_q    <= 1'b0;
+      tp_range_q    <= 1'b0;
       check_fail_q  <= '0;
     end else begin
       seed_end_q    <= REGION_W'(cfg_i.seed_base) + REGION_W'(cfg_i.seed_count) * REGION_W'(SW);
@@ -143,6 +177,9 @@ module amb_seq_check
       pmask_words_q <= REGION_W'(cfg_i.pmask_count) * REGION_W'(CW + 1);
       pmask_end_q   <= REGION_W'(cfg_i.pmask_base) + pmask_words_q;
       stream_end_q  <= REGION_W'(cfg_i.stream_base) + REGION_W'(cfg_i.stream_words);
+      patterns_q    <= TOTAL_W'(cfg_i.interval_length) * TOTAL_W'(cfg_i.intervals);
+      tp_order_q    <= tp_order_bad;
+      tp_range_q    <= tp_range_bad;
       check_fail_q  <= check_fail_d;
     end
   end
