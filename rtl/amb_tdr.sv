@@ -34,14 +34,7 @@ module amb_tdr
   // Types
   // ==========================================================================
 
-  typedef struct packed {
-    logic              error;
-    logic              write;
-    logic [APB_AW-1:0] addr;
-    logic [APB_DW-1:0] data;
-  } tdr_word_t;
-
-  localparam int unsigned TDR_W = $bits(tdr_word_t);
+  localparam int unsigned TDR_W = $bits(command_word_t);
 
   typedef struct packed {
     logic tck;
@@ -52,18 +45,6 @@ module amb_tdr
     logic update;
     logic reset;
   } tap_t;
-
-  // An unfinished command is captured as an error with zero data. The busy
-  // flag is taken at the falling edge, so a response that lands before the
-  // rising edge cannot change the word under the bit already on TDO.
-  function automatic tdr_word_t capture_word(tdr_word_t result, logic busy);
-    tdr_word_t word = result;
-    if (busy) begin
-      word.error = 1'b1;
-      word.data  = '0;
-    end
-    return word;
-  endfunction
 
   // ==========================================================================
   // Synchronizers
@@ -100,10 +81,10 @@ module amb_tdr
   // State
   // ==========================================================================
 
-  tdr_word_t shift_q;
-  tdr_word_t shift_d;
-  tdr_word_t result_q;
-  tdr_word_t result_d;
+  command_word_t shift_q;
+  command_word_t shift_d;
+  command_word_t result_q;
+  command_word_t result_d;
   bus_req_t  req_q;
   bus_req_t  req_d;
   logic      in_capture_q;
@@ -151,12 +132,14 @@ module amb_tdr
     discard_d      = discard_q;
     tdo_d          = tdo_q;
 
-    // Rising edge
+    // Rising edge. The busy flag was taken at the falling edge, so a response
+    // that lands before the rising edge cannot change the word under the bit
+    // already on TDO.
     if (tck_rise && in_capture_q) begin
-      shift_d        = capture_word(result_q, capture_busy_q);
+      shift_d        = capture_command(result_q, capture_busy_q);
       capture_seen_d = 1'b1;
     end else if (tck_rise && in_shift_q) begin
-      shift_d = tdr_word_t'({tap.tdi, shift_q[TDR_W-1:1]});
+      shift_d = command_word_t'({tap.tdi, shift_q[TDR_W-1:1]});
     end
 
     // Falling edge, launching the bit that the TAP samples one period later.
