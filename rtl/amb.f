@@ -2,10 +2,13 @@
 amb_pkg.sv
 amb_sync.sv
 amb_tdr.sv
+amb_ijtag.sv
 amb_sram_sp.sv
 amb_xor_tree.sv
 amb_hs4.sv
+amb_regfile_tp.sv
 amb_regfile.sv
+amb_bus_port.sv
 amb_regs.sv
 amb_status.sv
 amb_mem_arb.sv
@@ -19,6 +22,7 @@ amb_decomp.sv
 amb_prpg.sv
 amb_shape.sv
 amb_hold.sv
+amb_tp.sv
 amb_occ.sv
 amb_mask_fetch.sv
 amb_xmask.sv

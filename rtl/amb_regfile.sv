@@ -16,7 +16,10 @@ module amb_regfile
   parameter int unsigned SEEDS       = 64,
   parameter int unsigned INTERVALS   = 64,
   parameter int unsigned STORE_WORDS = 512,
-  parameter int unsigned SE_PIPE     = 2
+  parameter int unsigned SE_PIPE     = 2,
+  parameter int unsigned PHASES      = 4,
+  parameter int unsigned TP_CTRL     = 16,
+  parameter int unsigned TP_OBS      = 16
 ) (
   input logic clk_i,
   // Reset also gates the assertions, which Verilator takes for a synchronous use
@@ -24,28 +27,19 @@ module amb_regfile
   input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
-  // APB access, performed first within a cycle. The address is decoded
-  // when the access is taken, a cycle ahead of its commit, and address bits
-  // 4:2 then select the entry of the log, fail map and POLY blocks.
-  input  logic                apb_take_i,
-  input  logic [  APB_AW-1:2] apb_take_addr_i,
-  input  logic                apb_commit_i,
-  input  logic                apb_write_i,
-  input  logic [         2:0] apb_entry_i,
-  input  logic [  APB_DW-1:0] apb_wdata_i,
-  input  logic [APB_DW/8-1:0] apb_strb_i,
-  output logic                apb_error_o,
-  output logic [  APB_DW-1:0] apb_rdata_o,
-
-  // TDR access, performed after the APB access
-  input  logic              tdr_take_i,
-  input  logic [APB_AW-1:2] tdr_take_addr_i,
-  input  logic              tdr_commit_i,
-  input  logic              tdr_write_i,
-  input  logic [       2:0] tdr_entry_i,
-  input  logic [APB_DW-1:0] tdr_wdata_i,
-  output logic              tdr_error_o,
-  output logic [APB_DW-1:0] tdr_rdata_o,
+  // Accesses of the APB, TDR and 1687 client ports, performed in that order
+  // within a cycle. The address is decoded when the access is taken, a cycle
+  // ahead of its commit, and address bits 4:2 then select the entry of the
+  // log, fail map and POLY blocks.
+  input  logic [PORTS-1:0]               take_i,
+  input  logic [PORTS-1:0][  APB_AW-1:2] take_addr_i,
+  input  logic [PORTS-1:0]               commit_i,
+  input  logic [PORTS-1:0]               write_i,
+  input  logic [PORTS-1:0][         2:0] entry_i,
+  input  logic [PORTS-1:0][  APB_DW-1:0] wdata_i,
+  input  logic [PORTS-1:0][APB_DW/8-1:0] strb_i,
+  output logic [PORTS-1:0]               error_o,
+  output logic [PORTS-1:0][  APB_DW-1:0] rdata_o,
 
   // Session control
   input  logic               sm_start_i,
@@ -77,6 +71,9 @@ module amb_regfile
   localparam logic [APB_DW-1:0] BUILD2_VALUE = {
     4'(STORE_LOG2), 3'(SE_PIPE), 9'(INTERVALS), 7'd0, 9'(SEEDS)
   };
+  localparam logic [APB_DW-1:0] BUILD3_VALUE = {
+    9'd0, 7'(TP_OBS), 1'b0, 7'(TP_CTRL), 4'd0, 4'(PHASES)
+  };
 
   localparam logic [MAX_PRPG_W-1:0] POLY_MASK = {MAX_PRPG_W{1'b1}} >> (MAX_PRPG_W - PRPG_W);
   localparam logic [MAX_GROUPS-1:0] GROUP_MASK = {MAX_GROUPS{1'b1}} >> (MAX_GROUPS - GROUPS);
@@ -96,6 +93,7 @@ module amb_regfile
     KIND_BUILD0,
     KIND_BUILD1,
     KIND_BUILD2,
+    KIND_BUILD3,
     KIND_CTRL,
     KIND_STATUS,
     KIND_FAIL_INTERVAL,
@@ -125,7 +123,8 @@ module amb_regfile
     KIND_PMASK_COUNT,
     KIND_STREAM_BASE,
     KIND_STREAM_WORDS,
-    KIND_POLY
+    KIND_POLY,
+    KIND_TP
   } kind_e;
 
   // CTRL bits
@@ -144,6 +143,7 @@ module amb_regfile
       REG_BUILD0:        return KIND_BUILD0;
       REG_BUILD1:        return KIND_BUILD1;
       REG_BUILD2:        return KIND_BUILD2;
+      REG_BUILD3:        return KIND_BUILD3;
       REG_CTRL:          return KIND_CTRL;
       REG_STATUS:        return KIND_STATUS;
       REG_FAIL_INTERVAL: return KIND_FAIL_INTERVAL;
@@ -178,7 +178,7 @@ module amb_regfile
   function automatic logic is_read_only(kind_e kind);
     case (kind)
       KIND_ID, KIND_BUILD0, KIND_BUILD1, KIND_BUILD2, KIND_STATUS, KIND_FAIL_INTERVAL,
-      KIND_PROGRESS, KIND_STALLS, KIND_ERR_STATUS, KIND_ERR_LOG, KIND_FAIL_MAP:
+      KIND_PROGRESS, KIND_STALLS, KIND_ERR_STATUS, KIND_ERR_LOG, KIND_FAIL_MAP, KIND_BUILD3:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -218,6 +218,8 @@ module amb_regfile
     return value;
   endfunction
 
+  // The phase table is read through its own block, so settings.tp is unused here
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [APB_DW-1:0] program_image(cfg_t settings, kind_e kind,
                                                       logic [1:0] index);
     logic [APB_DW-1:0] image = '0;
@@ -272,6 +274,7 @@ module amb_regfile
     endcase
     return image;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Byte lanes without a strobe keep their old value
   function automatic cfg_t write_program(cfg_t settings, kind_e kind, logic [1:0] index,
@@ -353,7 +356,7 @@ module amb_regfile
   // Read images
   // ==========================================================================
 
-  // Status images shared by both read ports
+  // Status images shared by the read ports
   logic [APB_DW-1:0] status_word;
   logic [APB_DW-1:0] fail_interval_word;
   logic [APB_DW-1:0] progress_word;
@@ -366,7 +369,9 @@ module amb_regfile
     status_word[0]     = status_i.busy;
     status_word[1]     = status_i.done;
     status_word[3:2]   = status_i.result;
-    status_word[5:4]   = status_i.source;
+    // Bits 5:4 keep the two-bit source of release 1.1, zero for the client
+    if (status_i.source != SRC_IJTAG) status_word[5:4] = status_i.source[1:0];
+    status_word[11:9]  = status_i.source;
     status_word[6]     = status_i.halted;
     status_word[7]     = status_i.paused;
     status_word[8]     = status_i.error;
@@ -390,6 +395,7 @@ module amb_regfile
       KIND_BUILD0:        image = BUILD0_VALUE;
       KIND_BUILD1:        image = BUILD1_VALUE;
       KIND_BUILD2:        image = BUILD2_VALUE;
+      KIND_BUILD3:        image = BUILD3_VALUE;
       KIND_STATUS:        image = status_word;
       KIND_FAIL_INTERVAL: image = fail_interval_word;
       KIND_PROGRESS:      image = progress_word;
@@ -408,80 +414,94 @@ module amb_regfile
   // Access decode
   // ==========================================================================
 
-  kind_e apb_kind_q;
-  kind_e tdr_kind_q;
+  kind_e                           kind_q    [PORTS];
+  kind_e                           kind      [PORTS];
+  logic    [PORTS-1:0]             accept;
+  logic    [PORTS-1:0]             tp_mapped;
+  logic    [PORTS-1:0][APB_DW-1:0] tp_rdata;
+  tp_cfg_t                         tp_shadow;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      apb_kind_q <= KIND_UNMAPPED;
-      tdr_kind_q <= KIND_UNMAPPED;
+      for (int p = 0; p < PORTS; p++) kind_q[p] <= KIND_UNMAPPED;
     end else begin
-      if (apb_take_i) apb_kind_q <= decode(apb_take_addr_i);
-      if (tdr_take_i) tdr_kind_q <= decode(tdr_take_addr_i);
+      for (int p = 0; p < PORTS; p++) begin
+        if (take_i[p]) kind_q[p] <= decode(take_addr_i[p]);
+      end
     end
   end
 
-  logic apb_accept;
-  logic tdr_accept;
+  // The phase table decodes its own addresses
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      kind[p]    = tp_mapped[p] ? KIND_TP : kind_q[p];
+      error_o[p] = access_error(kind[p], write_i[p], busy_i);
+      accept[p]  = commit_i[p] && write_i[p] && !error_o[p];
+    end
+  end
 
-  assign apb_error_o = access_error(apb_kind_q, apb_write_i, busy_i);
-  assign tdr_error_o = access_error(tdr_kind_q, tdr_write_i, busy_i);
-  assign apb_accept  = apb_commit_i && apb_write_i && !apb_error_o;
-  assign tdr_accept  = tdr_commit_i && tdr_write_i && !tdr_error_o;
+  amb_regfile_tp #(
+    .PHASES (PHASES),
+    .TP_CTRL(TP_CTRL),
+    .TP_OBS (TP_OBS)
+  ) u_phase_table (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .take_i       (take_i),
+    .take_addr_i  (take_addr_i),
+    .write_i      (accept),
+    .wdata_i      (wdata_i),
+    .strb_i       (strb_i),
+    .mapped_o     (tp_mapped),
+    .rdata_o      (tp_rdata),
+    .busy_i       (busy_i),
+    .shadow_load_i(shadow_load_i),
+    .tp_o         (tp_shadow)
+  );
 
   // ==========================================================================
   // Registers
   // ==========================================================================
 
-  cfg_t                 program_q;
-  cfg_t                 program_d;
-  cfg_t                 program_apb;
-  cfg_t                 cfg_q;
-  logic [     IRQS-1:0] irq_enable_q;
-  logic [     IRQS-1:0] irq_enable_d;
-  logic [     IRQS-1:0] irq_enable_apb;
-  logic [     IRQS-1:0] irq_clear_q;
-  logic [     IRQS-1:0] irq_clear_d;
-  logic [CTRL_BITS-1:0] apb_ctrl_q;
-  logic [CTRL_BITS-1:0] apb_ctrl_d;
-  logic [CTRL_BITS-1:0] tdr_ctrl_q;
-  logic [CTRL_BITS-1:0] tdr_ctrl_d;
+  cfg_t                            program_q;
+  cfg_t                            program_d;
+  cfg_t                            program_seen   [PORTS+1];
+  cfg_t                            cfg_q;
+  logic [ IRQS-1:0]                irq_enable_q;
+  logic [ IRQS-1:0]                irq_enable_d;
+  logic [ IRQS-1:0]                irq_enable_seen[PORTS+1];
+  logic [ IRQS-1:0]                irq_clear_q;
+  logic [ IRQS-1:0]                irq_clear_d;
+  logic [PORTS-1:0][CTRL_BITS-1:0] ctrl_q;
+  logic [PORTS-1:0][CTRL_BITS-1:0] ctrl_d;
 
-  // The TDR write lands on top of a same-cycle APB write
+  // Each port writes on top of the ports before it in the same cycle and
+  // reads the registers as they left them
   always_comb begin
-    program_apb    = program_q;
-    irq_enable_apb = irq_enable_q;
-    apb_ctrl_d     = '0;
-    irq_clear_d    = '0;
-    if (apb_accept) begin
-      if (is_program(apb_kind_q)) begin
-        program_apb =
-            write_program(program_q, apb_kind_q, apb_entry_i[1:0], apb_wdata_i, apb_strb_i);
-      end
-      if (apb_strb_i[0]) begin
-        case (apb_kind_q)
-          KIND_CTRL:       apb_ctrl_d = apb_wdata_i[CTRL_BITS-1:0];
-          KIND_IRQ_STATUS: irq_clear_d = apb_wdata_i[IRQS-1:0];
-          KIND_IRQ_ENABLE: irq_enable_apb = apb_wdata_i[IRQS-1:0];
-          default:         ;
-        endcase
+    program_seen[0]    = program_q;
+    irq_enable_seen[0] = irq_enable_q;
+    ctrl_d             = '0;
+    irq_clear_d        = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      program_seen[p+1]    = program_seen[p];
+      irq_enable_seen[p+1] = irq_enable_seen[p];
+      if (accept[p]) begin
+        if (is_program(kind[p])) begin
+          program_seen[p+1] =
+              write_program(program_seen[p], kind[p], entry_i[p][1:0], wdata_i[p], strb_i[p]);
+        end
+        if (strb_i[p][0]) begin
+          case (kind[p])
+            KIND_CTRL:       ctrl_d[p] = wdata_i[p][CTRL_BITS-1:0];
+            KIND_IRQ_STATUS: irq_clear_d = irq_clear_d | wdata_i[p][IRQS-1:0];
+            KIND_IRQ_ENABLE: irq_enable_seen[p+1] = wdata_i[p][IRQS-1:0];
+            default:         ;
+          endcase
+        end
       end
     end
-
-    program_d    = program_apb;
-    irq_enable_d = irq_enable_apb;
-    tdr_ctrl_d   = '0;
-    if (tdr_accept) begin
-      if (is_program(tdr_kind_q)) begin
-        program_d = write_program(program_apb, tdr_kind_q, tdr_entry_i[1:0], tdr_wdata_i, '1);
-      end
-      case (tdr_kind_q)
-        KIND_CTRL:       tdr_ctrl_d = tdr_wdata_i[CTRL_BITS-1:0];
-        KIND_IRQ_STATUS: irq_clear_d = irq_clear_d | tdr_wdata_i[IRQS-1:0];
-        KIND_IRQ_ENABLE: irq_enable_d = tdr_wdata_i[IRQS-1:0];
-        default:         ;
-      endcase
-    end
+    program_d    = program_seen[PORTS];
+    irq_enable_d = irq_enable_seen[PORTS];
   end
 
   // A write in the cycle of the shadow load is part of the shadow
@@ -491,19 +511,21 @@ module amb_regfile
       cfg_q        <= shadow_view(reset_program());
       irq_enable_q <= '0;
       irq_clear_q  <= '0;
-      apb_ctrl_q   <= '0;
-      tdr_ctrl_q   <= '0;
+      ctrl_q       <= '0;
     end else begin
       program_q    <= program_d;
       irq_enable_q <= irq_enable_d;
       irq_clear_q  <= irq_clear_d;
-      apb_ctrl_q   <= apb_ctrl_d;
-      tdr_ctrl_q   <= tdr_ctrl_d;
+      ctrl_q       <= ctrl_d;
       if (shadow_load_i) cfg_q <= shadow_view(program_d);
     end
   end
 
-  assign cfg_o        = cfg_q;
+  always_comb begin
+    cfg_o    = cfg_q;
+    cfg_o.tp = tp_shadow;
+  end
+
   assign irq_enable_o = irq_enable_q;
   assign irq_clear_o  = irq_clear_q;
 
@@ -511,8 +533,12 @@ module amb_regfile
   // Read ports
   // ==========================================================================
 
-  assign apb_rdata_o  = read_image(apb_kind_q, apb_entry_i, program_q, irq_enable_q);
-  assign tdr_rdata_o  = read_image(tdr_kind_q, tdr_entry_i, program_q, irq_enable_q);
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      rdata_o[p] = tp_mapped[p] ? tp_rdata[p] :
+          read_image(kind_q[p], entry_i[p], program_seen[p], irq_enable_seen[p]);
+    end
+  end
 
   // ==========================================================================
   // Commands
@@ -520,30 +546,43 @@ module amb_regfile
 
   // The edge detectors take their first sample after reset as the old level,
   // so a level that is already high when reset ends does not start a session.
-  logic sm_sampled_q;
-  logic sm_start_q;
-  logic sm_abort_q;
-  logic sm_start_edge;
-  logic sm_abort_edge;
-  cmd_t cmd_q;
-  cmd_t cmd_d;
+  logic             sm_sampled_q;
+  logic             sm_start_q;
+  logic             sm_abort_q;
+  logic             sm_start_edge;
+  logic             sm_abort_edge;
+  logic [PORTS-1:0] port_start;
+  logic [PORTS-1:0] port_abort;
+  logic [PORTS-1:0] port_clear;
+  cmd_t             cmd_q;
+  cmd_t             cmd_d;
 
   assign sm_start_edge = sm_sampled_q && sm_start_i && !sm_start_q;
   assign sm_abort_edge = sm_sampled_q && sm_abort_i && !sm_abort_q;
 
   always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      port_start[p] = ctrl_q[p][CTRL_START];
+      port_abort[p] = ctrl_q[p][CTRL_ABORT];
+      port_clear[p] = ctrl_q[p][CTRL_CLEAR];
+    end
+  end
+
+  always_comb begin
     cmd_d       = '0;
-    cmd_d.clear = apb_ctrl_q[CTRL_CLEAR] || tdr_ctrl_q[CTRL_CLEAR];
+    cmd_d.clear = port_clear != '0;
 
-    cmd_d.start = sm_start_edge || apb_ctrl_q[CTRL_START] || tdr_ctrl_q[CTRL_START];
+    cmd_d.start = sm_start_edge || port_start != '0;
     if (sm_start_edge) cmd_d.start_source = SRC_SM;
-    else if (apb_ctrl_q[CTRL_START]) cmd_d.start_source = SRC_APB;
-    else if (tdr_ctrl_q[CTRL_START]) cmd_d.start_source = SRC_TDR;
+    else if (port_start[PORT_APB]) cmd_d.start_source = SRC_APB;
+    else if (port_start[PORT_TDR]) cmd_d.start_source = SRC_TDR;
+    else if (port_start[PORT_IJTAG]) cmd_d.start_source = SRC_IJTAG;
 
-    cmd_d.abort = sm_abort_edge || apb_ctrl_q[CTRL_ABORT] || tdr_ctrl_q[CTRL_ABORT];
+    cmd_d.abort = sm_abort_edge || port_abort != '0;
     if (sm_abort_edge) cmd_d.abort_source = SRC_SM;
-    else if (apb_ctrl_q[CTRL_ABORT]) cmd_d.abort_source = SRC_APB;
-    else if (tdr_ctrl_q[CTRL_ABORT]) cmd_d.abort_source = SRC_TDR;
+    else if (port_abort[PORT_APB]) cmd_d.abort_source = SRC_APB;
+    else if (port_abort[PORT_TDR]) cmd_d.abort_source = SRC_TDR;
+    else if (port_abort[PORT_IJTAG]) cmd_d.abort_source = SRC_IJTAG;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -574,7 +613,9 @@ module amb_regfile
   `AMB_ASSERT(shadow_groups_exist, (cfg_q.group_enable & ~GROUP_MASK) == '0)
   `AMB_ASSERT_KNOWN(cmd_known, cmd_o)
   `AMB_ASSERT_KNOWN(cfg_known, cfg_o)
-  `AMB_COVER(apb_tdr_same_cycle, apb_accept && tdr_accept)
-  `AMB_COVER(start_merge, sm_start_edge && (apb_ctrl_q[CTRL_START] || tdr_ctrl_q[CTRL_START]))
+  `AMB_COVER(apb_tdr_same_cycle, accept[PORT_APB] && accept[PORT_TDR])
+  `AMB_COVER(three_ports_same_cycle, accept == '1)
+  `AMB_COVER(start_merge, sm_start_edge && port_start != '0)
+  `AMB_COVER(start_from_four, sm_start_edge && port_start == '1)
 
 endmodule

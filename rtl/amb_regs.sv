@@ -1,5 +1,5 @@
 // ============================================================================
-// amb_regs.sv : APB4 slave, TDR access port and store window
+// amb_regs.sv : APB4 slave, TDR and 1687 client ports, store window
 // ============================================================================
 
 `include "amb_assert.svh"
@@ -16,7 +16,10 @@ module amb_regs
   parameter int unsigned SEEDS       = 64,
   parameter int unsigned INTERVALS   = 64,
   parameter int unsigned STORE_WORDS = 512,
-  parameter int unsigned SE_PIPE     = 2
+  parameter int unsigned SE_PIPE     = 2,
+  parameter int unsigned PHASES      = 4,
+  parameter int unsigned TP_CTRL     = 16,
+  parameter int unsigned TP_OBS      = 16
 ) (
   input logic clk_i,
   // Reset also gates the assertions, which Verilator takes for a synchronous use
@@ -42,11 +45,11 @@ module amb_regs
   output logic [  APB_DW-1:0] prdata_o,
   output logic                pslverr_o,
 
-  // Register access from the TDR, address bits 1:0 ignored
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Register and store commands of the TDR and the 1687 client
   input  bus_req_t tdr_req_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   output bus_rsp_t tdr_rsp_o,
+  input  bus_req_t ijtag_req_i,
+  output bus_rsp_t ijtag_rsp_o,
 
   // Session control
   input  logic               sm_start_i,
@@ -89,22 +92,32 @@ module amb_regs
   // Register file
   // ==========================================================================
 
-  logic                apb_take;
-  logic                apb_commit;
-  logic                apb_reg_error;
-  logic [  APB_DW-1:0] apb_reg_rdata;
-  logic                tdr_take;
-  logic                tdr_commit;
-  logic                tdr_reg_error;
-  logic [  APB_DW-1:0] tdr_reg_rdata;
+  logic [   PORTS-1:0]               take;
+  logic [   PORTS-1:0][  APB_AW-1:2] take_addr;
+  logic [   PORTS-1:0]               commit;
+  logic [   PORTS-1:0]               write;
+  logic [   PORTS-1:0][         2:0] entry;
+  logic [   PORTS-1:0][  APB_DW-1:0] wdata;
+  logic [   PORTS-1:0][APB_DW/8-1:0] strb;
+  logic [   PORTS-1:0]               reg_error;
+  logic [   PORTS-1:0][  APB_DW-1:0] reg_rdata;
 
-  logic [  APB_AW-2:2] apb_addr_q;
-  logic                apb_write_q;
-  logic [  APB_DW-1:0] apb_wdata_q;
-  logic [APB_DW/8-1:0] apb_strb_q;
-  logic                tdr_write_q;
-  logic [  APB_AW-1:2] tdr_addr_q;
-  logic [  APB_DW-1:0] tdr_wdata_q;
+  logic                              apb_take;
+  logic                              apb_commit;
+  logic [  APB_AW-2:2]               apb_addr_q;
+  logic                              apb_write_q;
+  logic [  APB_DW-1:0]               apb_wdata_q;
+  logic [APB_DW/8-1:0]               apb_strb_q;
+
+  assign take[PORT_APB]      = apb_take;
+  assign take_addr[PORT_APB] = paddr_i[APB_AW-1:2];
+  assign commit[PORT_APB]    = apb_commit;
+  assign write[PORT_APB]     = apb_write_q;
+  assign entry[PORT_APB]     = apb_addr_q[4:2];
+  assign wdata[PORT_APB]     = apb_wdata_q;
+  assign strb[PORT_APB]      = apb_strb_q;
+  assign strb[PORT_TDR]      = '1;
+  assign strb[PORT_IJTAG]    = '1;
 
   amb_regfile #(
     .CHAINS     (CHAINS),
@@ -116,81 +129,121 @@ module amb_regs
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
     .STORE_WORDS(STORE_WORDS),
-    .SE_PIPE    (SE_PIPE)
+    .SE_PIPE    (SE_PIPE),
+    .PHASES     (PHASES),
+    .TP_CTRL    (TP_CTRL),
+    .TP_OBS     (TP_OBS)
   ) u_regfile (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .apb_take_i     (apb_take),
-    .apb_take_addr_i(paddr_i[APB_AW-1:2]),
-    .apb_commit_i   (apb_commit),
-    .apb_write_i    (apb_write_q),
-    .apb_entry_i    (apb_addr_q[4:2]),
-    .apb_wdata_i    (apb_wdata_q),
-    .apb_strb_i     (apb_strb_q),
-    .apb_error_o    (apb_reg_error),
-    .apb_rdata_o    (apb_reg_rdata),
-    .tdr_take_i     (tdr_take),
-    .tdr_take_addr_i(tdr_req_i.addr[APB_AW-1:2]),
-    .tdr_commit_i   (tdr_commit),
-    .tdr_write_i    (tdr_write_q),
-    .tdr_entry_i    (tdr_addr_q[4:2]),
-    .tdr_wdata_i    (tdr_wdata_q),
-    .tdr_error_o    (tdr_reg_error),
-    .tdr_rdata_o    (tdr_reg_rdata),
-    .sm_start_i     (sm_start_i),
-    .sm_abort_i     (sm_abort_i),
-    .busy_i         (busy_i),
-    .shadow_load_i  (shadow_load_i),
-    .status_i       (status_i),
-    .cfg_o          (cfg_o),
-    .cmd_o          (cmd_o),
-    .irq_clear_o    (irq_clear_o),
-    .irq_enable_o   (irq_enable_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .take_i       (take),
+    .take_addr_i  (take_addr),
+    .commit_i     (commit),
+    .write_i      (write),
+    .entry_i      (entry),
+    .wdata_i      (wdata),
+    .strb_i       (strb),
+    .error_o      (reg_error),
+    .rdata_o      (reg_rdata),
+    .sm_start_i   (sm_start_i),
+    .sm_abort_i   (sm_abort_i),
+    .busy_i       (busy_i),
+    .shadow_load_i(shadow_load_i),
+    .status_i     (status_i),
+    .cfg_o        (cfg_o),
+    .cmd_o        (cmd_o),
+    .irq_clear_o  (irq_clear_o),
+    .irq_enable_o (irq_enable_o)
+  );
+
+  // ==========================================================================
+  // TDR and 1687 client ports
+  // ==========================================================================
+
+  logic [PORTS-1:0]             store_want;
+  logic [PORTS-1:0]             store_done;
+  logic [PORTS-1:0][STORE_AW:0] store_addr;
+
+  amb_bus_port #(
+    .STORE_WORDS(STORE_WORDS)
+  ) u_tdr_port (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .bus_req_i    (tdr_req_i),
+    .bus_rsp_o    (tdr_rsp_o),
+    .busy_i       (busy_i),
+    .take_o       (take[PORT_TDR]),
+    .take_addr_o  (take_addr[PORT_TDR]),
+    .commit_o     (commit[PORT_TDR]),
+    .write_o      (write[PORT_TDR]),
+    .entry_o      (entry[PORT_TDR]),
+    .wdata_o      (wdata[PORT_TDR]),
+    .reg_error_i  (reg_error[PORT_TDR]),
+    .reg_rdata_i  (reg_rdata[PORT_TDR]),
+    .store_want_o (store_want[PORT_TDR]),
+    .store_addr_o (store_addr[PORT_TDR]),
+    .store_done_i (store_done[PORT_TDR]),
+    .store_rdata_i(apb_store_rsp_i.rdata)
+  );
+
+  amb_bus_port #(
+    .STORE_WORDS(STORE_WORDS)
+  ) u_ijtag_port (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .bus_req_i    (ijtag_req_i),
+    .bus_rsp_o    (ijtag_rsp_o),
+    .busy_i       (busy_i),
+    .take_o       (take[PORT_IJTAG]),
+    .take_addr_o  (take_addr[PORT_IJTAG]),
+    .commit_o     (commit[PORT_IJTAG]),
+    .write_o      (write[PORT_IJTAG]),
+    .entry_o      (entry[PORT_IJTAG]),
+    .wdata_o      (wdata[PORT_IJTAG]),
+    .reg_error_i  (reg_error[PORT_IJTAG]),
+    .reg_rdata_i  (reg_rdata[PORT_IJTAG]),
+    .store_want_o (store_want[PORT_IJTAG]),
+    .store_addr_o (store_addr[PORT_IJTAG]),
+    .store_done_i (store_done[PORT_IJTAG]),
+    .store_rdata_i(apb_store_rsp_i.rdata)
   );
 
   // ==========================================================================
   // Store port
   // ==========================================================================
 
-  // APB takes a free port before the TDR, and the owner keeps it until ready
-  typedef enum logic {
-    OWNER_APB,
-    OWNER_TDR
-  } owner_e;
+  // A free port goes to the first port that wants it, in access order, and
+  // the owner keeps it until ready
+  logic                     store_held_q;
+  logic [$clog2(PORTS)-1:0] store_owner_q;
+  logic [$clog2(PORTS)-1:0] store_owner;
 
-  logic   apb_store_want;
-  logic   tdr_store_want;
-  logic   store_held_q;
-  owner_e store_owner_q;
-  owner_e store_owner;
-  logic   apb_store_done;
-  logic   tdr_store_done;
+  assign store_addr[PORT_APB] = apb_addr_q[LANE_LSB+:STORE_AW+1];
 
   always_comb begin
-    if (store_held_q) store_owner = store_owner_q;
-    else if (apb_store_want) store_owner = OWNER_APB;
-    else store_owner = OWNER_TDR;
-
-    if (store_owner == OWNER_APB) begin
-      apb_store_req_o.valid = apb_store_want;
-      apb_store_req_o.write = apb_write_q;
-      apb_store_req_o.addr  = apb_addr_q[LANE_LSB+:STORE_AW+1];
-      apb_store_req_o.wdata = apb_wdata_q;
-    end else begin
-      apb_store_req_o.valid = tdr_store_want;
-      apb_store_req_o.write = tdr_write_q;
-      apb_store_req_o.addr  = tdr_addr_q[LANE_LSB+:STORE_AW+1];
-      apb_store_req_o.wdata = tdr_wdata_q;
+    store_owner = store_owner_q;
+    if (!store_held_q) begin
+      store_owner = $clog2(PORTS)'(PORTS - 1);
+      for (int p = PORTS - 1; p >= 0; p--) begin
+        if (store_want[p]) store_owner = $clog2(PORTS)'(p);
+      end
     end
+
+    apb_store_req_o.valid = store_want[store_owner];
+    apb_store_req_o.write = write[store_owner];
+    apb_store_req_o.addr  = store_addr[store_owner];
+    apb_store_req_o.wdata = wdata[store_owner];
   end
 
-  assign apb_store_done = apb_store_rsp_i.ready && store_owner == OWNER_APB;
-  assign tdr_store_done = apb_store_rsp_i.ready && store_owner == OWNER_TDR;
+  always_comb begin
+    store_done              = '0;
+    store_done[store_owner] = apb_store_rsp_i.ready;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_held_q  <= 1'b0;
-      store_owner_q <= OWNER_APB;
+      store_owner_q <= '0;
     end else begin
       store_held_q  <= apb_store_req_o.valid && !apb_store_rsp_i.ready;
       store_owner_q <= store_owner;
@@ -219,11 +272,11 @@ module amb_regs
   logic                    apb_beyond;
   logic                    apb_store_error;
 
-  assign apb_take        = apb_state_q == APB_IDLE && psel_i;
-  assign apb_beyond      = beyond_store(paddr_i[APB_AW-2:WORD_LSB]);
-  assign apb_store_error = apb_beyond || (pwrite_i && (pstrb_i != '1 || busy_i));
-  assign apb_commit      = apb_state_q == APB_ACCESS && !apb_window_q;
-  assign apb_store_want  = apb_state_q == APB_STORE;
+  assign apb_take             = apb_state_q == APB_IDLE && psel_i;
+  assign apb_beyond           = beyond_store(paddr_i[APB_AW-2:WORD_LSB]);
+  assign apb_store_error      = apb_beyond || (pwrite_i && (pstrb_i != '1 || busy_i));
+  assign apb_commit           = apb_state_q == APB_ACCESS && !apb_window_q;
+  assign store_want[PORT_APB] = apb_state_q == APB_STORE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,14 +305,15 @@ module amb_regs
 
         // A window access lands here only when it failed its checks
         APB_ACCESS: begin
-          pready_q    <= 1'b1;
-          pslverr_q   <= apb_window_q || apb_reg_error;
-          prdata_q    <= (apb_window_q || apb_write_q || apb_reg_error) ? '0 : apb_reg_rdata;
+          pready_q <= 1'b1;
+          pslverr_q <= apb_window_q || reg_error[PORT_APB];
+          prdata_q    <= (apb_window_q || apb_write_q || reg_error[PORT_APB]) ? '0 :
+              reg_rdata[PORT_APB];
           apb_state_q <= APB_RESPOND;
         end
 
         APB_STORE: begin
-          if (apb_store_done) begin
+          if (store_done[PORT_APB]) begin
             pready_q    <= 1'b1;
             pslverr_q   <= 1'b0;
             prdata_q    <= apb_write_q ? '0 : apb_store_rsp_i.rdata;
@@ -284,94 +338,13 @@ module amb_regs
   assign pslverr_o = pslverr_q;
 
   // ==========================================================================
-  // TDR engine
-  // ==========================================================================
-
-  // A TDR read samples the register file one cycle after its commit cycle, so
-  // it returns the value of an APB write committed in the same cycle.
-  typedef enum logic [2:0] {
-    TDR_IDLE,
-    TDR_ACCESS,
-    TDR_READ,
-    TDR_STORE,
-    TDR_RESPOND
-  } tdr_state_e;
-
-  tdr_state_e tdr_state_q;
-  logic       tdr_error_q;
-  bus_rsp_t   tdr_rsp_q;
-  logic       tdr_window;
-  logic       tdr_store_error;
-
-  assign tdr_window      = in_window(tdr_addr_q);
-  assign tdr_store_error = beyond_store(tdr_addr_q[APB_AW-2:WORD_LSB]) || (tdr_write_q && busy_i);
-  assign tdr_take        = tdr_state_q == TDR_IDLE && tdr_req_i.valid;
-  assign tdr_commit      = tdr_state_q == TDR_ACCESS && !tdr_window;
-  assign tdr_store_want  = tdr_state_q == TDR_STORE;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tdr_state_q <= TDR_IDLE;
-      tdr_write_q <= 1'b0;
-      tdr_addr_q  <= '0;
-      tdr_wdata_q <= '0;
-      tdr_error_q <= 1'b0;
-      tdr_rsp_q   <= '0;
-    end else begin
-      unique case (tdr_state_q)
-        TDR_IDLE: begin
-          if (tdr_take) begin
-            tdr_write_q <= tdr_req_i.write;
-            tdr_addr_q  <= tdr_req_i.addr[APB_AW-1:2];
-            tdr_wdata_q <= tdr_req_i.wdata;
-            tdr_state_q <= TDR_ACCESS;
-          end
-        end
-
-        // A window access goes to the store only when it passed its checks
-        TDR_ACCESS: begin
-          if (!tdr_window) begin
-            tdr_error_q <= tdr_reg_error;
-            tdr_state_q <= TDR_READ;
-          end else if (tdr_store_error) begin
-            tdr_error_q <= 1'b1;
-            tdr_state_q <= TDR_READ;
-          end else begin
-            tdr_state_q <= TDR_STORE;
-          end
-        end
-
-        TDR_READ: begin
-          tdr_rsp_q.done  <= 1'b1;
-          tdr_rsp_q.error <= tdr_error_q;
-          tdr_rsp_q.rdata <= (tdr_write_q || tdr_error_q) ? '0 : tdr_reg_rdata;
-          tdr_state_q     <= TDR_RESPOND;
-        end
-
-        TDR_STORE: begin
-          if (tdr_store_done) begin
-            tdr_rsp_q.done  <= 1'b1;
-            tdr_rsp_q.error <= 1'b0;
-            tdr_rsp_q.rdata <= tdr_write_q ? '0 : apb_store_rsp_i.rdata;
-            tdr_state_q     <= TDR_RESPOND;
-          end
-        end
-
-        TDR_RESPOND: begin
-          tdr_rsp_q.done <= 1'b0;
-          tdr_state_q    <= TDR_IDLE;
-        end
-
-        default: tdr_state_q <= TDR_IDLE;
-      endcase
-    end
-  end
-
-  assign tdr_rsp_o = tdr_rsp_q;
-
-  // ==========================================================================
   // Checks
   // ==========================================================================
+
+  // Ports ahead of the owner in access order that also want the store
+  logic [PORTS-1:0] store_want_ahead;
+
+  assign store_want_ahead = store_want & ((PORTS'(1) << store_owner) - PORTS'(1));
 
   `AMB_ASSERT(apb_enable_needs_select, penable_i |-> psel_i)
   `AMB_ASSERT(apb_request_stable, psel_i && penable_i && !pready_o |=> $stable
@@ -384,11 +357,18 @@ module amb_regs
   `AMB_ASSERT(store_ready_requested, apb_store_rsp_i.ready |-> apb_store_req_o.valid)
   `AMB_ASSERT(store_request_checked,
               apb_store_req_o.valid |-> 32'(apb_store_req_o.addr) < 2 * STORE_WORDS)
-  `AMB_ASSERT(tdr_done_one_cycle, tdr_rsp_o.done |=> !tdr_rsp_o.done)
+  `AMB_ASSERT(store_owner_kept,
+              apb_store_req_o.valid && !apb_store_rsp_i.ready |=> store_owner == $past(store_owner))
+  `AMB_ASSERT(
+      store_owner_first,
+      !store_held_q && store_want != '0 |-> store_want[store_owner] && store_want_ahead == '0)
+  `AMB_ASSERT(store_done_one_port, $onehot0(store_done))
+  `AMB_ASSERT(store_owner_in_range, 32'(store_owner) < PORTS)
   `AMB_ASSERT_KNOWN(pready_known, pready_o)
   `AMB_ASSERT_KNOWN(pslverr_known, pslverr_o)
   `AMB_ASSERT_KNOWN(store_valid_known, apb_store_req_o.valid)
-  `AMB_COVER(store_port_contended, apb_store_want && tdr_store_want)
+  `AMB_COVER(store_port_contended, $countones(store_want) >= 2)
+  `AMB_COVER(store_port_three_way, !store_held_q && store_want == '1)
   `AMB_COVER(apb_error, pready_o && pslverr_o)
 
 endmodule

@@ -44,7 +44,7 @@ module amb_status
   output logic               sm_fail_o,
   output logic               sm_error_o,
   output logic [INDEX_W-1:0] sm_fail_interval_o,
-  output logic [        1:0] sm_source_o,
+  output logic [SOURCE_W-1:0] sm_source_o,
   output logic               sm_refused_o,
   output logic               irq_o
 );
@@ -90,7 +90,7 @@ module amb_status
   logic    [    APB_DW-1:0]             err_entry;
 
   assign clear_idle = clear_i && !busy_i;
-  assign err_entry  = {err_report_i.detail, 6'd0, err_report_i.source, err_report_i.code};
+  assign err_entry  = {err_report_i.detail, 5'd0, err_report_i.source, err_report_i.code};
 
   // ==========================================================================
   // Next state

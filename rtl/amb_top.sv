@@ -15,7 +15,10 @@ module amb_top
   parameter int unsigned  INTERVALS         = 64,
   parameter int unsigned  STORE_WORDS       = 512,
   parameter group_first_t GROUP_FIRST_CHAIN = even_group_first(CHAINS, GROUPS),
-  parameter int unsigned  SE_PIPE           = 2
+  parameter int unsigned  SE_PIPE           = 2,
+  parameter int unsigned  PHASES            = 4,
+  parameter int unsigned  TP_CTRL           = 16,
+  parameter int unsigned  TP_OBS            = 16
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -42,6 +45,16 @@ module amb_top
   input  logic tap_reset_i,
   output logic tdo_o,
 
+  // IEEE 1687 client
+  input  logic ijtag_tck_i,
+  input  logic ijtag_reset_ni,
+  input  logic ijtag_select_i,
+  input  logic ijtag_capture_en_i,
+  input  logic ijtag_shift_en_i,
+  input  logic ijtag_update_en_i,
+  input  logic ijtag_si_i,
+  output logic ijtag_so_o,
+
   // Tile
   output logic quiesce_req_o,
   input  logic quiesce_ack_i,
@@ -61,6 +74,10 @@ module amb_top
   output logic [CHAINS-1:0] chain_shift_en_o,
   output logic [GROUPS-1:0] capture_en_o,
 
+  // Test points
+  output logic [TP_CTRL-1:0] tp_ctrl_en_o,
+  output logic [ TP_OBS-1:0] tp_obs_en_o,
+
   // Tester channels
   input  logic [CHANNELS-1:0] chan_in_i,
   output logic                chan_in_req_o,
@@ -77,7 +94,7 @@ module amb_top
   output logic               sm_fail_o,
   output logic               sm_error_o,
   output logic [INDEX_W-1:0] sm_fail_interval_o,
-  output logic [        1:0] sm_source_o,
+  output logic [SOURCE_W-1:0] sm_source_o,
   output logic               sm_refused_o,
   output logic               irq_o
 );
@@ -121,6 +138,12 @@ module amb_top
   if (SE_PIPE > MAX_SE_PIPE) begin : g_bad_se_pipe
     $error("SE_PIPE out of range");
   end
+  if (PHASES < 1 || PHASES > MAX_PHASES) begin : g_bad_phases
+    $error("PHASES out of range");
+  end
+  if (TP_CTRL < 1 || TP_CTRL > MAX_TP || TP_OBS < 1 || TP_OBS > MAX_TP) begin : g_bad_tp
+    $error("TP_CTRL or TP_OBS out of range");
+  end
 
   // ==========================================================================
   // Internal signals
@@ -136,6 +159,8 @@ module amb_top
 
   bus_req_t                       tdr_req;
   bus_rsp_t                       tdr_rsp;
+  bus_req_t                       ijtag_req;
+  bus_rsp_t                       ijtag_rsp;
 
   apb_store_req_t                 apb_store_req;
   apb_store_rsp_t                 apb_store_rsp;
@@ -145,6 +170,7 @@ module amb_top
   load_ctl_t                      load_ctl;
   tick_t                          tick;
   logic                           abort;
+  logic                           test_mode_next;
   logic                           scan_on;
   logic                           loop_run;
   logic                           occ_start;
@@ -212,7 +238,10 @@ module amb_top
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
     .STORE_WORDS(STORE_WORDS),
-    .SE_PIPE    (SE_PIPE)
+    .SE_PIPE    (SE_PIPE),
+    .PHASES     (PHASES),
+    .TP_CTRL    (TP_CTRL),
+    .TP_OBS     (TP_OBS)
   ) u_regs (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -228,6 +257,8 @@ module amb_top
     .pslverr_o      (pslverr_o),
     .tdr_req_i      (tdr_req),
     .tdr_rsp_o      (tdr_rsp),
+    .ijtag_req_i    (ijtag_req),
+    .ijtag_rsp_o    (ijtag_rsp),
     .sm_start_i     (sm_start_i),
     .sm_abort_i     (sm_abort_i),
     .busy_i         (busy),
@@ -274,7 +305,8 @@ module amb_top
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
     .STORE_WORDS(STORE_WORDS),
-    .SE_PIPE    (SE_PIPE)
+    .SE_PIPE    (SE_PIPE),
+    .PHASES     (PHASES)
   ) u_seq (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -288,6 +320,7 @@ module amb_top
     .tile_reset_ack_i(tile_reset_ack_sync),
     .isolate_o       (isolate_o),
     .test_mode_o     (test_mode_o),
+    .test_mode_next_o(test_mode_next),
     .busy_o          (busy),
     .shadow_load_o   (shadow_load),
     .load_ctl_o      (load_ctl),
@@ -404,6 +437,26 @@ module amb_top
   );
 
   // ==========================================================================
+  // Test points
+  // ==========================================================================
+
+  amb_tp #(
+    .PHASES (PHASES),
+    .TP_CTRL(TP_CTRL),
+    .TP_OBS (TP_OBS)
+  ) u_tp (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg),
+    .load_ctl_i      (load_ctl),
+    .tick_i          (tick),
+    .abort_i         (abort),
+    .test_mode_next_i(test_mode_next),
+    .tp_ctrl_en_o    (tp_ctrl_en_o),
+    .tp_obs_en_o     (tp_obs_en_o)
+  );
+
+  // ==========================================================================
   // Observe path
   // ==========================================================================
 
@@ -510,5 +563,26 @@ module amb_top
     .sm_refused_o      (sm_refused_o),
     .irq_o             (irq_o)
   );
+
+  // ==========================================================================
+  // IEEE 1687 client
+  // ==========================================================================
+
+  amb_ijtag u_ijtag (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .tck_i       (ijtag_tck_i),
+    .reset_ni    (ijtag_reset_ni),
+    .select_i    (ijtag_select_i),
+    .capture_en_i(ijtag_capture_en_i),
+    .shift_en_i  (ijtag_shift_en_i),
+    .update_en_i (ijtag_update_en_i),
+    .si_i        (ijtag_si_i),
+    .so_o        (ijtag_so_o),
+    .status_i    (status),
+    .bus_req_o   (ijtag_req),
+    .bus_rsp_i   (ijtag_rsp)
+  );
+
 
 endmodule
