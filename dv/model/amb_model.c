@@ -479,7 +479,11 @@ enum reg_index {
   R_POLY1,
   R_POLY2,
   R_POLY3,
-  R_COUNT
+  R_TP_PHASES,
+  R_TP_START0,
+  R_TP_CTRL0 = R_TP_START0 + AMB_MAX_PHASES,
+  R_TP_OBS0  = R_TP_CTRL0 + 2 * AMB_MAX_PHASES,
+  R_COUNT    = R_TP_OBS0 + 2 * AMB_MAX_PHASES
 };
 
 static const struct reg_def {
@@ -497,7 +501,27 @@ static const struct reg_def {
     {AMB_REG_PMASK_COUNT, 0x00000FFFu}, {AMB_REG_STREAM_BASE, 0x00000FFFu},
     {AMB_REG_STREAM_WORDS, 0x00000FFFu}, {AMB_REG_POLY0, 0xFFFFFFFFu},
     {AMB_REG_POLY0 + 4, 0xFFFFFFFFu},  {AMB_REG_POLY0 + 8, 0xFFFFFFFFu},
-    {AMB_REG_POLY0 + 12, 0xFFFFFFFFu},
+    {AMB_REG_POLY0 + 12, 0xFFFFFFFFu}, {AMB_REG_TP_PHASES, 0x0000000Fu},
+    {AMB_REG_TP_START0, 0x00FFFFFFu},        {AMB_REG_TP_START0 + 4, 0x00FFFFFFu},
+    {AMB_REG_TP_START0 + 8, 0x00FFFFFFu},    {AMB_REG_TP_START0 + 12, 0x00FFFFFFu},
+    {AMB_REG_TP_START0 + 16, 0x00FFFFFFu},   {AMB_REG_TP_START0 + 20, 0x00FFFFFFu},
+    {AMB_REG_TP_START0 + 24, 0x00FFFFFFu},   {AMB_REG_TP_START0 + 28, 0x00FFFFFFu},
+    {AMB_REG_TP_CTRL0, 0xFFFFFFFFu},         {AMB_REG_TP_CTRL0 + 4, 0xFFFFFFFFu},
+    {AMB_REG_TP_CTRL0 + 8, 0xFFFFFFFFu},     {AMB_REG_TP_CTRL0 + 12, 0xFFFFFFFFu},
+    {AMB_REG_TP_CTRL0 + 16, 0xFFFFFFFFu},    {AMB_REG_TP_CTRL0 + 20, 0xFFFFFFFFu},
+    {AMB_REG_TP_CTRL0 + 24, 0xFFFFFFFFu},    {AMB_REG_TP_CTRL0 + 28, 0xFFFFFFFFu},
+    {AMB_REG_TP_CTRL0 + 32, 0xFFFFFFFFu},    {AMB_REG_TP_CTRL0 + 36, 0xFFFFFFFFu},
+    {AMB_REG_TP_CTRL0 + 40, 0xFFFFFFFFu},    {AMB_REG_TP_CTRL0 + 44, 0xFFFFFFFFu},
+    {AMB_REG_TP_CTRL0 + 48, 0xFFFFFFFFu},    {AMB_REG_TP_CTRL0 + 52, 0xFFFFFFFFu},
+    {AMB_REG_TP_CTRL0 + 56, 0xFFFFFFFFu},    {AMB_REG_TP_CTRL0 + 60, 0xFFFFFFFFu},
+    {AMB_REG_TP_OBS0, 0xFFFFFFFFu},          {AMB_REG_TP_OBS0 + 4, 0xFFFFFFFFu},
+    {AMB_REG_TP_OBS0 + 8, 0xFFFFFFFFu},      {AMB_REG_TP_OBS0 + 12, 0xFFFFFFFFu},
+    {AMB_REG_TP_OBS0 + 16, 0xFFFFFFFFu},     {AMB_REG_TP_OBS0 + 20, 0xFFFFFFFFu},
+    {AMB_REG_TP_OBS0 + 24, 0xFFFFFFFFu},     {AMB_REG_TP_OBS0 + 28, 0xFFFFFFFFu},
+    {AMB_REG_TP_OBS0 + 32, 0xFFFFFFFFu},     {AMB_REG_TP_OBS0 + 36, 0xFFFFFFFFu},
+    {AMB_REG_TP_OBS0 + 40, 0xFFFFFFFFu},     {AMB_REG_TP_OBS0 + 44, 0xFFFFFFFFu},
+    {AMB_REG_TP_OBS0 + 48, 0xFFFFFFFFu},     {AMB_REG_TP_OBS0 + 52, 0xFFFFFFFFu},
+    {AMB_REG_TP_OBS0 + 56, 0xFFFFFFFFu},     {AMB_REG_TP_OBS0 + 60, 0xFFFFFFFFu},
 };
 
 typedef struct {
@@ -512,6 +536,7 @@ typedef struct {
   int seeds, intervals, store_words;
   int group_first[AMB_MAX_GROUPS];
   int seed_words, sig_words, mask_words;
+  int tp_phases, tp_ctrl, tp_obs;
 
   // fixed structure
   int      ps_taps;
@@ -543,6 +568,9 @@ typedef struct {
   uint32_t poly[AMB_WIDE_WORDS];
   uint8_t  k_of[AMB_MAX_CHAINS];
   uint8_t  static_mask[AMB_MAX_CHAINS];
+  int      tp_count;
+  int      tp_start[AMB_MAX_PHASES];
+  uint32_t tp_mask[2][AMB_MAX_PHASES][2];
 
   // session position
   int     load, pass, tick, passes;
@@ -622,13 +650,28 @@ static void reset_registers(model_t *m) {
   m->reg[R_TIMEOUT0] = 0x01000100u;
   m->reg[R_TIMEOUT1] = 0x0100;
   for (int w = 0; w < 4; w++) m->reg[R_POLY0 + w] = m->reset_poly[w];
+  m->reg[R_TP_PHASES] = 1;
+}
+
+// Bits of one 32-bit word of a mask that holds `bits` bits
+static uint32_t word_mask(int bits, int word) {
+  int low = 32 * word;
+  if (bits <= low) return 0;
+  if (bits >= low + 32) return 0xFFFFFFFFu;
+  return (1u << (bits - low)) - 1u;
 }
 
 static uint32_t reg_mask(const model_t *m, int index) {
   uint32_t mask = reg_defs[index].mask;
   if (index == R_MODE) mask |= ((1u << m->groups) - 1u) << 16;
   if (index == R_SHAPE) mask = (1u << (3 * m->groups)) - 1u;
-  if (index >= R_POLY0) {
+  if (index >= R_TP_START0 && index < R_TP_CTRL0 && index - R_TP_START0 >= m->tp_phases) mask = 0;
+  if (index >= R_TP_CTRL0) {
+    int kind  = index >= R_TP_OBS0;
+    int entry = index - (kind ? R_TP_OBS0 : R_TP_CTRL0);
+    mask = entry / 2 >= m->tp_phases ? 0 : word_mask(kind ? m->tp_obs : m->tp_ctrl, entry % 2);
+  }
+  if (index >= R_POLY0 && index <= R_POLY3) {
     int low = 32 * (index - R_POLY0);
     if (m->prpg_w <= low)
       mask = 0;
@@ -668,6 +711,9 @@ int amb_model_new(int chains, int max_len, int prpg_w, int misr_w, int groups,
   m->seed_words  = (prpg_w + 63) / 64;
   m->sig_words   = (misr_w + 63) / 64;
   m->mask_words  = (chains + 63) / 64;
+  m->tp_phases   = 4;
+  m->tp_ctrl     = 16;
+  m->tp_obs      = 16;
   for (int g = 0; g < groups; g++) m->group_first[g] = g * chains / groups;
 
   // phase shifter, compactors, polynomials
@@ -721,6 +767,18 @@ int amb_model_set_group_first(int handle, int group, int first_chain) {
   if (group == 0 && first_chain != 0) return -1;
   if (first_chain < 0 || first_chain >= m->chains) return -1;
   m->group_first[group] = first_chain;
+  return 0;
+}
+
+int amb_model_set_tp_build(int handle, int phases, int tp_ctrl, int tp_obs) {
+  model_t *m = get(handle);
+  if (!m || phases < 1 || phases > AMB_MAX_PHASES || tp_ctrl < 1 || tp_ctrl > AMB_MAX_TP ||
+      tp_obs < 1 || tp_obs > AMB_MAX_TP)
+    return -1;
+  m->tp_phases = phases;
+  m->tp_ctrl   = tp_ctrl;
+  m->tp_obs    = tp_obs;
+  for (int i = R_TP_START0; i < R_COUNT; i++) m->reg[i] &= reg_mask(m, i);
   return 0;
 }
 
@@ -875,6 +933,14 @@ int amb_model_config_check(int handle) {
   if (topup && (mode & AMB_MODE_STREAM_STORE) && (mode & AMB_MODE_DUMP) &&
       base_stream < base_dump + icount * m->sig_words && base_dump < base_stream + stream_len)
     return 17;
+
+  // Codes 18 to 21 depend on SE_PIPE, which the model does not hold
+  int phases = (int)m->reg[R_TP_PHASES];
+  if (phases < 1 || phases > m->tp_phases || m->reg[R_TP_START0] != 0) return 22;
+  for (int j = 1; j < phases; j++) {
+    uint32_t start = m->reg[R_TP_START0 + j];
+    if (start <= m->reg[R_TP_START0 + j - 1] || start >= (uint32_t)(ilength * icount)) return 22;
+  }
   return -1;
 }
 
@@ -980,6 +1046,16 @@ int amb_model_session_start(int handle) {
   for (int c = 0; c < m->chains; c++) {
     int g       = group_of(m, c);
     m->k_of[c]  = (uint8_t)field(m->reg[R_SHAPE], 3 * g + 2, 3 * g);
+  }
+
+  // phase table shadow
+  m->tp_count = (int)m->reg[R_TP_PHASES];
+  for (int j = 0; j < AMB_MAX_PHASES; j++) {
+    m->tp_start[j] = (int)m->reg[R_TP_START0 + j];
+    for (int w = 0; w < 2; w++) {
+      m->tp_mask[0][j][w] = m->reg[R_TP_CTRL0 + 2 * j + w];
+      m->tp_mask[1][j][w] = m->reg[R_TP_OBS0 + 2 * j + w];
+    }
   }
 
   // static mask, read once at the start
@@ -1251,6 +1327,23 @@ int amb_model_total_ticks(int handle) {
   int64_t ticks = (int64_t)(m->patterns + 1) * m->length;
   if (m->hold > 0) ticks += 2 * (int64_t)m->length;
   return ticks > 0x7FFFFFFF ? 0x7FFFFFFF : (int)ticks;
+}
+
+int amb_model_tp_phase(int handle, int pattern) {
+  model_t *m = get(handle);
+  if (!m || m->tp_count < 1) return -1;
+  if (m->topup) return 0;
+  int phase = 0;
+  for (int j = 1; j < m->tp_count; j++)
+    if (pattern >= m->tp_start[j]) phase = j;
+  return phase;
+}
+
+uint32_t amb_model_tp_enable(int handle, int kind, int pattern, int word) {
+  model_t *m     = get(handle);
+  int      phase = amb_model_tp_phase(handle, pattern);
+  if (phase < 0 || kind < 0 || kind > 1 || word < 0 || word > 1) return 0;
+  return m->tp_mask[kind][phase][word];
 }
 
 int amb_model_session_active(int handle) {

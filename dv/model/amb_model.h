@@ -29,6 +29,8 @@ extern "C" {
 #define AMB_MAX_INTERVALS  256
 #define AMB_MAX_STORE      4096
 #define AMB_MAX_MODELS     16
+#define AMB_MAX_PHASES     8
+#define AMB_MAX_TP         64
 #define AMB_MAX_WORDS      (AMB_MAX_LEN + 2 * AMB_MAX_PRPG_W)
 
 #define AMB_CHAIN_WORDS    (AMB_MAX_CHAINS / 32)
@@ -58,6 +60,10 @@ extern "C" {
 #define AMB_REG_STREAM_BASE   0x0C8
 #define AMB_REG_STREAM_WORDS  0x0CC
 #define AMB_REG_POLY0         0x100
+#define AMB_REG_TP_PHASES     0x0D0
+#define AMB_REG_TP_START0     0x200
+#define AMB_REG_TP_CTRL0      0x240
+#define AMB_REG_TP_OBS0       0x280
 
 // MODE bits
 #define AMB_MODE_TOPUP          (1u << 0)
@@ -109,6 +115,11 @@ enum amb_info_field {
 int  amb_model_new(int chains, int max_len, int prpg_w, int misr_w, int groups,
                    int channels, int seeds, int intervals, int store_words);
 int  amb_model_set_group_first(int handle, int group, int first_chain);
+
+// Test-point build parameters PHASES (1 to 8), TP_CTRL and TP_OBS (1 to 64).
+// A new model has the block defaults 4, 16 and 16. Returns 0, or -1 when a
+// value is out of range.
+int  amb_model_set_tp_build(int handle, int phases, int tp_ctrl, int tp_obs);
 void amb_model_free(int handle);
 
 // rst_ni: registers to reset values, shaper registers cleared, session
@@ -120,7 +131,7 @@ void amb_model_reset(int handle);
 // ----------------------------------------------------------------------------
 
 // Mirror of every accepted APB or TDR write to a programming register
-// (0x080 to 0x1FF), data exactly as written. Returns 0, or -1 when the
+// (0x080 to 0x2FF), data exactly as written. Returns 0, or -1 when the
 // address holds no programming register.
 int      amb_model_reg_write(int handle, int addr, uint32_t data);
 
@@ -169,6 +180,16 @@ void amb_model_last_slice(int handle, uint32_t *slice);
 int amb_model_patterns(int handle);     // P = INTERVAL_LENGTH * INTERVALS
 int amb_model_total_ticks(int handle);  // ticks returned by next_tick
 int amb_model_session_active(int handle);
+
+// Test-point phase of pattern p (0 to P-1, P for the final unload, which
+// keeps the phase of P-1) in the started session, from the phase table
+// shadowed at the start. Top-up sessions use phase 0. Returns -1 when no
+// session was started.
+int      amb_model_tp_phase(int handle, int pattern);
+
+// Word w (bits 32w+31 to 32w) of the control (kind 0) or observe (kind 1)
+// enable mask that tp_ctrl_en_o or tp_obs_en_o carries for pattern p.
+uint32_t amb_model_tp_enable(int handle, int kind, int pattern, int word);
 
 // Internal state, for debug
 void amb_model_ring_state(int handle, uint32_t *ring);
@@ -288,7 +309,12 @@ int  amb_ps_min_separation(int prpg_w, int chains, const uint32_t *poly,
 //   import "DPI-C" function int unsigned amb_dpi_store_read_lane(input int h,
 //     input int word, input int lane);
 //   import "DPI-C" function int amb_dpi_config_check(input int h);
+//   import "DPI-C" function int amb_dpi_set_tp_build(input int h,
+//     input int phases, input int tp_ctrl, input int tp_obs);
 //   import "DPI-C" function int amb_dpi_session_start(input int h);
+//   import "DPI-C" function int amb_dpi_tp_phase(input int h, input int pattern);
+//   import "DPI-C" function int unsigned amb_dpi_tp_enable(input int h,
+//     input int kind, input int pattern, input int word);
 //   import "DPI-C" function int amb_dpi_next_tick(input int h,
 //     output bit [1023:0] scan_in, output bit [1023:0] shift_en);
 //   import "DPI-C" function int amb_dpi_tick_info(input int h,

@@ -31,6 +31,10 @@ int amb_dpi_set_group_first(int h, int group, int first_chain) {
   return amb_model_set_group_first(h, group, first_chain);
 }
 
+int amb_dpi_set_tp_build(int h, int phases, int tp_ctrl, int tp_obs) {
+  return amb_model_set_tp_build(h, phases, tp_ctrl, tp_obs);
+}
+
 void amb_dpi_free(int h) { amb_model_free(h); }
 
 void amb_dpi_reset(int h) { amb_model_reset(h); }
@@ -60,6 +64,12 @@ int amb_dpi_config_check(int h) { return amb_model_config_check(h); }
 // ----------------------------------------------------------------------------
 
 int amb_dpi_session_start(int h) { return amb_model_session_start(h); }
+
+int amb_dpi_tp_phase(int h, int pattern) { return amb_model_tp_phase(h, pattern); }
+
+unsigned int amb_dpi_tp_enable(int h, int kind, int pattern, int word) {
+  return amb_model_tp_enable(h, kind, pattern, word);
+}
 
 int amb_dpi_next_tick(int h, svBitVecVal *scan_in, svBitVecVal *shift_en) {
   uint32_t data[DPI_CHAIN_WORDS]   = {0};

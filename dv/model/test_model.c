@@ -1276,6 +1276,67 @@ static void test_config(void) {
 }
 
 // ----------------------------------------------------------------------------
+// Test-point phase table
+// ----------------------------------------------------------------------------
+
+static void test_phase_table(void) {
+  int h  = amb_model_new(256, 512, 64, 64, 8, 8, 64, 64, 4096);
+  int ok = amb_model_reg_read(h, AMB_REG_TP_PHASES) == 1 && amb_model_config_check(h) == -1;
+
+  // Masks above TP_CTRL and TP_OBS, and phases above PHASES, hold nothing
+  ok = ok && amb_model_set_tp_build(h, 3, 40, 5) == 0 && amb_model_set_tp_build(h, 9, 1, 1) == -1;
+  amb_model_reg_write(h, AMB_REG_TP_CTRL0 + 4, 0xFFFFFFFFu);
+  amb_model_reg_write(h, AMB_REG_TP_OBS0, 0xFFFFFFFFu);
+  amb_model_reg_write(h, AMB_REG_TP_OBS0 + 4, 0xFFFFFFFFu);
+  amb_model_reg_write(h, AMB_REG_TP_START0 + 12, 7);
+  amb_model_reg_write(h, AMB_REG_TP_START0 + 4, 0xFFFFFFFFu);
+  ok = ok && amb_model_reg_read(h, AMB_REG_TP_CTRL0 + 4) == 0xFFu &&
+       amb_model_reg_read(h, AMB_REG_TP_OBS0) == 0x1Fu && amb_model_reg_read(h, AMB_REG_TP_OBS0 + 4) == 0 &&
+       amb_model_reg_read(h, AMB_REG_TP_START0 + 12) == 0 &&
+       amb_model_reg_read(h, AMB_REG_TP_START0 + 4) == 0x00FFFFFFu;
+
+  // Check 22: count, phase 0 at 0, strictly ascending below P = 12
+  amb_model_reg_write(h, AMB_REG_PATTERNS, (3u << 16) | 4);
+  amb_model_reg_write(h, AMB_REG_TP_START0 + 4, 0);
+  struct {
+    uint32_t phases, start0, start1, start2;
+    int      code;
+  } cases[] = {{0, 0, 0, 0, 22},  {4, 0, 1, 2, 22},  {3, 0, 5, 11, -1}, {3, 1, 5, 11, 22},
+               {3, 0, 5, 5, 22},  {3, 0, 6, 5, 22},  {3, 0, 5, 12, 22}, {2, 0, 11, 0, -1},
+               {2, 0, 12, 0, 22}, {1, 0, 0, 0, -1},  {1, 3, 0, 0, 22}};
+  for (unsigned i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    amb_model_reg_write(h, AMB_REG_TP_PHASES, cases[i].phases);
+    amb_model_reg_write(h, AMB_REG_TP_START0, cases[i].start0);
+    amb_model_reg_write(h, AMB_REG_TP_START0 + 4, cases[i].start1);
+    amb_model_reg_write(h, AMB_REG_TP_START0 + 8, cases[i].start2);
+    if (amb_model_config_check(h) != cases[i].code) {
+      printf("  phases %u starts %u %u %u give check %d, expected %d\n", cases[i].phases,
+             cases[i].start0, cases[i].start1, cases[i].start2, amb_model_config_check(h),
+             cases[i].code);
+      ok = 0;
+    }
+  }
+
+  // Phase of every pattern, the final unload keeping the last one's
+  amb_model_reg_write(h, AMB_REG_TP_PHASES, 3);
+  amb_model_reg_write(h, AMB_REG_TP_START0, 0);
+  amb_model_reg_write(h, AMB_REG_TP_START0 + 4, 5);
+  amb_model_reg_write(h, AMB_REG_TP_START0 + 8, 11);
+  for (int j = 0; j < 3; j++) amb_model_reg_write(h, AMB_REG_TP_CTRL0 + 8 * j, 0x100u << j);
+  ok = ok && amb_model_tp_phase(h, 0) == -1 && amb_model_session_start(h) == 0;
+  for (int p = 0; p <= 12; p++) {
+    int phase = p < 5 ? 0 : p < 11 ? 1 : 2;
+    ok = ok && amb_model_tp_phase(h, p) == phase &&
+         amb_model_tp_enable(h, 0, p, 0) == (0x100u << phase);
+  }
+  amb_model_reg_write(h, AMB_REG_MODE, (0xFFu << 16) | AMB_MODE_TOPUP);
+  ok = ok && amb_model_session_start(h) == 0 && amb_model_tp_phase(h, 7) == 0 &&
+       amb_model_tp_enable(h, 0, 11, 0) == 0x100u;
+  amb_model_free(h);
+  check(ok, "test-point phase table: register masks, check 22 and phase of every pattern");
+}
+
+// ----------------------------------------------------------------------------
 // Separation table
 // ----------------------------------------------------------------------------
 
@@ -1336,6 +1397,7 @@ int main(int argc, char **argv) {
   test_intervals();
   test_topup();
   test_config();
+  test_phase_table();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
