@@ -11,15 +11,17 @@ Amble-LBIST Fault Flow
 
 The fault flow measures what a BIST session of the block detects in the
 testbench CUT (``dv/tb/amb_cut_logic.sv``). Yosys maps the next-state logic
-of the CUT to two-input gates (``dv/scripts/cut_netlist.ys``), and kyupy
-0.0.5 simulates that netlist with the flops cut open, so that ``state_i``
-and ``next_o`` are its pseudo-primary inputs and outputs. The ticks of a
-session (scan-in bits, shift enables and the drop vector) come from the C
-reference model, programmed with the registers and store words that the
-top-level testbench writes. The chains are those of the default build, in
-which 256 chains of 8 to 14 cells hold the 2,916 flops of the CUT. Every
-load shifts L = 16 ticks, so the shorter chains are padded at the scan-in
-end.
+of the CUT with its test points to two-input gates
+(``dv/fault/amb_cut_flow_logic.sv``, ``dv/scripts/cut_netlist.ys``), and
+kyupy 0.0.5 simulates that netlist with the flops cut open, so that
+``state_i`` and ``next_o`` are its pseudo-primary inputs and outputs. The
+state vector holds the CUT flops, the observe cells and the test-point
+enables (section 4). The ticks of a session (scan-in bits, shift enables
+and the drop vector) come from the C reference model, programmed with the
+registers and store words that the top-level testbench writes. The chains
+are those of the default build, in which 256 chains of 8 to 14 cells hold
+the 2,916 flops and the 16 observe cells of the CUT. Every load shifts
+L = 16 ticks, so the shorter chains are padded at the scan-in end.
 
 All patterns of a session are simulated at once, one bit each. A chain that
 is held in a load keeps its previous capture, so the good machine of a
@@ -31,9 +33,10 @@ driven 0. This is exact because no flop that depends on it is observed or
 held, and the flow fails when one is.
 
 The fault list has stuck-at 0 and 1 on every stem and on every branch of a
-net with two or more readers, 188,142 faults in all. A fault is detected
-when a faulty capture differs from the good one in a bit that reaches the
-MISR.
+net with two or more readers, 189,226 faults in all. It includes the
+forcing gates, the observe multiplexers and the enable inputs. A fault is
+detected when a faulty capture differs from the good one in a bit that
+reaches the MISR.
 
 2 Sessions
 ==========
@@ -65,6 +68,12 @@ simultaneous capture. The modes are listed below.
      - shaper, k = 2, 3 and 4
      - 51 of 256 (20%), stride 7
      - stuck-at
+   * - ``k1tp``
+     - shaper, k = 1, with the test-point phases of section 4.4
+     - 51 of 256 (20%), stride 7
+     - stuck-at
+
+The test-point enables are low in every mode but ``k1tp``.
 
 3 Transition Faults
 ===================
@@ -103,7 +112,151 @@ statically masked chains as well. The launch condition is evaluated on the
 faulty machine, so a difference carried in a held chain can launch or block
 a later transition.
 
-4 Checks
+4 Test Points
+=============
+
+4.1 Sites
+---------
+
+The CUT logic has eight test-point sites in every lane and one shared
+site, numbered lane by lane and then the shared one (97 sites in the
+default build of 12 lanes, 9 in a build of one lane). Each site is a named
+node of ``amb_cut_logic`` that can be forced and read. They are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Site
+     - Node
+   * - 0 ``issue``
+     - operand issue of the lane
+   * - 1 ``count_full``
+     - issue counter at 255, which loads the mode from the CRC
+   * - 2 ``count_zero``
+     - issue counter at 0, which reloads the accumulator
+   * - 3 ``byte_last``
+     - last byte of the CRC word in byte mode
+   * - 4 ``wrap``
+     - signed overflow of the accumulator sum
+   * - 5 ``clamp``
+     - overflow with saturation, which selects the clamp value
+   * - 6 ``sum_sign``
+     - sign of the extended sum, which selects the minimum or maximum
+   * - 7 ``sticky``
+     - next value of the sticky overflow flag
+   * - shared 0 ``cycle_wrap``
+     - cycle counter at a multiple of 16, which rotates the global mode
+
+4.2 Control and Observe Points
+------------------------------
+
+The CUT model (``amb_cut``) has TP_CTRL control points and TP_OBS observe
+cells (1 to 64 each, default 16), enabled by ``tp_ctrl_en_i`` and
+``tp_obs_en_i``. A control point is an AND gate that forces its site to 0
+while its enable is high, or an OR gate that forces it to 1. Where an AND
+point and an OR point share a site and both are enabled, the OR point wins.
+An observe cell is a scan cell that captures its site in a capture pulse
+of its chain's group while its enable is high, with the X flag of a
+functional flop. While its enable is low it captures nothing and keeps its
+shifted value.
+
+Observe cell j is placed at the scan-out end of a chain shorter than the
+longest chain, one cell per chain in each round, in the chain order
+c = i x s mod CHAINS (i = 0, 1, ...), where s is the CUT's scramble stride
+(97 in every tested build). X chains get no observe cell, and no chain
+grows past the longest chain, so every original cell receives the same
+scan-in bit as before after a load of at least the longest chain. A build
+whose chains have fewer free places than TP_OBS fails elaboration. In the
+reference class (``amb_cut_ref``) and in the stitching table of the flow,
+observe cell j is cell number FLOPS + j.
+
+With every enable low, the next-state logic is that of the CUT without test
+points, and the captures of all flops are unchanged. The CUT self-test
+(``dv/tb/cut_selftest/cut_selftest.mk``, run by ``make test``) checks that
+an enabled control point forces its site and changes nothing where the site
+already holds the forced value, and it compares the observe cells with the
+reference class under random enables in every build it runs (8, 256 and
+1,024 chains, with 1, 16 and 64 test points of each kind). The scan-out
+stream of a chain with an observe cell is one bit longer at the scan-out
+end, so the MISR signatures of a session differ from those of the CUT
+without test points, while the model and the CUT reference still agree.
+
+4.3 Site Selection
+------------------
+
+``make fault-tp-sites`` ranks the sites of the default build. It maps a
+netlist with an AND point, an OR point and an observe cell on every site,
+simulates a plain session of 4,096 patterns (seed 1) with kyupy and
+measures for every site the probability of 1 in the good machine and its
+observability, which is the fraction of patterns in which forcing the site
+to 0 or to 1 changes a flop that reaches the MISR. The control list ranks
+the sites by the probability of their rarer value, lowest first, with an
+OR point where that value is 1. The observe list ranks them by
+observability, lowest first. The first 64 entries of each list are copied
+by hand into the site table of ``amb_cut_pkg`` (``CTRL_RANK``,
+``CTRL_ONE``, ``OBS_RANK``).
+
+Control point j and observe cell j take entry j of their list. A build with
+fewer lanes skips the entries of missing lanes and, when the list runs out,
+starts again at its top, so a small build puts several points on one site.
+The shared site is the last site of every build. The first sites of the
+default build are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Sites
+   * - control 0 to 7
+     - OR on ``clamp`` of lanes 5, 1, 3, 0, 2, on ``wrap`` of lane 1, on
+       ``clamp`` of lane 4 and on ``wrap`` of lane 2
+   * - control 8 to 15
+     - OR on ``clamp`` of lanes 7, 8, 9, 10, on ``wrap`` of lane 5, on
+       ``clamp`` of lane 11 and on ``wrap`` of lanes 0 and 3
+   * - observe 0 to 11
+     - ``sum_sign`` of lanes 3, 4, 5, 0, 1, 2, 7, 8, 9, 10, 11 and 6
+   * - observe 12 to 15
+     - ``wrap`` of lanes 5, 8, 10 and 4
+
+4.4 Phases in the Flow
+----------------------
+
+The flow netlist (``amb_cut_flow_logic``) turns the observe cells and the
+enables into flops of its state vector. The next state of a disabled
+observe cell is its own value, and the next state of an enable is its own
+value. The enables are in no chain, and the flow loads them in every
+pattern from the phase table of the run, as the block's phase outputs do
+at the first tick of each load. The phase table of the ``k1tp`` runs is
+given below, with starts for 4,096 patterns (``FAULT_PHASES`` in
+``dv/fault/fault.mk``). The cross-check scales the starts to its 64
+patterns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - First pattern
+     - Control enables
+     - Observe enables
+   * - 0
+     - 0
+     - none
+     - all (``ffff``)
+   * - 1
+     - 2,048
+     - 0 to 7 (``00ff``)
+     - all
+   * - 2
+     - 2,731
+     - 8 to 15 (``ff00``)
+     - all
+   * - 3
+     - 3,414
+     - none
+     - all
+
+5 Checks
 ========
 
 The checks below run in CI as part of ``make test``, through ``make
@@ -122,9 +275,9 @@ kyupy, with the flow's per-flop tables or with its passes.
      - Comparison
      - Pass rule
      - Target
-   * - ``fault-crosscheck-k1``, ``-plain``
+   * - ``fault-crosscheck-k1``, ``-plain``, ``-k1tp``
      - kyupy good machine against the SystemVerilog CUT model replaying the
-       same ticks
+       same ticks and test-point enables
      - every known scan-out bit and every X flag equal over 64 patterns
      - ``make fault-coverage-ci``
    * - ``fault-exact``
@@ -145,12 +298,64 @@ kyupy, with the flow's per-flop tables or with its passes.
        ``k1``
      - ``make fault-transition-ci``
 
-5 Results
+6 Results
 =========
 
+6.1 Stuck-at Faults
+-------------------
+
+The stuck-at coverage of the CUT at 4,096 patterns over the whole list of
+189,226 faults is given below. ``make fault-coverage`` measured it in 42
+minutes, with two runs side by side. The test-point enables are low in
+every mode but ``k1tp``, which uses the phase table of section 4.4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Coverage
+     - Undetected faults
+   * - ``plain``
+     - 98.69%
+     - 2,479
+   * - ``k1``
+     - 98.73%
+     - 2,396
+   * - ``k1tp``
+     - 98.91%
+     - 2,055
+   * - ``k2``
+     - 98.69%
+     - 2,472
+   * - ``k3``
+     - 98.60%
+     - 2,650
+   * - ``k4``
+     - 98.66%
+     - 2,540
+
+The phased test points raise the coverage at k = 1 by 0.18 points and leave
+341 fewer faults undetected. These are reported figures with no target.
+
+Before the test points were added, the list held 188,142 faults, and the
+same target gave 98.79% in plain mode and 98.88%, 98.83%, 98.73% and
+98.81% at k = 1 to 4. The 1,084 faults added with the forcing gates, the
+observe multiplexers and the enable inputs are part of every figure above,
+and some of them (a stuck-at 0 on an enable, for example) cannot be
+detected while the enables are low, so the figures of the modes without
+test points are lower than before.
+
+The CI sample of 10,000 faults drawn on seed 1 (``make fault-coverage-ci``)
+gives 98.63% in plain mode and 98.75% at k = 1, a difference of +0.12
+points against the limit of 1.0 point.
+
+6.2 Transition Faults
+---------------------
+
 The transition-fault coverage of the CUT at 4,096 patterns is given below
-for the whole list of 188,142 faults. ``make fault-transition`` measured it
-in 33 minutes, with one core for each capture mode.
+for the whole list of 188,142 faults of the netlist without test points.
+``make fault-transition`` measured it in 33 minutes, with one core for each
+capture mode. It was not measured again on the netlist with test points.
 
 .. list-table::
    :header-rows: 1
@@ -168,8 +373,9 @@ in 33 minutes, with one core for each capture mode.
      - 97.78%
      - 97.88%
 
-The CI sample of 2,000 faults drawn on seed 1 (``make fault-transition-ci``)
-gives the figures below.
+The CI sample of 2,000 faults drawn on seed 1 from the list of 189,226
+faults of the netlist with test points, all enables low
+(``make fault-transition-ci``), gives the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -179,10 +385,10 @@ gives the figures below.
      - ``k1h0``
      - ``k1``
    * - launch-on-capture
-     - 95.50%
-     - 95.10%
-     - 95.60%
+     - 95.35%
+     - 94.85%
+     - 95.15%
    * - launch-on-shift
-     - 98.20%
-     - 97.65%
-     - 97.65%
+     - 98.35%
+     - 97.85%
+     - 98.00%

@@ -14,15 +14,23 @@
 
 /* verilator lint_off DECLFILENAME */
 module amb_cut_logic #(
-    parameter  int unsigned LANES      = 12,
-    localparam int unsigned LANE_FLOPS = 235,
-    localparam int unsigned TOP_FLOPS  = 96,
-    localparam int unsigned RAM_W      = 32,
-    localparam int unsigned FLOPS      = LANES * LANE_FLOPS + TOP_FLOPS
+    parameter  int unsigned              LANES      = 12,
+    parameter  int unsigned              TP_CTRL    = 16,
+    parameter  int unsigned              TP_OBS     = 16,
+    parameter  logic        [255:0][7:0] CTRL_SITE  = '0,
+    parameter  logic        [255:0]      CTRL_ONE   = '0,
+    parameter  logic        [255:0][7:0] OBS_SITE   = '0,
+    localparam int unsigned              LANE_FLOPS = 235,
+    localparam int unsigned              TOP_FLOPS  = 96,
+    localparam int unsigned              RAM_W      = 32,
+    localparam int unsigned              FLOPS      = LANES * LANE_FLOPS + TOP_FLOPS,
+    localparam int unsigned              STATE      = FLOPS + 2 * TP_OBS + TP_CTRL
 ) (
-    input  logic [FLOPS-1:0] state_i,
-    input  logic [RAM_W-1:0] ram_data_i,
-    output logic [FLOPS-1:0] next_o
+    input  logic [  FLOPS-1:0] state_i,
+    input  logic [  RAM_W-1:0] ram_data_i,
+    input  logic [TP_CTRL-1:0] tp_ctrl_en_i,
+    output logic [  FLOPS-1:0] next_o,
+    output logic [ TP_OBS-1:0] tp_obs_o
 );
   /* verilator lint_on DECLFILENAME */
 
@@ -31,18 +39,22 @@ module amb_cut_logic #(
   // ==========================================================================
 
   // Written by the diagnosis tests between sessions
-  bit                      use_gates = 1'b1;
-  bit                      fault_enable = 1'b0;
-  int unsigned             fault_site = 0;
-  bit                      fault_value = 1'b0;
+  bit                        use_gates = 1'b1;
+  bit                        fault_enable = 1'b0;
+  int unsigned               fault_site = 0;
+  bit                        fault_value = 1'b0;
 
-  logic        [FLOPS-1:0] gate_state;
-  logic        [RAM_W-1:0] gate_ram;
-  logic                    gate_enable;
-  logic        [     15:0] gate_site;
-  logic                    gate_value;
-  logic        [FLOPS-1:0] gate_next;
-  logic        [FLOPS-1:0] reference_next;
+  logic        [  FLOPS-1:0] gate_state;
+  logic        [  RAM_W-1:0] gate_ram;
+  logic        [TP_CTRL-1:0] gate_ctrl_en;
+  logic                      gate_enable;
+  logic        [       15:0] gate_site;
+  logic                      gate_value;
+  logic        [  STATE-1:0] netlist_next;
+  logic        [  FLOPS-1:0] gate_next;
+  logic        [ TP_OBS-1:0] gate_observe;
+  logic        [  FLOPS-1:0] reference_next;
+  logic        [ TP_OBS-1:0] reference_observe;
 
   // The diagnosis tests take +FAULT_NET alone and the value from their table
   initial begin
@@ -65,39 +77,58 @@ module amb_cut_logic #(
   // state, and without the snapshot Verilator evaluates the whole netlist
   // again at every step of the testbench. A new hook setting takes effect at
   // the next clock edge.
-  always @(state_i or ram_data_i) begin
-    gate_state  = state_i;
-    gate_ram    = ram_data_i;
-    gate_enable = fault_enable;
-    gate_site   = 16'(fault_site);
-    gate_value  = fault_value;
+  always @(state_i or ram_data_i or tp_ctrl_en_i) begin
+    gate_state   = state_i;
+    gate_ram     = ram_data_i;
+    gate_ctrl_en = tp_ctrl_en_i;
+    gate_enable  = fault_enable;
+    gate_site    = 16'(fault_site);
+    gate_value   = fault_value;
   end
 
+  // The netlist holds the observe cells and enables as flops, set here so
+  // that the observe cells pass their sites through
   amb_cut_gates #(
-      .FLOPS(FLOPS)
+      .FLOPS(STATE)
   ) u_gates (
-      .state_i       (gate_state),
+      .state_i       ({{TP_OBS{1'b1}}, gate_ctrl_en, {TP_OBS{1'b0}}, gate_state}),
       .ram_data_i    (gate_ram),
-      .next_o        (gate_next),
+      .next_o        (netlist_next),
       .fault_enable_i(gate_enable),
       .fault_site_i  (gate_site),
       .fault_value_i (gate_value)
   );
 
   amb_cut_logic_ref #(
-      .LANES(LANES)
+      .LANES    (LANES),
+      .TP_CTRL  (TP_CTRL),
+      .TP_OBS   (TP_OBS),
+      .CTRL_SITE(CTRL_SITE),
+      .CTRL_ONE (CTRL_ONE),
+      .OBS_SITE (OBS_SITE)
   ) u_reference (
-      .state_i   (gate_state),
-      .ram_data_i(gate_ram),
-      .next_o    (reference_next)
+      .state_i     (gate_state),
+      .ram_data_i  (gate_ram),
+      .tp_ctrl_en_i(gate_ctrl_en),
+      .next_o      (reference_next),
+      .tp_obs_o    (reference_observe)
   );
 
-  assign next_o = use_gates ? gate_next : reference_next;
+  // The enables pass through the netlist unread
+  assign gate_next    = netlist_next[FLOPS-1:0];
+  assign gate_observe = netlist_next[FLOPS+:TP_OBS];
+  assign next_o       = use_gates ? gate_next : reference_next;
+  assign tp_obs_o     = use_gates ? gate_observe : reference_observe;
 
   // Good machine for the testbench's expected captures
-  function automatic logic [FLOPS-1:0] next_state(logic [FLOPS-1:0] state,
-                                                  logic [RAM_W-1:0] ram_data);
-    return u_reference.next_state(state, ram_data);
+  function automatic logic [FLOPS-1:0] next_state(
+      logic [FLOPS-1:0] state, logic [RAM_W-1:0] ram_data, logic [TP_CTRL-1:0] ctrl_en = '0);
+    return u_reference.next_state(state, ram_data, ctrl_en);
+  endfunction
+
+  function automatic logic [TP_OBS-1:0] observe_nodes(logic [FLOPS-1:0] state,
+                                                      logic [TP_CTRL-1:0] ctrl_en = '0);
+    return u_reference.observe_nodes(state, ctrl_en);
   endfunction
 
 endmodule

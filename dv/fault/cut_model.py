@@ -24,7 +24,11 @@ logic_sim._prop_cpu.enable_caching()
 
 
 class Stitching:
-    """Chains, cells and X chains as printed by amb_cut_replay_tb."""
+    """Chains, cells and X chains as printed by amb_cut_replay_tb.
+
+    The state vector of the flow netlist holds the CUT flops, the observe
+    cells, the control enables and the observe enables, in this order. The
+    enables are in no chain, and the flow sets them per pattern."""
 
     def __init__(self, path):
         self.cells = []
@@ -34,10 +38,13 @@ class Stitching:
             for line in table:
                 words = line.split()
                 if words[0] == 'build':
-                    (self.chains, self.groups, self.max_len, self.lanes, self.flops,
+                    (self.chains, self.groups, self.max_len, self.lanes, self.cut_flops,
                      self.functional) = map(int, words[1:7])
                 elif words[0] == 'ram':
                     self.ram_data, self.ram_stage, self.ram_width = map(int, words[1:4])
+                elif words[0] == 'tp':
+                    self.ctrl_points, self.observe_cells = map(int, words[1:3])
+                    self.site_params = words[3:6]
                 elif words[0] == 'chain':
                     chain, group, x_chain, length = map(int, words[1:5])
                     cells = list(map(int, words[5:]))
@@ -50,6 +57,10 @@ class Stitching:
                     raise ValueError(f'{path}: unknown line {words[0]}')
         if len(self.cells) != self.chains:
             raise ValueError(f'{path}: {len(self.cells)} chains listed, {self.chains} expected')
+        self.scan_cells = self.cut_flops + self.observe_cells
+        self.ctrl_first = self.scan_cells
+        self.observe_en_first = self.scan_cells + self.ctrl_points
+        self.flops = self.observe_en_first + self.observe_cells
         self.group = np.array(groups)
         self.x_chain = np.array(x_chains, dtype=bool)
         self.length = np.array([len(cells) for cells in self.cells])
@@ -60,7 +71,7 @@ class Stitching:
         for chain, cells in enumerate(self.cells):
             self.cell_flop[chain, :len(cells)] = cells
         used = np.sort(self.cell_flop[self.cell_flop >= 0])
-        if not np.array_equal(used, np.arange(self.flops)):
+        if not np.array_equal(used, np.arange(self.scan_cells)):
             raise ValueError(f'{path}: the chains do not hold every flop exactly once')
 
     def group_first(self):
@@ -269,6 +280,28 @@ class Machine:
         if probe is None:
             return cone, diff
         return cone, diff, probed
+
+    def inputs_high(self, flops):
+        """Simulates the given state inputs at 1 in every pattern, on their
+        fanout cone only. Returns the flops in the cone and their differences
+        to the good machine, packed."""
+        c = self.sim.c
+        locs = self.sim.c_locs
+        mark = np.zeros(len(locs), dtype=np.bool_)
+        raised = []
+        for flop in flops:
+            ppi = self.sim.ppi_offset + self.netlist.state_in[flop]
+            mark[ppi] = True
+            c[locs[ppi], 0] = 255
+            raised.append(locs[ppi])
+        ops = self.sim.ops[_cone(self.sim.ops, mark)]
+        logic_sim._prop_cpu(ops, locs, c, -1, self.all_patterns, 0)
+        cone = np.flatnonzero(mark[self.netlist.out_line])
+        out = self.out_loc[cone]
+        diff = c[out, 0] ^ self.c_good[out, 0]
+        touched = np.concatenate([locs[ops[:, 1]], np.array(raised, dtype=locs.dtype)])
+        c[touched] = self.c_good[touched]
+        return cone, diff
 
 
 def sequence(netlist, stimuli, fault=(-1, 0)):

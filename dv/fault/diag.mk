@@ -51,6 +51,7 @@ $(DIAG_SIM): $(TB_DEPS) $(DIAG_CUT_SOURCES)
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	verilator $(TB_VERILATOR_FLAGS) $(DIAG_CFLAGS) --output-split-cfuncs 1000 +define+AMB_GATE_CUT \
+	  '+define+AMB_ROOT="$(TB_ROOT)"' '+define+AMB_WORK="$(DIAG_BUILD)/sim"' \
 	  -Mdir $(dir $@) -j $(or $(TB_JOBS),4) -F $(TB_ROOT)/rtl/amb.f $(DIAG_CUT_SOURCES) $(TB_SOURCES) \
 	  -LDFLAGS $(TB_MODEL_LIB) > $(dir $@)build.log 2>&1 \
 	  || (tail -n 40 $(dir $@)build.log; exit 1)

@@ -22,9 +22,15 @@ FAULT_SEED              ?= 1
 # Transition faults: plain, k = 1 without and with 20% non-shift chains
 FAULT_TRANSITION_MODES := plain,k1h0,k1
 
+# Test-point phases for 4,096 patterns, start:control enables:observe
+# enables in hex. Phase 0 and phase 3 have no control points, phases 1 and 2
+# enable half of them each, and every phase observes.
+FAULT_PHASES ?= 0:0:ffff,2048:00ff:ffff,2731:ff00:ffff,3414:0:ffff
+
 FAULT_REPLAY  := $(FAULT_BUILD)/replay/Vamb_cut_replay_tb
 FAULT_TABLE   := $(FAULT_BUILD)/stitching.txt
 FAULT_NETLIST := $(FAULT_BUILD)/amb_cut_gates.v
+FAULT_SITE_NETLIST := $(FAULT_BUILD)/amb_cut_sites.v
 FAULT_KERNELS := $(FAULT_BUILD)/kernels
 FAULT_READY   := $(FAULT_BUILD)/ready
 
@@ -48,10 +54,11 @@ FAULT_RUN = cd $(FAULT_ROOT)/dv/fault && TMPDIR=/tmp NUMBA_CACHE_DIR=$(FAULT_BUI
             PYTHONPYCACHEPREFIX=$(FAULT_BUILD)/pycache \
             $(or $(PYTHON),python3) fault_run.py --table $(FAULT_TABLE) \
             --netlist $(FAULT_NETLIST) --model $(abspath $(MODEL_LIB)) \
-            --replay $(FAULT_REPLAY) --out $(FAULT_BUILD) --seed $(FAULT_SEED)
+            --replay $(FAULT_REPLAY) --out $(FAULT_BUILD) --seed $(FAULT_SEED) \
+            --phases $(FAULT_PHASES)
 
 .PHONY: fault-inputs fault-prepare fault-crosscheck fault-coverage fault-coverage-ci \
-        fault-transition fault-transition-ci fault-diag-sites fault-diag
+        fault-transition fault-transition-ci fault-diag-sites fault-diag fault-tp-sites
 
 # ----------------------------------------------------------------------------
 # Inputs
@@ -69,14 +76,38 @@ $(FAULT_TABLE): $(FAULT_REPLAY)
 	$(FAULT_REPLAY) +table=$@ > $(FAULT_BUILD)/table.log
 	@grep -q '^build ' $@
 
-# The lane count follows the stitching, as in the testbench. The table is
-# rewritten with every replay build, so it only orders the netlist.
+# The lane count and the test-point sites follow the stitching, as in the
+# testbench. The table is rewritten with every replay build, so it only
+# orders the netlist.
+FAULT_FLOW_SOURCES := dv/tb/amb_cut_logic.sv dv/fault/amb_cut_flow_logic.sv
+
 $(FAULT_NETLIST): $(FAULT_ROOT)/dv/tb/amb_cut_logic.sv $(FAULT_ROOT)/dv/tb/amb_cut_pkg.sv \
+                  $(FAULT_ROOT)/dv/fault/amb_cut_flow_logic.sv \
                   $(FAULT_ROOT)/dv/scripts/cut_netlist.ys | $(FAULT_TABLE)
 	@rm -f $@
-	lanes=$$(awk '$$1 == "build" { print $$5 }' $(FAULT_TABLE)); \
+	set -- $$(awk '$$1 == "build" { print $$5 } $$1 == "tp" { print $$2, $$3, $$4, $$5, $$6 }' \
+	  $(FAULT_TABLE)); \
 	cd $(FAULT_ROOT) && TMPDIR=/tmp yosys -q -l $(FAULT_BUILD)/netlist.log \
-	  -p "read_slang -G LANES=$$lanes dv/tb/amb_cut_logic.sv; \
+	  -p "read_slang -G LANES=$$1 -G TP_CTRL=$$2 -G TP_OBS=$$3 -G CTRL_SITE=2048'h$$4 \
+	        -G CTRL_ONE=256'h$$5 -G OBS_SITE=2048'h$$6 $(FAULT_FLOW_SOURCES); \
+	      script dv/scripts/cut_netlist.ys; \
+	      write_verilog -noattr -noexpr $@"
+
+# Every site with an AND point, an OR point and an observe cell, for the site
+# ranking
+$(FAULT_SITE_NETLIST): $(FAULT_ROOT)/dv/tb/amb_cut_logic.sv \
+                       $(FAULT_ROOT)/dv/fault/amb_cut_flow_logic.sv \
+                       $(FAULT_ROOT)/dv/scripts/cut_netlist.ys | $(FAULT_TABLE)
+	@rm -f $@
+	lanes=$$(awk '$$1 == "build" { print $$5 }' $(FAULT_TABLE)); \
+	sites=$$((lanes * 8 + 1)); \
+	ctrl=$$(for s in $$(seq $$((sites - 1)) -1 0); do printf '%02x%02x' $$s $$s; done); \
+	observe=$$(for s in $$(seq $$((sites - 1)) -1 0); do printf '%02x' $$s; done); \
+	ones=$$(for s in $$(seq 1 $$sites); do printf '10'; done); \
+	cd $(FAULT_ROOT) && TMPDIR=/tmp yosys -q -l $(FAULT_BUILD)/site_netlist.log \
+	  -p "read_slang -G LANES=$$lanes -G TP_CTRL=$$((2 * sites)) -G TP_OBS=$$sites \
+	        -G CTRL_SITE=2048'h$$ctrl -G CTRL_ONE=256'b$$ones -G OBS_SITE=2048'h$$observe \
+	        $(FAULT_FLOW_SOURCES); \
 	      script dv/scripts/cut_netlist.ys; \
 	      write_verilog -noattr -noexpr $@"
 
@@ -111,13 +142,15 @@ fault-prepare:
 
 fault-crosscheck:
 	$(FAULT_PREPARE)
-	@$(FAULT_RUN) crosscheck --modes k1,plain --patterns 64
+	@$(FAULT_RUN) crosscheck --modes k1,plain,k1tp --patterns 64
 
-# Cross-check and stuck-at sample side by side
+# Cross-check and stuck-at sample side by side. The cross-check of k1tp
+# scales the phase starts to its 64 patterns, and the coverage with test
+# points is left to fault-coverage to keep the CI step short.
 fault-coverage-ci:
 	$(FAULT_PREPARE)
 	@status=0; \
-	$(FAULT_RUN) crosscheck --modes k1,plain --patterns 64 > $(FAULT_BUILD)/crosscheck.log 2>&1 & \
+	$(FAULT_RUN) crosscheck --modes k1,plain,k1tp --patterns 64 > $(FAULT_BUILD)/crosscheck.log 2>&1 & \
 	crosscheck=$$!; \
 	$(FAULT_RUN) coverage --modes plain,k1 --patterns 4096 --sample $(FAULT_SAMPLE) \
 	  > $(FAULT_BUILD)/coverage-ci.log 2>&1 || status=1; \
@@ -125,10 +158,29 @@ fault-coverage-ci:
 	cat $(FAULT_BUILD)/crosscheck.log $(FAULT_BUILD)/coverage-ci.log; \
 	exit $$status
 
-# The whole fault list, outside CI
+# The whole fault list, outside CI, or a sample of FAULT_COVERAGE_SAMPLE
+# faults. Two runs share the cores, each with plain mode as its baseline.
+FAULT_COVERAGE_SAMPLE ?= 0
+
 fault-coverage:
 	$(FAULT_PREPARE)
-	@$(FAULT_RUN) coverage --modes plain,k1,k2,k3,k4 --patterns 4096
+	@status=0; \
+	$(FAULT_RUN) coverage --modes plain,k2,k3,k4 --patterns 4096 \
+	  --sample $(FAULT_COVERAGE_SAMPLE) > $(FAULT_BUILD)/coverage-k234.log 2>&1 & \
+	others=$$!; \
+	$(FAULT_RUN) coverage --modes plain,k1,k1tp --patterns 4096 \
+	  --sample $(FAULT_COVERAGE_SAMPLE) > $(FAULT_BUILD)/coverage-k1.log 2>&1 || status=1; \
+	wait $$others || status=1; \
+	cat $(FAULT_BUILD)/coverage-k1.log $(FAULT_BUILD)/coverage-k234.log; \
+	exit $$status
+
+# Ranked test-point sites of the default build, outside CI
+fault-tp-sites:
+	$(FAULT_PREPARE)
+	@$(MAKE) --no-print-directory -f $(FAULT_ROOT)/dv/fault/fault.mk -C $(FAULT_ROOT) \
+	  $(FAULT_SITE_NETLIST) > $(FAULT_BUILD)/site_netlist_make.log 2>&1 \
+	  || { tail -n 20 $(FAULT_BUILD)/site_netlist_make.log; echo "FAIL fault-tp-sites netlist"; exit 1; }
+	@$(FAULT_RUN) tp-sites --patterns 4096 --site-netlist $(FAULT_SITE_NETLIST)
 
 # Transition-fault figures are reported, not checked. The CI sample of each
 # capture mode runs beside the check against the tick-by-tick replay, which

@@ -70,26 +70,51 @@ class Context:
 
     def session(self, mode, patterns, interval_length, **extra):
         """Session of a mode: plain, or kN with 20% non-shift chains, or kNhP
-        with P% non-shift chains."""
+        with P% non-shift chains. A tp suffix applies the phase table of the
+        run, its starts scaled to the pattern count."""
         st = self.stitching
-        if mode == 'plain':
+        base = mode[:-2] if mode.endswith('tp') else mode
+        if base == 'plain':
             settings = dict(plain=True)
         else:
-            match = re.fullmatch(r'k(\d)(?:h(\d+))?', mode)
+            match = re.fullmatch(r'k(\d)(?:h(\d+))?', base)
             if not match:
                 raise ValueError(f'unknown mode {mode}')
             percent = int(match[2] or 20)
             settings = dict(k=int(match[1]), hold=st.chains * percent // 100,
                             stride=7 if st.chains > 8 else 3)
+        if mode.endswith('tp'):
+            settings['phases'] = self.phases(patterns)
         settings.update(extra)
         return bist.Session(mode, st, patterns, interval_length, seed=self.args.seed, **settings)
 
+    def phases(self, patterns):
+        """Phase table of --phases as (start, control mask, observe mask), the
+        starts given for 4,096 patterns."""
+        table = []
+        for entry in self.args.phases.split(','):
+            start, ctrl, observe = entry.split(':')
+            table.append((int(start) * patterns // 4096, int(ctrl, 16), int(observe, 16)))
+        return tuple(table)
+
 
 def describe(mode):
+    text = ', with the phase table' if mode.endswith('tp') else ''
+    mode = mode[:-2] if mode.endswith('tp') else mode
     if mode == 'plain':
-        return 'plain'
+        return 'plain' + text
     match = re.fullmatch(r'k(\d)(?:h(\d+))?', mode)
-    return f'k = {match[1]}, {match[2] or 20}% non-shift'
+    return f'k = {match[1]}, {match[2] or 20}% non-shift' + text
+
+
+def phase_lines(session):
+    st = session.stitching
+    lines = []
+    for j, (start, ctrl, observe) in enumerate(session.phases):
+        lines.append(f'INFO phase {j} from pattern {start}: control enables '
+                     f'{ctrl:0{(st.ctrl_points + 3) // 4}x}, observe enables '
+                     f'{observe:0{(st.observe_cells + 3) // 4}x}')
+    return lines
 
 
 def states(stimuli, captured, patterns=None):
@@ -218,6 +243,8 @@ def crosscheck(ctx, mode, patterns):
     the SystemVerilog CUT model, X flags included."""
     st = ctx.stitching
     full = ctx.session(mode, 4096, 64, seed_count=16, reseed_period=256)
+    if mode.endswith('tp'):
+        full.phases = ctx.phases(patterns)
     stimuli = bist.Stimuli(ctx.model, full)
     captured = cut_model.sequence(
         ctx.netlist, [(stimuli.value[:patterns], stimuli.loaded[:patterns])])[0]
@@ -237,7 +264,8 @@ def crosscheck(ctx, mode, patterns):
             for t in range(stimuli.ticks[p].start, stimuli.ticks[p].stop):
                 out.write(f'S {hex_bits(stimuli.shift_en[t]):x} {hex_bits(stimuli.scan_in[t]):x}\n')
             if p < patterns:
-                out.write(f'C {all_groups:x}\n')
+                ctrl, observe = full.enables(p)
+                out.write(f'C {all_groups:x} {ctrl:x} {observe:x}\n')
     subprocess.run([ctx.args.replay, f'+stimulus={stimulus_path}',
                     f'+response={response_path}'], check=True, capture_output=True)
     rows = [line.split() for line in open(response_path).read().splitlines()]
@@ -360,11 +388,19 @@ def coverage(ctx, modes, patterns, sample):
         result[mode] = 100.0 * np.count_nonzero(hits == hits) / len(chosen)
         curve = ', '.join(f'{100.0 * np.count_nonzero(hits < n) / len(chosen):.2f}% at {n}'
                           for n in (64, 256, 1024) if n < patterns)
-        print(f'INFO fault-coverage {mode} {result[mode]:.2f}% ({curve}) in '
+        if mode.endswith('tp'):
+            for line in phase_lines(stimuli.session):
+                print(line)
+        print(f'INFO fault-coverage {mode} ({describe(mode)}) {result[mode]:.2f}% ({curve}), '
+              f'{np.count_nonzero(hits != hits)} of {len(chosen)} faults undetected, in '
               f'{time.time() - started:.0f} s')
 
     passed = True
-    for mode in (m for m in modes if m != 'plain'):
+    for mode in (m for m in modes if m.endswith('tp') and m[:-2] in result):
+        print(f'INFO fault-coverage-test-points {mode[:-2]} {result[mode[:-2]]:.2f}% without and '
+              f'{result[mode]:.2f}% with the phased test points, '
+              f'{result[mode] - result[mode[:-2]]:+.2f} points, {what}')
+    for mode in (m for m in modes if m != 'plain' and not m.endswith('tp')):
         difference = result[mode] - result['plain']
         text = (f'fault-coverage-{mode} {result[mode]:.2f}% against plain {result["plain"]:.2f}%, '
                 f'difference {difference:+.2f} points')
@@ -551,6 +587,82 @@ def transition_check(ctx, modes, patterns, count):
 
 
 # ============================================================================
+# Test-point sites
+# ============================================================================
+
+LANE_SITES = 8
+SITE_NAMES = ('issue', 'count_full', 'count_zero', 'byte_last', 'wrap', 'clamp', 'sum_sign',
+              'sticky')
+CONTROL_SITE_NAMES = ('cycle_wrap',)
+
+
+def site_name(site, lanes):
+    if site >= lanes * LANE_SITES:
+        return CONTROL_SITE_NAMES[site - lanes * LANE_SITES]
+    return f'lane {site // LANE_SITES} {SITE_NAMES[site % LANE_SITES]}'
+
+
+class SiteNetlist:
+    """Flow netlist with an AND point (control j = 2s), an OR point (j = 2s + 1)
+    and an observe cell on every site s."""
+
+    def __init__(self, path, stitching):
+        self.sites = stitching.lanes * LANE_SITES + len(CONTROL_SITE_NAMES)
+        self.flops = stitching.cut_flops + 4 * self.sites
+        self.ram_width = stitching.ram_width
+        self.netlist = cut_model.Netlist(path, self, None)
+        self.observe_first = stitching.cut_flops
+        self.ctrl_first = self.observe_first + self.sites
+        self.observe_en_first = self.ctrl_first + 2 * self.sites
+
+
+def tp_sites(ctx, patterns):
+    """Signal probability and observability of every site in a plain
+    session, from the good machine and from forcing each site to 0 and to 1
+    in every pattern. Prints the ranked lists of the site table."""
+    st = ctx.stitching
+    sites = SiteNetlist(ctx.args.site_netlist, st)
+    session = ctx.session('plain', patterns, 64, seed_count=16, reseed_period=256)
+    stimuli = bist.Stimuli(ctx.model, session)
+    state = np.zeros((patterns, sites.flops), dtype=bool)
+    state[:, :st.cut_flops] = stimuli.value[:patterns, :st.cut_flops]
+    state[:, sites.observe_en_first:] = True
+    machine = cut_model.Machine(sites.netlist, patterns)
+    good = machine.good(state.T).T
+    one = good[:, sites.observe_first:sites.observe_first + sites.sites].mean(axis=0)
+    seen = cut_model.pack(stimuli.seen[1:patterns + 1, :st.cut_flops].T)
+
+    observed = np.zeros(sites.sites)
+    for site in range(sites.sites):
+        union = np.zeros(machine.nbytes, dtype=np.uint8)
+        for kind in range(2):
+            cone, diff = machine.inputs_high([sites.ctrl_first + 2 * site + kind])
+            functional = cone < st.cut_flops
+            if functional.any():
+                union |= np.bitwise_or.reduce(diff[functional] & seen[cone[functional]], axis=0)
+        observed[site] = np.count_nonzero(cut_model.unpack(union, patterns)) / patterns
+
+    lanes = st.lanes
+    print(f'INFO fault-tp-sites {sites.sites} sites, {patterns} plain patterns (seed '
+          f'{ctx.args.seed}), probability of 1 and observability from random simulation')
+    control = sorted(range(sites.sites), key=lambda s: (min(one[s], 1 - one[s]), s))
+    observe = sorted(range(sites.sites), key=lambda s: (observed[s], s))
+    for rank, site in enumerate(control):
+        kind = 'OR' if one[site] < 0.5 else 'AND'
+        print(f'control {rank:3d} site {site:3d} {kind:3s} p1 {one[site]:.4f} '
+              f'observability {observed[site]:.4f} ({site_name(site, lanes)})')
+    for rank, site in enumerate(observe):
+        print(f'observe {rank:3d} site {site:3d} p1 {one[site]:.4f} '
+              f'observability {observed[site]:.4f} ({site_name(site, lanes)})')
+    ranked = 64
+    print('INFO fault-tp-sites the first 64 of each list, as the site table of amb_cut_pkg:')
+    print('CTRL_RANK ' + ', '.join(str(s) for s in control[:ranked]))
+    print('CTRL_ONE  ' + ', '.join('1' if one[s] < 0.5 else '0' for s in control[:ranked]))
+    print('OBS_RANK  ' + ', '.join(str(s) for s in observe[:ranked]))
+    return True
+
+
+# ============================================================================
 # Diagnosis expectations
 # ============================================================================
 
@@ -664,7 +776,7 @@ def diagnosis(ctx, path, wanted, undetected_wanted):
     with open(path, 'w') as out:
         for line in __doc__.strip().splitlines():
             out.write(f'# {line}'.rstrip() + '\n')
-        out.write(f'build {st.chains} {st.groups} {st.max_len} {st.lanes} {st.flops} '
+        out.write(f'build {st.chains} {st.groups} {st.max_len} {st.lanes} {st.cut_flops} '
                   f'{bist.PRPG_W} {bist.MISR_W}\n')
         out.write(f'netlist {table.digest}\n')
         for address, value in sorted(registers.items()):
@@ -704,6 +816,7 @@ def diagnosis(ctx, path, wanted, undetected_wanted):
 def main():
     parser = argparse.ArgumentParser(description='kyupy fault runs on the CUT netlist')
     parser.add_argument('command', choices=['kernels', 'prepare', 'crosscheck', 'coverage',
+                                            'tp-sites',
                                             'transition', 'transition-check',
                                             'diagnosis-sites', 'diagnosis'])
     parser.add_argument('--table', required=True)
@@ -718,6 +831,10 @@ def main():
     parser.add_argument('--sample', type=int, default=0)
     parser.add_argument('--faults', type=int, default=200)
     parser.add_argument('--undetected', type=int, default=8)
+    parser.add_argument('--phases', default='0:0:0',
+                        help='phase table, start:control mask:observe mask in hex, starts for '
+                        '4,096 patterns')
+    parser.add_argument('--site-netlist', help='netlist with a test point on every site')
     args = parser.parse_args()
     sys.stdout.reconfigure(line_buffering=True)
 
@@ -737,6 +854,8 @@ def main():
             passed = coverage(ctx, args.modes.split(','), args.patterns, args.sample)
         elif args.command == 'prepare':
             passed = True
+        elif args.command == 'tp-sites':
+            passed = tp_sites(ctx, args.patterns)
         elif args.command == 'transition':
             passed = transition(ctx, args.modes.split(','), args.captures.split(','),
                                 args.patterns, args.sample)

@@ -2,7 +2,7 @@
 # ============================================================================
 # gate_cut.py : CUT gate netlist with stuck-at fault sites
 # ============================================================================
-"""Rewrites the Yosys netlist of amb_cut_logic for the gate-level testbench.
+"""Rewrites the Yosys netlist of amb_cut_flow_logic for the gate-level testbench.
 
     gate_cut.py NETLIST TABLE OUT
 
@@ -145,8 +145,8 @@ class Netlist:
                 cell = (match[1], match[2], {})
                 continue
             fail(f"line {number}: unparsed line: {stripped}")
-        if self.module != "amb_cut_logic" or not self.cells:
-            fail(f"{path} holds no amb_cut_logic netlist")
+        if self.module != "amb_cut_flow_logic" or not self.cells:
+            fail(f"{path} holds no amb_cut_flow_logic netlist")
 
 
 # ============================================================================

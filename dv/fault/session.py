@@ -146,8 +146,11 @@ class Session:
     testbench lays out its regions. Capture is one simultaneous pulse."""
 
     def __init__(self, name, stitching, patterns, interval_length, plain=False, k=1, hold=0,
-                 stride=1, seed_count=16, reseed_period=256, seed=1):
+                 stride=1, seed_count=16, reseed_period=256, seed=1, phases=((0, 0, 0),)):
         self.name = name
+        if phases[0][0] != 0 or any(b[0] <= a[0] for a, b in zip(phases, phases[1:])):
+            raise ValueError(f'phase starts {[start for start, *_ in phases]} do not ascend from 0')
+        self.phases = phases
         self.stitching = stitching
         self.patterns = patterns
         self.interval_length = interval_length
@@ -180,6 +183,11 @@ class Session:
                 (SEED_BASE, self.seed_base), (GOLD_BASE, self.gold_base),
                 (DUMP_BASE, self.dump_base), (SMASK_BASE, self.smask_base),
                 (PMASK_BASE, self.pmask_base), (STREAM_BASE, self.pmask_base)]
+
+    def enables(self, pattern):
+        """Control and observe enable masks of a pattern."""
+        _, ctrl, observe = [phase for phase in self.phases if phase[0] <= pattern][-1]
+        return ctrl, observe
 
     def store(self, goldens=()):
         words = [(self.seed_base + j, seed) for j, seed in enumerate(self.seeds)]
@@ -268,6 +276,13 @@ class Stimuli:
             launch_ticks = order[np.maximum(before, 0), chain_index] + self.ticks[p].start
             self.launched[p, flop] = launching
             self.launch[p, flop] = launching & self.scan_in[launch_ticks, chain_index]
+
+            # Test-point enables of the pattern captured after this load
+            ctrl, observe = self.session.enables(p)
+            enables = [ctrl >> j & 1 for j in range(st.ctrl_points)]
+            enables += [observe >> j & 1 for j in range(st.observe_cells)]
+            self.loaded[p, st.ctrl_first:] = True
+            self.value[p, st.ctrl_first:] = enables
 
     def unload(self, load, content, unknown):
         """scan_out and X flags of every tick of a load, from the flop

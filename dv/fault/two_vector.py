@@ -202,11 +202,14 @@ def replay(circuit, stimuli, stitching, faults, capture):
     captures = np.zeros((patterns, stitching.flops), dtype=object)
     first = [-1] * machines
 
-    def flops(contents):
+    # Test-point enables sit outside the chains and come from the phase table
+    def flops(contents, pattern):
         state = [0] * stitching.flops
         for cells, values in zip(stitching.cells, contents):
             for cell, value in zip(cells, values):
                 state[cell] = value
+        for f in range(stitching.ctrl_first, stitching.flops):
+            state[f] = all_bits if stimuli.value[pattern, f] else 0
         return state
 
     for p in range(patterns + 1):
@@ -229,10 +232,10 @@ def replay(circuit, stimuli, stitching, faults, capture):
 
         # Launch and capture
         if capture == 'los':
-            v2 = flops(chains)
-            _, probed = circuit.evaluate(flops(before), {}, all_bits)
+            v2 = flops(chains, p)
+            _, probed = circuit.evaluate(flops(before, p), {}, all_bits)
         else:
-            v2, probed = circuit.evaluate(flops(chains), {}, all_bits)
+            v2, probed = circuit.evaluate(flops(chains, p), {}, all_bits)
         forced = {}
         for m, ((_, stuck), site, probe) in enumerate(zip(faults, sites, probes), 1):
             if (probed[probe] >> m & 1) == stuck:

@@ -2,7 +2,8 @@
 # cut_netlist.ys : CUT next-state logic mapped to gates
 # ============================================================================
 #
-# Run after amb_cut_logic has been read, with LANES matching the simulation:
+# Run after amb_cut_logic, and for the fault flow amb_cut_flow_logic, have
+# been read, with LANES and the test-point parameters of the simulation:
 #   yosys -p "read_slang -G LANES=12 dv/tb/amb_cut_logic.sv;
 #             script dv/scripts/cut_netlist.ys;
 #             write_verilog -noattr -noexpr build/cut/amb_cut_gates.v"
@@ -11,8 +12,8 @@
 # loads with kyupy.verilog.load(path, tlib=kyupy.techlib.GSC180). state_i
 # holds the pseudo-primary inputs and next_o the pseudo-primary outputs.
 
-hierarchy -check -top amb_cut_logic
-synth -flatten -top amb_cut_logic
+hierarchy -check -auto-top
+synth -flatten
 
 # Two-input gates only
 abc -g AND,NAND,OR,NOR,XOR

@@ -11,6 +11,8 @@ module amb_cut_tb;
   parameter bit UNEVEN = 1'b0;
   parameter int unsigned PATTERNS = 48;
   parameter int unsigned SEED = 1;
+  parameter int unsigned TP_CTRL = 16;
+  parameter int unsigned TP_OBS = 16;
 
   // Quadratic spacing gives groups of different sizes
   function automatic amb_pkg::group_first_t group_first();
@@ -27,22 +29,26 @@ module amb_cut_tb;
   localparam int unsigned FLOPS = flop_count(LANES);
   localparam int unsigned FUNCTIONAL = functional_count(LANES);
   localparam int unsigned LONGEST = max_chain_length(CHAINS, LANES);
+  localparam int unsigned CELLS = FLOPS + TP_OBS;
   localparam amb_pkg::group_first_t GROUP_FIRST = group_first();
   localparam int unsigned MAX_REPORTS = 10;
   localparam logic [FLOPS-1:0] FUNCTIONAL_MASK = {{X_FLOPS{1'b0}}, {FUNCTIONAL{1'b1}}};
 
   typedef logic [FLOPS-1:0] flops_t;
-  typedef logic [$clog2(FLOPS)-1:0] flop_index_t;
   typedef logic [CHAINS-1:0] chains_t;
   typedef logic [GROUPS-1:0] groups_t;
-  typedef amb_cut_ref#(CHAINS, GROUPS, LANES) cut_ref_t;
+  typedef logic [TP_CTRL-1:0] ctrl_t;
+  typedef logic [TP_OBS-1:0] observe_t;
+  typedef amb_cut_ref#(CHAINS, GROUPS, LANES, TP_OBS) cut_ref_t;
 
   // One clock cycle of CUT inputs
   typedef struct {
-    logic    scan_en;
-    chains_t shift_en;
-    groups_t capture_en;
-    chains_t scan_in;
+    logic     scan_en;
+    chains_t  shift_en;
+    groups_t  capture_en;
+    chains_t  scan_in;
+    ctrl_t    ctrl_en;
+    observe_t obs_en;
   } request_t;
 
   // ==========================================================================
@@ -56,8 +62,12 @@ module amb_cut_tb;
   chains_t chain_shift_en;
   groups_t capture_en;
   chains_t x_out;
-  flops_t  state;
-  flops_t  x_flag;
+  flops_t   state;
+  flops_t   x_flag;
+  ctrl_t    tp_ctrl_en;
+  observe_t tp_obs_en;
+  observe_t obs_state;
+  observe_t obs_x_flag;
 
   initial begin
     clk = 1'b0;
@@ -69,7 +79,9 @@ module amb_cut_tb;
       .GROUPS           (GROUPS),
       .GROUP_FIRST_CHAIN(GROUP_FIRST),
       .LANES            (LANES),
-      .SEED             (SEED)
+      .SEED             (SEED),
+      .TP_CTRL          (TP_CTRL),
+      .TP_OBS           (TP_OBS)
   ) u_cut (
       .clk_i           (clk),
       .scan_en_i       (scan_en),
@@ -77,9 +89,13 @@ module amb_cut_tb;
       .scan_out_o      (scan_out),
       .chain_shift_en_i(chain_shift_en),
       .capture_en_i    (capture_en),
+      .tp_ctrl_en_i    (tp_ctrl_en),
+      .tp_obs_en_i     (tp_obs_en),
       .x_out_o         (x_out),
       .state_o         (state),
-      .x_flag_o        (x_flag)
+      .x_flag_o        (x_flag),
+      .obs_state_o     (obs_state),
+      .obs_x_flag_o    (obs_x_flag)
   );
 
   // ==========================================================================
@@ -91,6 +107,8 @@ module amb_cut_tb;
   request_t        requests           [$];
 
   int unsigned     pending = 0;
+  int unsigned     ctrl_percent = 0;
+  int unsigned     obs_percent = 0;
   int unsigned     errors = 0;
   longint unsigned checked_bits = 0;
   longint unsigned unload_bits = 0;
@@ -114,14 +132,37 @@ module amb_cut_tb;
     return value;
   endfunction
 
-  // Kept out of line, so that the logic is compiled once
-  function automatic flops_t next_of(flops_t value, ram_word_t ram_data);
-    /*verilator no_inline_task*/
-    return u_cut.u_logic.next_state(value, ram_data);
+  function automatic ctrl_t random_ctrl(int unsigned percent);
+    ctrl_t value;
+    for (int unsigned j = 0; j < TP_CTRL; j++) value[j] = ($urandom_range(99) < percent);
+    return value;
   endfunction
 
-  function automatic flop_index_t last_flop(cut_ref_t model, int unsigned chain);
-    return flop_index_t'(model.cells[model.first[chain+1]-1]);
+  function automatic observe_t random_observe(int unsigned percent);
+    observe_t value;
+    for (int unsigned j = 0; j < TP_OBS; j++) value[j] = ($urandom_range(99) < percent);
+    return value;
+  endfunction
+
+  // Kept out of line, so that the logic is compiled once
+  function automatic flops_t next_of(flops_t value, ram_word_t ram_data, ctrl_t ctrl_en = '0);
+    /*verilator no_inline_task*/
+    return u_cut.u_logic.next_state(value, ram_data, ctrl_en);
+  endfunction
+
+  function automatic logic site_of(flops_t value, ctrl_t ctrl_en, int unsigned site);
+    /*verilator no_inline_task*/
+    logic [255:0] nodes = 256'(u_cut.u_logic.site_values(value, ctrl_en));
+    return (site < 256) ? nodes[8'(site)] : 1'b0;
+  endfunction
+
+  function automatic observe_t observe_of(flops_t value, ctrl_t ctrl_en);
+    /*verilator no_inline_task*/
+    return u_cut.u_logic.observe_nodes(value, ctrl_en);
+  endfunction
+
+  function automatic int unsigned last_cell(cut_ref_t model, int unsigned chain);
+    return model.cells[model.first[chain+1]-1];
   endfunction
 
   // ==========================================================================
@@ -132,9 +173,14 @@ module amb_cut_tb;
   function automatic int unsigned compare(cut_ref_t model, bit contained, bit verbose);
     flops_t      value_diff = (state ^ model.value) & ~model.x_flag;
     flops_t      flag_diff = x_flag ^ model.x_flag;
+    observe_t    obs_diff = (obs_state ^ model.obs_value) & ~model.obs_x_flag;
     int unsigned count = 0;
-    flop_index_t last;
+    int unsigned last;
 
+    if (obs_diff != '0 || obs_x_flag != model.obs_x_flag) begin
+      count++;
+      if (verbose) $display("amb_cut_tb: ERROR observe cells differ");
+    end
     if (flag_diff != '0) begin
       count++;
       if (verbose) $display("amb_cut_tb: ERROR %0d X flags differ", $countones(flag_diff));
@@ -144,8 +190,8 @@ module amb_cut_tb;
       if (verbose) $display("amb_cut_tb: ERROR %0d known flops differ", $countones(value_diff));
     end
     for (int unsigned c = 0; c < CHAINS; c++) begin
-      last = last_flop(model, c);
-      if (x_out[c] != model.x_flag[last] || (!x_out[c] && scan_out[c] != model.value[last])) begin
+      last = last_cell(model, c);
+      if (x_out[c] != model.x_of(last) || (!x_out[c] && scan_out[c] != model.value_of(last))) begin
         count++;
         if (verbose) $display("amb_cut_tb: ERROR chain %0d scan output", c);
       end
@@ -165,13 +211,13 @@ module amb_cut_tb;
   function automatic int unsigned unload_check(cut_ref_t model, request_t request, bit verbose,
                                                output int unsigned compared);
     int unsigned count = 0;
-    flop_index_t last;
+    int unsigned last;
     compared = 0;
     for (int unsigned c = 0; c < CHAINS; c++) begin
-      last = last_flop(model, c);
-      if ((request.shift_en[c] || request.capture_en[model.group[c]]) && !model.x_flag[last]) begin
+      last = last_cell(model, c);
+      if ((request.shift_en[c] || request.capture_en[model.group[c]]) && !model.x_of(last)) begin
         compared++;
-        if (scan_out[c] != model.value[last]) begin
+        if (scan_out[c] != model.value_of(last)) begin
           count++;
           if (verbose) $display("amb_cut_tb: ERROR chain %0d unload bit", c);
         end
@@ -185,24 +231,29 @@ module amb_cut_tb;
   initial begin : driver
     request_t    request;
     flops_t      expected_next;
+    observe_t    expected_observe;
     int unsigned compared;
 
     forever begin
       wait (requests.size() != 0);
-      request       = requests.pop_front();
-      expected_next = '0;
+      request          = requests.pop_front();
+      expected_next    = '0;
+      expected_observe = '0;
       if (request.scan_en) begin
         errors += unload_check(cut_ref, request, errors < MAX_REPORTS, compared);
         unload_bits += longint'(compared);
       end else begin
-        expected_next = next_of(cut_ref.value, '0);
+        expected_next = next_of(cut_ref.value, '0, request.ctrl_en);
+        expected_observe = observe_of(cut_ref.value, request.ctrl_en);
       end
       scan_en        = request.scan_en;
       chain_shift_en = request.shift_en;
       capture_en     = request.capture_en;
       scan_in        = request.scan_in;
+      tp_ctrl_en     = request.ctrl_en;
+      tp_obs_en      = request.obs_en;
       cut_ref.clock(request.scan_en, request.shift_en, request.capture_en, request.scan_in,
-                    expected_next);
+                    expected_next, request.obs_en, expected_observe);
 
       @(negedge clk);
       errors += compare(cut_ref, x_contained, errors < MAX_REPORTS);
@@ -211,9 +262,12 @@ module amb_cut_tb;
     end
   end
 
+  // Test-point enables are drawn per cycle, so shift cycles show that they
+  // do not act there
   function automatic void push(logic scan_en_value, chains_t shift_en_value, groups_t capture_value,
                                chains_t scan_in_value);
-    requests.push_back('{scan_en_value, shift_en_value, capture_value, scan_in_value});
+    requests.push_back('{scan_en_value, shift_en_value, capture_value, scan_in_value,
+                       random_ctrl(ctrl_percent), random_observe(obs_percent)});
     pending++;
   endfunction
 
@@ -319,6 +373,27 @@ module amb_cut_tb;
       fail($sformatf("%0d X chains where %0d suffice", x_chain_count(CHAINS, LANES), needed));
     end
 
+    // Observe cells fill each chain up to the longest at most, never in an X
+    // chain, and every cell appears exactly once
+    begin
+      bit          cell_seen[CELLS];
+      int unsigned scan_len;
+      foreach (cell_seen[f]) cell_seen[f] = 1'b0;
+      for (int unsigned c = 0; c < CHAINS; c++) begin
+        scan_len = scan_length(CHAINS, LANES, TP_OBS, c);
+        if (scan_len > LONGEST) fail($sformatf("chain %0d grows to %0d cells", c, scan_len));
+        if (scan_len != length[c] && x_chains[c]) fail($sformatf("X chain %0d observes", c));
+        for (int unsigned i = 0; i < scan_len; i++) begin
+          flop = scan_cell_flop(CHAINS, LANES, TP_OBS, c, i);
+          if (flop >= CELLS) fail($sformatf("chain %0d cell %0d has no cell", c, i));
+          else if (cell_seen[flop]) fail($sformatf("cell %0d stitched twice", flop));
+          else cell_seen[flop] = 1'b1;
+          if ((i < length[c]) != (flop < FLOPS)) fail($sformatf("chain %0d cell %0d order", c, i));
+        end
+      end
+      foreach (cell_seen[f]) if (!cell_seen[f]) fail($sformatf("cell %0d not stitched", f));
+    end
+
     // Lane count for MAX_LEN
     if (lanes_fit(CHAINS, LANES, MAX_LEN)) begin
       if (LONGEST > MAX_LEN) fail("longest chain exceeds MAX_LEN");
@@ -381,6 +456,28 @@ module amb_cut_tb;
       end
       if (!observed) fail($sformatf("flop %0d reaches no next-state bit", f));
     end
+
+    // A control point forces its site while enabled and changes nothing where
+    // the site already holds the forced value
+    for (int unsigned j = 0; j < TP_CTRL; j++) begin
+      int unsigned site = int'(u_cut.u_logic.CTRL_SITE[j]);
+      logic        forced = u_cut.u_logic.CTRL_ONE[j];
+      repeat (64) begin
+        value = random_flops();
+        if (site_of(value, ctrl_t'(1) << j, site) != forced) begin
+          fail($sformatf("control point %0d does not force site %0d", j, site));
+        end
+        if (site_of(
+                value, '0, site
+            ) == forced && next_of(
+                value, '0, ctrl_t'(1) << j
+            ) != next_of(
+                value, '0
+            )) begin
+          fail($sformatf("control point %0d acts beyond site %0d", j, site));
+        end
+      end
+    end
   endfunction
 
   // ==========================================================================
@@ -396,7 +493,7 @@ module amb_cut_tb;
 
   // Chains of other groups keep their state
   task automatic check_group_capture(int unsigned group);
-    int unsigned flop_group[FLOPS];
+    int unsigned flop_group[CELLS];
     flops_t      previous;
     groups_t     groups;
 
@@ -426,7 +523,7 @@ module amb_cut_tb;
 
     // Full load, then a single pulse leaves the RAM stage known
     load(LONGEST, '1, 1'b0);
-    if (x_flag != '0) fail("X flags left after a full load");
+    if (x_flag != '0 || obs_x_flag != '0) fail("X flags left after a full load");
     x_contained = 1'b1;
     capture('1, 1'b0, '0);
     check_x_sources(1'b0);
@@ -476,6 +573,8 @@ module amb_cut_tb;
     int unsigned ticks;
 
     for (int unsigned p = 0; p < PATTERNS; p++) begin
+      ctrl_percent = (p % 6 < 3) ? 0 : 25 * (p % 6 - 2);
+      obs_percent = (p % 5 < 2) ? 0 : 50 * (p % 5 - 2);
       shift_en_value = (p % 3 == 1) ? random_chains(80) : '1;
       ticks = (p % 7 == 6) ? $urandom_range(LONGEST, 1) : LONGEST;
       load(ticks, shift_en_value, p % 5 == 4);
@@ -492,6 +591,8 @@ module amb_cut_tb;
     end
 
     // Final unload
+    ctrl_percent = 0;
+    obs_percent  = 0;
     load(LONGEST, '1, 1'b0);
   endtask
 
@@ -507,9 +608,12 @@ module amb_cut_tb;
     chain_shift_en = '0;
     capture_en     = '0;
     scan_in        = '0;
+    tp_ctrl_en     = '0;
+    tp_obs_en      = '0;
 
     $display("amb_cut_tb: CHAINS %0d GROUPS %0d LANES %0d FLOPS %0d longest %0d X chains %0d",
              CHAINS, GROUPS, LANES, FLOPS, LONGEST, x_chain_count(CHAINS, LANES));
+    $display("amb_cut_tb: %0d control points, %0d observe cells", TP_CTRL, TP_OBS);
     if (!lanes_fit(CHAINS, LANES, MAX_LEN)) begin
       $display("amb_cut_tb: the smallest CUT has chains longer than MAX_LEN %0d", MAX_LEN);
     end

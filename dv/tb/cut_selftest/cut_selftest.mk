@@ -20,9 +20,9 @@ CUT_VFLAGS := --binary -j 4 --timing --assert -Wall --timescale 1ns/1ps -Irtl --
 
 # Builds and their parameters
 CUT_CONFIGS         := c8 c256 c1024 c8_short
-CUT_PARAMS_c8       := -GCHAINS=8 -GGROUPS=8
+CUT_PARAMS_c8       := -GCHAINS=8 -GGROUPS=8 -GTP_CTRL=64 -GTP_OBS=64
 CUT_PARAMS_c256     := -GCHAINS=256 -GGROUPS=8
-CUT_PARAMS_c1024    := -GCHAINS=1024 -GGROUPS=5 -GUNEVEN=1 -GMAX_LEN=4096
+CUT_PARAMS_c1024    := -GCHAINS=1024 -GGROUPS=5 -GUNEVEN=1 -GMAX_LEN=4096 -GTP_CTRL=1 -GTP_OBS=1
 CUT_PARAMS_c8_short := -GCHAINS=8 -GGROUPS=1 -GMAX_LEN=16
 
 CUT_SIMS := $(foreach config,$(CUT_CONFIGS),$(CUT_BUILD)/$(config)/Vamb_cut_tb)
