@@ -40,6 +40,13 @@ module amb_gate_x_tb;
   logic                shift_dr = 1'b0;
   logic                update_dr = 1'b0;
   logic                tap_reset = 1'b0;
+  logic                ijtag_tck = 1'b0;
+  logic                ijtag_reset_n = 1'b1;
+  logic                ijtag_select = 1'b0;
+  logic                ijtag_capture_en = 1'b0;
+  logic                ijtag_shift_en = 1'b0;
+  logic                ijtag_update_en = 1'b0;
+  logic                ijtag_si = 1'b0;
   logic                quiesce_ack = 1'b0;
   logic                tile_reset_ack = 1'b0;
   logic                pwr_grant = 1'b0;
@@ -75,7 +82,10 @@ module amb_gate_x_tb;
   wire                sm_fail;
   wire                sm_error;
   wire [         7:0] sm_fail_interval;
-  wire [         1:0] sm_source;
+  wire [         2:0] sm_source;
+  wire                ijtag_so;
+  wire [        15:0] tp_ctrl_en;
+  wire [        15:0] tp_obs_en;
   wire                sm_refused;
   wire                irq;
 
@@ -99,6 +109,14 @@ module amb_gate_x_tb;
     .shift_dr_i        (shift_dr),
     .update_dr_i       (update_dr),
     .tap_reset_i       (tap_reset),
+    .ijtag_tck_i       (ijtag_tck),
+    .ijtag_reset_ni    (ijtag_reset_n),
+    .ijtag_select_i    (ijtag_select),
+    .ijtag_capture_en_i(ijtag_capture_en),
+    .ijtag_shift_en_i  (ijtag_shift_en),
+    .ijtag_update_en_i (ijtag_update_en),
+    .ijtag_si_i        (ijtag_si),
+    .ijtag_so_o        (ijtag_so),
     .tdo_o             (tdo),
     .quiesce_req_o     (quiesce_req),
     .quiesce_ack_i     (quiesce_ack),
@@ -113,6 +131,8 @@ module amb_gate_x_tb;
     .scan_out_i        (scan_out),
     .chain_shift_en_o  (chain_shift_en),
     .capture_en_o      (capture_en),
+    .tp_ctrl_en_o      (tp_ctrl_en),
+    .tp_obs_en_o       (tp_obs_en),
     .chan_in_i         (chan_in),
     .chan_in_req_o     (chan_in_req),
     .chan_out_o        (chan_out),
@@ -175,7 +195,10 @@ module amb_gate_x_tb;
     check_port("sm_fail_o", sm_fail, 1, when);
     check_port("sm_error_o", sm_error, 1, when);
     check_port("sm_fail_interval_o", sm_fail_interval, 8, when);
-    check_port("sm_source_o", sm_source, 2, when);
+    check_port("sm_source_o", sm_source, 3, when);
+    check_port("ijtag_so_o", ijtag_so, 1, when);
+    check_port("tp_ctrl_en_o", tp_ctrl_en, 16, when);
+    check_port("tp_obs_en_o", tp_obs_en, 16, when);
     check_port("sm_refused_o", sm_refused, 1, when);
     check_port("irq_o", irq, 1, when);
   endtask
@@ -191,7 +214,7 @@ module amb_gate_x_tb;
                           tile_reset_req, pwr_req, scan_en, scan_in, chain_shift_en, capture_en,
                           chan_in_req, chan_out, chan_out_valid, chan_sig, sm_busy, sm_done,
                           sm_pass, sm_fail, sm_error, sm_fail_interval, sm_source, sm_refused,
-                          irq}) === 1'bx;
+                          irq, ijtag_so, tp_ctrl_en, tp_obs_en}) === 1'bx;
     if (!unknown_at_start) begin
       errors++;
       $display("FAIL outputs known before reset, so the flops did not start unknown");

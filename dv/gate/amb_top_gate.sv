@@ -18,7 +18,10 @@ module amb_top
   parameter int unsigned  INTERVALS         = 64,
   parameter int unsigned  STORE_WORDS       = 512,
   parameter group_first_t GROUP_FIRST_CHAIN = even_group_first(CHAINS, GROUPS),
-  parameter int unsigned  SE_PIPE           = 2
+  parameter int unsigned  SE_PIPE           = 2,
+  parameter int unsigned  PHASES            = 4,
+  parameter int unsigned  TP_CTRL           = 16,
+  parameter int unsigned  TP_OBS            = 16
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -44,6 +47,16 @@ module amb_top
   input  logic update_dr_i,
   input  logic tap_reset_i,
   output logic tdo_o,
+
+  // IEEE 1687 client
+  input  logic ijtag_tck_i,
+  input  logic ijtag_reset_ni,
+  input  logic ijtag_select_i,
+  input  logic ijtag_capture_en_i,
+  input  logic ijtag_shift_en_i,
+  input  logic ijtag_update_en_i,
+  input  logic ijtag_si_i,
+  output logic ijtag_so_o,
 
   // Tile
   output logic quiesce_req_o,
@@ -80,7 +93,7 @@ module amb_top
   output logic               sm_fail_o,
   output logic               sm_error_o,
   output logic [INDEX_W-1:0] sm_fail_interval_o,
-  output logic [        1:0] sm_source_o,
+  output logic [SOURCE_W-1:0] sm_source_o,
   output logic               sm_refused_o,
   output logic               irq_o
 );
@@ -88,7 +101,8 @@ module amb_top
   // The netlist is synthesized at the default parameters only
   if (CHAINS != 256 || MAX_LEN != 512 || PRPG_W != 64 || MISR_W != 64 || GROUPS != 8 ||
       CHANNELS != 8 || SEEDS != 64 || INTERVALS != 64 || STORE_WORDS != 512 ||
-      GROUP_FIRST_CHAIN != even_group_first(CHAINS, GROUPS) || SE_PIPE != 2)
+      GROUP_FIRST_CHAIN != even_group_first(CHAINS, GROUPS) || SE_PIPE != 2 || PHASES != 4 ||
+      TP_CTRL != 16 || TP_OBS != 16)
   begin : g_bad_build
     $error("the netlist holds the default build only");
   end

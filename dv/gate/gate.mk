@@ -69,6 +69,7 @@ $(GATE_BUILD)/sim/Vamb_tb_top: $(GATE_MK) $(GATE_BUILD)/amb_top_netlist.v $(GATE
 	@rm -f $@
 	@test -n "$(GATE_CELLS)" -a -f $(GATE_CELL_DIR)/empty.v || { echo "FAIL no ASAP7 cell models in $(GATE_CELL_DIR)"; exit 1; }
 	verilator $(GATE_VERILATOR_FLAGS) -Mdir $(dir $@) -j $(GATE_JOBS) \
+	  '+define+AMB_ROOT="$(GATE_ROOT)"' '+define+AMB_WORK="$(GATE_BUILD)/sim"' \
 	  $(GATE_ROOT)/rtl/amb_pkg.sv $(GATE_CELLS_2STATE) $(GATE_RAM) $(GATE_BUILD)/amb_top_netlist.v \
 	  $(GATE_ROOT)/dv/gate/amb_top_gate.sv $(TB_CUT_SOURCES) $(TB_SOURCES) \
 	  -LDFLAGS $(TB_MODEL_LIB) > $(dir $@)build.log 2>&1 \

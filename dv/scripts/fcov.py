@@ -14,7 +14,8 @@ POINT = re.compile(r"^C '(?P<key>.*)' (?P<count>\d+)$")
 
 # Covergroups of amb_tb_coverage that every run must report
 GROUPS = ("cg_session", "cg_shape", "cg_abort", "cg_config_check", "cg_early_end", "cg_corner",
-          "cg_capture_mode", "cg_capture_pipe", "cg_capture_hold")
+          "cg_capture_mode", "cg_capture_pipe", "cg_capture_hold", "cg_tp_boundary", "cg_tp_phase",
+          "cg_tp_range", "cg_ijtag_scan", "cg_ijtag_reset", "cg_ijtag_meet")
 
 # Bins of the capture-mode plan, crosses included
 MODES = ("stuck_at", "launch_on_capture", "launch_on_shift")
@@ -32,6 +33,15 @@ PLAN = (
     + [f"cg_abort.cp_state.los_{c}" for c in ("launch", "capture", "dead", "settle")]
     + [f"cg_config_check.cp_code.{c}" for c in ("capture_mode", "los_pipe", "los_settle",
                                                   "los_stagger")]
+)
+
+# Bins of the test-point plan: phase boundaries, every phase, both range ends
+PLAN += (
+    ["cg_config_check.cp_code.tp_table"]
+    + [f"cg_tp_boundary.cp_kind.{k}" for k in ("reseed", "interval_end", "masked", "plain")]
+    + [f"cg_tp_phase.cp_phase.p{j}" for j in range(8)]
+    + [f"cg_tp_phase.cp_kind.{k}" for k in ("bist", "topup")]
+    + [f"cg_tp_range.{kind}_x_all.{end}_x_all" for kind in ("ctrl", "obs") for end in ("one", "full")]
 )
 
 

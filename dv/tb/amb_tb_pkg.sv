@@ -36,6 +36,15 @@
 `ifndef AMB_SE_PIPE
   `define AMB_SE_PIPE 2
 `endif
+`ifndef AMB_PHASES
+  `define AMB_PHASES 4
+`endif
+`ifndef AMB_TP_CTRL
+  `define AMB_TP_CTRL 16
+`endif
+`ifndef AMB_TP_OBS
+  `define AMB_TP_OBS 16
+`endif
 
 // ============================================================================
 // APB bus
@@ -76,6 +85,9 @@ package amb_tb_pkg;
   localparam int unsigned INTERVALS   = `AMB_INTERVALS;
   localparam int unsigned STORE_WORDS = `AMB_STORE_WORDS;
   localparam int unsigned SE_PIPE     = `AMB_SE_PIPE;
+  localparam int unsigned PHASES      = `AMB_PHASES;
+  localparam int unsigned TP_CTRL     = `AMB_TP_CTRL;
+  localparam int unsigned TP_OBS      = `AMB_TP_OBS;
 
   localparam int unsigned SW = (PRPG_W + 63) / 64;
   localparam int unsigned MW = (MISR_W + 63) / 64;
@@ -83,8 +95,8 @@ package amb_tb_pkg;
 
   localparam int unsigned CLOCK_PS = 3125;
 
-  // ID register of release 1.1
-  localparam logic [31:0] SPEC_ID = 32'h414D_4211;
+  // ID register of release 1.3
+  localparam logic [31:0] SPEC_ID = 32'h414D_4213;
 
   // Active channels a top-up session may use
   localparam int unsigned CHANNEL_LIMIT = CHANNELS < PRPG_W - 16 ? CHANNELS : PRPG_W - 16;
@@ -124,6 +136,8 @@ package amb_tb_pkg;
   typedef bit [MISR_W-1:0]   sig_t;
   typedef bit [PRPG_W-1:0]   seed_t;
   typedef bit [63:0]         word_t;
+  typedef bit [TP_CTRL-1:0]  tp_ctrl_t;
+  typedef bit [TP_OBS-1:0]   tp_obs_t;
 
   // One group at chain 0 holding a single chain, the others spread evenly
   function automatic group_first_t tb_group_first();
@@ -185,6 +199,11 @@ package amb_tb_pkg;
                                                         input int unsigned data);
   import "DPI-C" function int amb_dpi_config_check(input int h);
   import "DPI-C" function int amb_dpi_session_start(input int h);
+  import "DPI-C" function int amb_dpi_set_tp_build(input int h, input int phases,
+                                                   input int tp_ctrl, input int tp_obs);
+  import "DPI-C" function int amb_dpi_tp_phase(input int h, input int pattern);
+  import "DPI-C" function int unsigned amb_dpi_tp_enable(input int h, input int kind,
+                                                         input int pattern, input int word);
   import "DPI-C" function int amb_dpi_next_tick(input int h, output dpi_chains_t scan_in,
                                                 output dpi_chains_t shift_en);
   import "DPI-C" function int amb_dpi_tick_info(input int h, input int field);
@@ -253,6 +272,9 @@ package amb_tb_pkg;
           $fatal(1, "reference model refused the first chain of group %0d", g);
         end
       end
+      if (amb_dpi_set_tp_build(handle, PHASES, TP_CTRL, TP_OBS) != 0) begin
+        $fatal(1, "reference model refused the test-point parameters");
+      end
     endfunction
 
     function void reset();
@@ -260,7 +282,7 @@ package amb_tb_pkg;
     endfunction
 
     function void reg_write(bit [15:0] address, bit [31:0] data);
-      if (address >= 16'h0080 && address < 16'h0200) void'(amb_dpi_reg_write(handle, address, data));
+      if (address >= 16'h0080 && address < 16'h0300) void'(amb_dpi_reg_write(handle, address, data));
     endfunction
 
     function void store_write(int unsigned word, word_t data);
@@ -306,6 +328,21 @@ package amb_tb_pkg;
 
     function int patterns();
       return amb_dpi_patterns(handle);
+    endfunction
+
+    // Test-point phase and enables of pattern p in the started session
+    function int tp_phase(int pattern);
+      return amb_dpi_tp_phase(handle, pattern);
+    endfunction
+
+    function tp_ctrl_t tp_ctrl(int pattern);
+      return tp_ctrl_t'({amb_dpi_tp_enable(handle, 0, pattern, 1),
+                         amb_dpi_tp_enable(handle, 0, pattern, 0)});
+    endfunction
+
+    function tp_obs_t tp_obs(int pattern);
+      return tp_obs_t'({amb_dpi_tp_enable(handle, 1, pattern, 1),
+                        amb_dpi_tp_enable(handle, 1, pattern, 0)});
     endfunction
 
     function bit active();
@@ -479,6 +516,12 @@ package amb_tb_pkg;
     int unsigned       stream_words;
     bit [127:0]        poly;
 
+    // Test-point phase table
+    int unsigned       tp_phases;
+    int unsigned       tp_start[MAX_PHASES];
+    bit [63:0]         tp_ctrl[MAX_PHASES];
+    bit [63:0]         tp_obs[MAX_PHASES];
+
     // Store contents
     seed_t             seeds[$];
     chain_vec_t        static_mask;
@@ -528,6 +571,10 @@ package amb_tb_pkg;
       stream_base         = 0;
       stream_words        = 0;
       poly                = 128'(default_poly(PRPG_W));
+      tp_phases           = 1;
+      foreach (tp_start[j]) tp_start[j] = 0;
+      foreach (tp_ctrl[j]) tp_ctrl[j] = '0;
+      foreach (tp_obs[j]) tp_obs[j] = '0;
       seeds.delete();
       static_mask         = '0;
       pmask_pattern.delete();
@@ -573,6 +620,10 @@ package amb_tb_pkg;
       other.stream_base         = stream_base;
       other.stream_words        = stream_words;
       other.poly                = poly;
+      other.tp_phases           = tp_phases;
+      other.tp_start            = tp_start;
+      other.tp_ctrl             = tp_ctrl;
+      other.tp_obs              = tp_obs;
       other.seeds               = seeds;
       other.static_mask         = static_mask;
       other.pmask_pattern       = pmask_pattern;
@@ -586,6 +637,16 @@ package amb_tb_pkg;
 
     function int unsigned patterns();
       return interval_length * intervals;
+    endfunction
+
+    // Phase of pattern p by the programmed table, phase 0 in a top-up session
+    function int unsigned tp_phase_of(int unsigned pattern);
+      int unsigned phase = 0;
+      if (topup) return 0;
+      for (int unsigned j = 1; j < tp_phases && j < MAX_PHASES; j++) begin
+        if (pattern >= tp_start[j]) phase = j;
+      end
+      return phase;
     endfunction
 
     function int unsigned shift_period();
@@ -841,6 +902,23 @@ package amb_tb_pkg;
         settle = rng.range(1, SE_PIPE);
         set_capture_mode(LAUNCH_ON_SHIFT);
       end
+
+      // Test-point phase table, drawn after everything else for the same reason
+      if (rng.chance(50)) randomize_tp_table(rng);
+    endfunction
+
+    // Ascending starts below P from pattern 0, masks of the build's widths
+    function void randomize_tp_table(amb_rng rng);
+      int unsigned most = PHASES < patterns() ? PHASES : patterns();
+      tp_phases = rng.range(1, most);
+      tp_start[0] = 0;
+      for (int unsigned j = 1; j < tp_phases; j++) begin
+        tp_start[j] = rng.range(tp_start[j-1] + 1, patterns() - (tp_phases - j));
+      end
+      for (int unsigned j = 0; j < tp_phases; j++) begin
+        tp_ctrl[j] = rng.next() & (TP_CTRL == 64 ? '1 : (64'd1 << TP_CTRL) - 1);
+        tp_obs[j]  = rng.next() & (TP_OBS == 64 ? '1 : (64'd1 << TP_OBS) - 1);
+      end
     endfunction
 
     function string describe();
@@ -854,6 +932,13 @@ package amb_tb_pkg;
                               settle, dead, gap, double_pulse, launch_on_shift, stagger, group_enable,
                               static_mask_enable, pattern_mask_enable, pmask_count)};
       text = {text, $sformatf(" dump=%0d sig_unload=%0d", dump_enable, sig_unload)};
+      if (tp_phases > 1 || tp_ctrl[0] != 0 || tp_obs[0] != 0) begin
+        text = {text, $sformatf(" tp=%0d", tp_phases)};
+        for (int unsigned j = 0; j < tp_phases && j < MAX_PHASES; j++) begin
+          text = {text, $sformatf(" %0d:%0h/%0h", tp_start[j], tp_ctrl[j][TP_CTRL-1:0],
+                                  tp_obs[j][TP_OBS-1:0])};
+        end
+      end
       if (topup) begin
         text = {text, $sformatf(" topup C=%0d W=%0d %s", channels, warmup(),
                                 stream_from_store ? $sformatf("store %0d words", stream_words) :
@@ -1073,6 +1158,32 @@ package amb_tb_pkg;
     apb.write_ok(REG_STREAM_BASE, 32'(cfg.stream_base));
     apb.write_ok(REG_STREAM_WORDS, 32'(cfg.stream_words));
     for (int unsigned n = 0; n < 4; n++) apb.write_ok(16'(REG_POLY0 + 4 * n), cfg.poly[32*n+:32]);
+    program_tp_registers(apb, cfg);
+  endtask
+
+  // Phase table of the build's phases (the others are unmapped). A register
+  // is written only where it differs from the first mirror, so that sessions
+  // with the reset table leave the phase table untouched.
+  task automatic program_tp_registers(amb_apb_master apb, amb_session_cfg cfg);
+    bit [15:0] address[$];
+    bit [31:0] value[$];
+    address.push_back(REG_TP_PHASES);
+    value.push_back(32'(cfg.tp_phases));
+    for (int unsigned j = 0; j < PHASES; j++) begin
+      address.push_back(16'(REG_TP_START0 + 4 * j));
+      value.push_back(32'(cfg.tp_start[j]));
+      for (int unsigned w = 0; w < 2; w++) begin
+        address.push_back(16'(REG_TP_CTRL0 + 8 * j + 4 * w));
+        value.push_back(cfg.tp_ctrl[j][32*w+:32]);
+        address.push_back(16'(REG_TP_OBS0 + 8 * j + 4 * w));
+        value.push_back(cfg.tp_obs[j][32*w+:32]);
+      end
+    end
+    foreach (address[i]) begin
+      if (apb.mirrors.size() == 0 || amb_dpi_reg_read(apb.mirrors[0].handle, address[i]) != value[i]) begin
+        apb.write_ok(address[i], value[i]);
+      end
+    end
   endtask
 
 endpackage

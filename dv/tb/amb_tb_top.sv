@@ -29,6 +29,37 @@ module amb_tb_top;
   always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
+  // 1687 network
+  // ==========================================================================
+
+  logic ijtag_tck;
+  logic ijtag_reset_n;
+  logic ijtag_select;
+  logic ijtag_capture_en;
+  logic ijtag_shift_en;
+  logic ijtag_update_en;
+  logic ijtag_si;
+  logic ijtag_so;
+  logic ijtag_tdo;
+
+  // The TDR takes the network's TCK in tests where its updates meet the client's
+  bit   tdr_on_net = 0;
+
+  amb_ijtag_net #(
+    .CLOCK_PS(CLOCK_PS)
+  ) ijtag_net (
+    .tck_o       (ijtag_tck),
+    .reset_no    (ijtag_reset_n),
+    .select_o    (ijtag_select),
+    .capture_en_o(ijtag_capture_en),
+    .shift_en_o  (ijtag_shift_en),
+    .update_en_o (ijtag_update_en),
+    .si_o        (ijtag_si),
+    .so_i        (ijtag_so),
+    .tdo_o       (ijtag_tdo)
+  );
+
+  // ==========================================================================
   // Block under test
   // ==========================================================================
 
@@ -61,6 +92,8 @@ module amb_tb_top;
   logic [CHAINS-1:0]   scan_out;
   logic [CHAINS-1:0]   chain_shift_en;
   logic [GROUPS-1:0]   capture_en;
+  logic [TP_CTRL-1:0]  tp_ctrl_en;
+  logic [TP_OBS-1:0]   tp_obs_en;
   logic [CHANNELS-1:0] chan_in;
   logic                chan_in_req;
   logic [CHANNELS-1:0] chan_out;
@@ -74,7 +107,7 @@ module amb_tb_top;
   logic                sm_fail;
   logic                sm_error;
   logic [7:0]          sm_fail_interval;
-  logic [1:0]          sm_source;
+  logic [SOURCE_W-1:0] sm_source;
   logic                sm_refused;
   logic                irq;
 
@@ -89,7 +122,10 @@ module amb_tb_top;
     .INTERVALS        (INTERVALS),
     .STORE_WORDS      (STORE_WORDS),
     .GROUP_FIRST_CHAIN(GROUP_FIRST),
-    .SE_PIPE          (SE_PIPE)
+    .SE_PIPE          (SE_PIPE),
+    .PHASES           (PHASES),
+    .TP_CTRL          (TP_CTRL),
+    .TP_OBS           (TP_OBS)
   ) dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
@@ -103,7 +139,7 @@ module amb_tb_top;
     .pready_o          (apb_bus.pready),
     .prdata_o          (apb_bus.prdata),
     .pslverr_o         (apb_bus.pslverr),
-    .tck_i             (tck),
+    .tck_i             (tdr_on_net ? ijtag_tck : tck),
     .tdi_i             (tdi),
     .tdr_select_i      (tdr_select),
     .capture_dr_i      (capture_dr),
@@ -111,6 +147,14 @@ module amb_tb_top;
     .update_dr_i       (update_dr),
     .tap_reset_i       (tap_reset),
     .tdo_o             (tdo),
+    .ijtag_tck_i       (ijtag_tck),
+    .ijtag_reset_ni    (ijtag_reset_n),
+    .ijtag_select_i    (ijtag_select),
+    .ijtag_capture_en_i(ijtag_capture_en),
+    .ijtag_shift_en_i  (ijtag_shift_en),
+    .ijtag_update_en_i (ijtag_update_en),
+    .ijtag_si_i        (ijtag_si),
+    .ijtag_so_o        (ijtag_so),
     .quiesce_req_o     (quiesce_req),
     .quiesce_ack_i     (quiesce_ack),
     .isolate_o         (isolate),
@@ -124,6 +168,8 @@ module amb_tb_top;
     .scan_out_i        (scan_out),
     .chain_shift_en_o  (chain_shift_en),
     .capture_en_o      (capture_en),
+    .tp_ctrl_en_o      (tp_ctrl_en),
+    .tp_obs_en_o       (tp_obs_en),
     .chan_in_i         (chan_in),
     .chan_in_req_o     (chan_in_req),
     .chan_out_o        (chan_out),
@@ -155,12 +201,16 @@ module amb_tb_top;
   chain_vec_t           fault_flip = '0;
   logic [CUT_FLOPS-1:0] cut_state;
   logic [CUT_FLOPS-1:0] cut_x_flag;
+  logic [TP_OBS-1:0]    cut_obs_state;
+  logic [TP_OBS-1:0]    cut_obs_x_flag;
 
   amb_cut #(
     .CHAINS           (CHAINS),
     .GROUPS           (GROUPS),
     .GROUP_FIRST_CHAIN(GROUP_FIRST),
-    .LANES            (LANES)
+    .LANES            (LANES),
+    .TP_CTRL          (TP_CTRL),
+    .TP_OBS           (TP_OBS)
   ) cut (
     .clk_i           (clk),
     .scan_en_i       (se),
@@ -168,9 +218,13 @@ module amb_tb_top;
     .scan_out_o      (cut_scan_out),
     .chain_shift_en_i(chain_shift_en),
     .capture_en_i    (capture_en),
+    .tp_ctrl_en_i    (tp_ctrl_en),
+    .tp_obs_en_i     (tp_obs_en),
     .x_out_o         (x_out),
     .state_o         (cut_state),
-    .x_flag_o        (cut_x_flag)
+    .x_flag_o        (cut_x_flag),
+    .obs_state_o     (cut_obs_state),
+    .obs_x_flag_o    (cut_obs_x_flag)
   );
 
   // Testbench faults on the way back from the chains
@@ -289,7 +343,7 @@ module amb_tb_top;
   // Reference model and CUT reference
   // ==========================================================================
 
-  typedef amb_cut_pkg::amb_cut_ref#(CHAINS, GROUPS, LANES) cut_ref_t;
+  typedef amb_cut_pkg::amb_cut_ref#(CHAINS, GROUPS, LANES, TP_OBS) cut_ref_t;
 
   localparam int unsigned LONGEST = amb_cut_pkg::max_chain_length(CHAINS, LANES);
   localparam chain_vec_t  X_CHAINS = chain_vec_t'(amb_cut_pkg::x_chain_mask(CHAINS, LANES));
@@ -867,20 +921,29 @@ module amb_tb_top;
       rst_n <= 1'b1;
     endtask
 
-    // One pulse of each capture cycle, in the order the capture window gives.
-    // A launch-on-shift capture sees the state after the launch, which is the
-    // last shift, so it is one simultaneous pulse like a stuck-at capture.
-    function automatic void reference_capture(cut_ref_t cut_ref);
+    // The only caller of the CUT logic, because Verilator copies it into each
+    function automatic void reference_pulse(cut_ref_t cut_ref, group_vec_t groups, tp_ctrl_t ctrl,
+                                            tp_obs_t obs);
+      /*verilator no_inline_task*/
+      cut_ref.capture(groups, cut.u_logic.next_state(cut_ref.value, '0, ctrl), obs,
+                      cut.u_logic.observe_nodes(cut_ref.value, ctrl));
+    endfunction
+
+    // One pulse of each capture cycle, in the order the capture window gives,
+    // with the test-point enables of the pattern. A launch-on-shift capture
+    // sees the state after the launch, which is the last shift, so it is one
+    // simultaneous pulse like a stuck-at capture.
+    function automatic void reference_capture(cut_ref_t cut_ref, tp_ctrl_t ctrl, tp_obs_t obs);
       group_vec_t enable = cfg.group_enable[GROUPS-1:0];
       if (!cfg.stagger || cfg.launch_on_shift) begin
         for (int unsigned pulse = 0; pulse < cfg.pulses(); pulse++) begin
-          cut_ref.capture(enable, cut.u_logic.next_state(cut_ref.value, '0));
+          reference_pulse(cut_ref, enable, ctrl, obs);
         end
       end else begin
         for (int unsigned g = 0; g < GROUPS; g++) begin
           if (!enable[g]) continue;
           for (int unsigned pulse = 0; pulse < cfg.pulses(); pulse++) begin
-            cut_ref.capture(group_vec_t'(1) << g, cut.u_logic.next_state(cut_ref.value, '0));
+            reference_pulse(cut_ref, group_vec_t'(1) << g, ctrl, obs);
           end
         end
       end
@@ -890,10 +953,10 @@ module amb_tb_top;
       gold_shift_cycles++;
       for (int unsigned c = 0; c < CHAINS; c++) begin
         if (!tick.shift_en[c]) continue;
-        gold_cell_toggles += longint'(tick.scan_in[c] != cut_ref.value[cut_ref.cells[cut_ref.first[c]]]);
+        gold_cell_toggles += longint'(tick.scan_in[c] != cut_ref.value_of(cut_ref.cells[cut_ref.first[c]]));
         for (int unsigned p = cut_ref.first[c] + 1; p < cut_ref.first[c+1]; p++) begin
-          gold_cell_toggles += longint'(cut_ref.value[cut_ref.cells[p]] !=
-                                        cut_ref.value[cut_ref.cells[p-1]]);
+          gold_cell_toggles += longint'(cut_ref.value_of(cut_ref.cells[p]) !=
+                                        cut_ref.value_of(cut_ref.cells[p-1]));
         end
       end
     endfunction
@@ -904,8 +967,8 @@ module amb_tb_top;
         if (cfg.static_mask[c] && cfg.static_mask_enable) continue;
         for (int unsigned p = cut_ref.first[c] + 1; p < cut_ref.first[c+1]; p++) begin
           gold_response_pairs++;
-          gold_response_toggles += longint'(cut_ref.value[cut_ref.cells[p]] !=
-                                            cut_ref.value[cut_ref.cells[p-1]]);
+          gold_response_toggles += longint'(cut_ref.value_of(cut_ref.cells[p]) !=
+                                            cut_ref.value_of(cut_ref.cells[p-1]));
         end
       end
     endfunction
@@ -921,7 +984,7 @@ module amb_tb_top;
       int          patterns;
       int unsigned x_reports = 0;
 
-      cut_ref.set_state(cut_state, cut_x_flag);
+      cut_ref.set_state(cut_state, cut_x_flag, cut_obs_state, cut_obs_x_flag, 1'b1);
       golden.delete();
       gold_shift_cycles     = 0;
       gold_cell_toggles     = 0;
@@ -950,7 +1013,7 @@ module amb_tb_top;
         if (count_cell_toggles && tick.load > 0) count_shift_toggles(cut_ref, tick);
         cut_ref.shift(tick.shift_en, tick.scan_in);
         if (tick.last && tick.load < patterns) begin
-          reference_capture(cut_ref);
+          reference_capture(cut_ref, gold_model.tp_ctrl(tick.load), gold_model.tp_obs(tick.load));
           if (count_cell_toggles) count_response_toggles(cut_ref);
         end
       end
@@ -1062,6 +1125,7 @@ module amb_tb_top;
     function automatic void arm_session();
       checkers.cfg = cfg;
       coverage.cfg = cfg;
+      tp_check.cfg = cfg;
       checkers.start_session_monitor();
       checkers.window_checks = 1;
       checkers.quiet_from = -1;
@@ -1092,8 +1156,9 @@ module amb_tb_top;
     // Code of the first failing configuration check, -1 when the session is valid
     function automatic int expected_check();
       int code = run_model.config_check();
-      if (code >= 0) return code;
-      return cfg.capture_check();
+      if (code >= 0 && code < CHECK_CAPTURE_MODE) return code;
+      if (cfg.capture_check() >= 0) return cfg.capture_check();
+      return code;
     endfunction
 
     // Session start from one source; the request cycle is returned
@@ -1215,8 +1280,10 @@ module amb_tb_top;
         tb_error($sformatf("sm_error_o %0b STATUS.error %0b, expected %0b", sm_error, status[8],
                            outcome.error));
       end
-      if (sm_source != source || status[5:4] != source) begin
-        tb_error($sformatf("source %0d (STATUS %0d), expected %0d", sm_source, status[5:4], source));
+      if (sm_source != source || status[11:9] != source ||
+          status[5:4] != (source == SRC_IJTAG ? 2'd0 : source[1:0])) begin
+        tb_error($sformatf("source %0d (STATUS.source %0d, bits 5:4 %0d), expected %0d", sm_source,
+                           status[11:9], status[5:4], source));
       end
 
       // First failing interval and fail map
@@ -1356,6 +1423,9 @@ module amb_tb_top;
     `include "amb_diag_tests.sv"
     `include "amb_cov_tests.sv"
     `include "amb_los_tests.sv"
+    `include "amb_tp_tests.sv"
+    `include "amb_ijtag_tests.sv"
+    `include "amb_map_tests.sv"
   endclass
 
   amb_tb_runner runner;
@@ -1392,8 +1462,9 @@ module amb_tb_top;
     apb.mirrors.push_back(gold_model);
     runner = new();
     runner.idle_inputs();
-    $display("[%0t] %s: seed %0d, build CHAINS=%0d MAX_LEN=%0d PRPG_W=%0d MISR_W=%0d GROUPS=%0d CHANNELS=%0d SE_PIPE=%0d%s",
+    $display("[%0t] %s: seed %0d, build CHAINS=%0d MAX_LEN=%0d PRPG_W=%0d MISR_W=%0d GROUPS=%0d CHANNELS=%0d SE_PIPE=%0d PHASES=%0d TP_CTRL=%0d TP_OBS=%0d%s",
              $time, test_name, seed, CHAINS, MAX_LEN, PRPG_W, MISR_W, GROUPS, CHANNELS, SE_PIPE,
+             PHASES, TP_CTRL, TP_OBS,
              mode_forced ? {", every session ", capture_mode_name(forced_mode)} : "");
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
@@ -1434,11 +1505,12 @@ module amb_tb_top;
     .sm_busy_i       (sm_busy)
   );
 
-  amb_invariant_check #(
+  amb_tp_check #(
     .CHAINS (CHAINS),
-    .GROUPS (GROUPS),
-    .SE_PIPE(SE_PIPE)
-  ) invariant_check (
+    .PHASES (PHASES),
+    .TP_CTRL(TP_CTRL),
+    .TP_OBS (TP_OBS)
+  ) tp_check (
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .psel_i          (apb_bus.psel),
@@ -1448,11 +1520,47 @@ module amb_tb_top;
     .pwdata_i        (apb_bus.pwdata),
     .pready_i        (apb_bus.pready),
     .pslverr_i       (apb_bus.pslverr),
-    .scan_en_i       (scan_en),
+    .sm_abort_i      (sm_abort),
+    .test_mode_i     (test_mode),
     .se_i            (se),
     .chain_shift_en_i(chain_shift_en),
-    .capture_en_i    (capture_en),
-    .sm_busy_i       (sm_busy)
+    .tp_ctrl_en_i    (tp_ctrl_en),
+    .tp_obs_en_i     (tp_obs_en)
+  );
+
+  amb_invariant_check #(
+    .CHAINS (CHAINS),
+    .GROUPS (GROUPS),
+    .SE_PIPE(SE_PIPE)
+  ) invariant_check (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .psel_i            (apb_bus.psel),
+    .penable_i         (apb_bus.penable),
+    .pwrite_i          (apb_bus.pwrite),
+    .paddr_i           (apb_bus.paddr),
+    .pwdata_i          (apb_bus.pwdata),
+    .pready_i          (apb_bus.pready),
+    .pslverr_i         (apb_bus.pslverr),
+    .tck_i             (tdr_on_net ? ijtag_tck : tck),
+    .tdi_i             (tdi),
+    .tdr_select_i      (tdr_select),
+    .capture_dr_i      (capture_dr),
+    .shift_dr_i        (shift_dr),
+    .update_dr_i       (update_dr),
+    .tap_reset_i       (tap_reset),
+    .ijtag_tck_i       (ijtag_tck),
+    .ijtag_reset_ni    (ijtag_reset_n),
+    .ijtag_select_i    (ijtag_select),
+    .ijtag_capture_en_i(ijtag_capture_en),
+    .ijtag_shift_en_i  (ijtag_shift_en),
+    .ijtag_update_en_i (ijtag_update_en),
+    .ijtag_si_i        (ijtag_si),
+    .scan_en_i         (scan_en),
+    .se_i              (se),
+    .chain_shift_en_i  (chain_shift_en),
+    .capture_en_i      (capture_en),
+    .sm_busy_i         (sm_busy)
   );
 
 endmodule

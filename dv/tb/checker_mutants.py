@@ -40,7 +40,7 @@ def make_tree(folder, snapshot):
     """A tree whose dv/tb is a copy and whose other folders point at the project."""
     os.makedirs(os.path.join(folder, "dv"))
     os.symlink(os.path.join(ROOT, "rtl"), os.path.join(folder, "rtl"))
-    for name in ("model", "tests"):
+    for name in ("ijtag", "model", "tests"):
         os.symlink(os.path.join(ROOT, "dv", name), os.path.join(folder, "dv", name))
     shutil.copytree(snapshot, os.path.join(folder, "dv", "tb"))
 

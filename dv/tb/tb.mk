@@ -16,14 +16,15 @@ TB_BUILD          := $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb$(if $(filter 1,$(TB_
 
 TB_CONFIGS_FAST := default small mixed wide
 
-# The fast builds cover SE_PIPE 0, 1, 2 (the default) and 4
+# The fast builds cover SE_PIPE 0, 1, 2 (the default) and 4. The small and
+# sigq builds hold the ends of PHASES, TP_CTRL and TP_OBS.
 TB_PARAMS_default :=
-TB_PARAMS_small   := CHAINS=8 MAX_LEN=64 PRPG_W=24 MISR_W=16 GROUPS=1 CHANNELS=1 SEEDS=4 INTERVALS=8 SE_PIPE=0
-TB_PARAMS_mixed   := CHAINS=40 MAX_LEN=128 PRPG_W=32 MISR_W=16 GROUPS=4 CHANNELS=2 SEEDS=8 INTERVALS=16 SINGLE_CHAIN_GROUP=1 SE_PIPE=1
+TB_PARAMS_small   := CHAINS=8 MAX_LEN=64 PRPG_W=24 MISR_W=16 GROUPS=1 CHANNELS=1 SEEDS=4 INTERVALS=8 SE_PIPE=0 PHASES=8 TP_CTRL=64 TP_OBS=64
+TB_PARAMS_mixed   := CHAINS=40 MAX_LEN=128 PRPG_W=32 MISR_W=16 GROUPS=4 CHANNELS=2 SEEDS=8 INTERVALS=16 SINGLE_CHAIN_GROUP=1 SE_PIPE=1 PHASES=3 TP_CTRL=33 TP_OBS=7
 TB_PARAMS_wide    := CHAINS=64 MAX_LEN=64 PRPG_W=128 MISR_W=128 GROUPS=8 CHANNELS=16 SEEDS=16 INTERVALS=32 SE_PIPE=4
 TB_PARAMS_dense   := CHAINS=1024 MAX_LEN=64 PRPG_W=24 MISR_W=16 CHANNELS=16 STORE_WORDS=1024
 TB_PARAMS_big     := CHAINS=1024 MAX_LEN=16 PRPG_W=128 MISR_W=128 CHANNELS=16 STORE_WORDS=1024
-TB_PARAMS_sigq    := CHAINS=24 MAX_LEN=32 PRPG_W=40 MISR_W=127 GROUPS=2 CHANNELS=2 SEEDS=4 INTERVALS=16
+TB_PARAMS_sigq    := CHAINS=24 MAX_LEN=32 PRPG_W=40 MISR_W=127 GROUPS=2 CHANNELS=2 SEEDS=4 INTERVALS=16 PHASES=1 TP_CTRL=1 TP_OBS=1
 TB_PARAMS_chan3   := CHAINS=128 MAX_LEN=64 PRPG_W=64 MISR_W=64 GROUPS=4 CHANNELS=3 SEEDS=4 INTERVALS=8
 
 # ----------------------------------------------------------------------------
@@ -40,6 +41,8 @@ TB_SOURCES := $(TB_ROOT)/dv/tb/amb_tb_pkg.sv \
               $(TB_ROOT)/dv/tb/amb_pmu_model.sv \
               $(TB_ROOT)/dv/tb/amb_tb_checkers.sv \
               $(TB_ROOT)/dv/tb/amb_tester.sv \
+              $(TB_ROOT)/dv/tb/amb_tp_check.sv \
+              $(TB_ROOT)/dv/tb/amb_ijtag_net.sv \
               $(TB_ROOT)/dv/tb/amb_tb_top.sv
 
 # The model fragment names the model's sources and its generated table
@@ -60,9 +63,15 @@ TB_DEPS := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.svh $(TB_ROOT)/rtl/am
            $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB) \
            $(wildcard $(TB_ROOT)/dv/tests/cases/*.sv)
 
+# Verilator's slow files (one-time set-up code) are most of the C++ and are
+# compiled without optimisation, and the rest at -O1. Against -O2 everywhere
+# this cuts the CPU time of a build by about 60% for about 15% more in the
+# simulations.
+TB_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+
 TB_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                       --top-module amb_tb_top --timescale 1ps/1ps -O3 --x-assign fast --x-initial fast \
-                      -CFLAGS -O2 \
+                      $(TB_OPT) \
                       +incdir+$(TB_ROOT)/rtl +incdir+$(TB_ROOT)/dv/tb +incdir+$(TB_ROOT)/dv/tests/cases
 
 # Extra Verilator options of every build, after the build's defines so that
@@ -80,14 +89,23 @@ tb_defines = $(foreach p,$(TB_PARAMS_$(1)),+define+AMB_$(p))
 
 .PHONY: tb-build tb-test tb-long tb-keyon tb-run tb-checker-mutants
 
-# A failed build must not leave the previous binary to be run
+# A failed build must not leave the previous binary to be run. Sources are
+# named from the root, so that a copy of the tree (a mutant run) generates the
+# same C++ and takes it from the compiler cache. Coverage builds keep full
+# file names, under which the coverage report merges their data with the
+# data of the unit tests.
+tb_relative = $(if $(filter 1,$(TB_COVERAGE)),$(1),$(subst $(TB_ROOT)/,,$(1)))
+tb_mdir     = $(abspath $(TB_BUILD))/$(1)
+
 $(TB_BUILD)/%/Vamb_tb_top: $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)/$*
 	@rm -f $@
-	verilator $(TB_VERILATOR_FLAGS) $(call tb_defines,$*) $(TB_EXTRA_FLAGS) -Mdir $(TB_BUILD)/$* \
-	  -j $(or $(TB_JOBS),4) -F $(TB_ROOT)/rtl/amb.f $(TB_CUT_SOURCES) $(TB_SOURCES) \
-	  -LDFLAGS $(TB_MODEL_LIB) > $(TB_BUILD)/$*/build.log 2>&1 \
-	  || (tail -n 40 $(TB_BUILD)/$*/build.log; exit 1)
+	cd $(TB_ROOT) && verilator $(call tb_relative,$(TB_VERILATOR_FLAGS)) $(call tb_defines,$*) \
+	  $(TB_EXTRA_FLAGS) -Mdir $(call tb_mdir,$*) \
+	  '+define+AMB_ROOT="$(TB_ROOT)"' '+define+AMB_WORK="$(abspath $(TB_BUILD))/$*"' \
+	  -j $(or $(TB_JOBS),4) -F $(call tb_relative,$(TB_ROOT)/rtl/amb.f) \
+	  $(call tb_relative,$(TB_CUT_SOURCES) $(TB_SOURCES)) -LDFLAGS $(abspath $(TB_MODEL_LIB)) \
+	  > $(call tb_mdir,$*)/build.log 2>&1 || (tail -n 40 $(call tb_mdir,$*)/build.log; exit 1)
 
 tb-build: $(foreach c,$(TB_CONFIGS_FAST),$(TB_BUILD)/$(c)/Vamb_tb_top)
 

@@ -126,7 +126,6 @@ longint               watch_last_tick;
 longint               watch_se_rise;
 int unsigned          watch_load;
 int unsigned          watch_ticks;
-longint               watch_held_cycle[$];
 int unsigned          watch_held_index[$];
 group_vec_t           watch_seen[$];
 
@@ -233,7 +232,6 @@ function automatic void watch_begin_load(int unsigned load);
   watch_load      = load;
   watch_ticks     = 1;
   watch_last_tick = cycle;
-  watch_held_cycle.delete();
   watch_held_index.delete();
 endfunction
 
@@ -243,7 +241,6 @@ function automatic void watch_tick();
     watch_error($sformatf("ticks %0d cycles apart in load %0d, cycle %0d", gap, watch_load, cycle));
   end else if (gap > cfg.shift_period()) begin
     watch_held += int'(gap) - cfg.shift_period();
-    watch_held_cycle.push_back(cycle);
     watch_held_index.push_back(watch_ticks);
   end
   watch_ticks++;
@@ -255,7 +252,6 @@ function automatic void watch_end_load();
   bit          launch = cfg.launch_on_shift && watch_load < cfg.patterns();
   int unsigned committed = committed_ticks(launch);
   int unsigned expected_gap = launch ? 1 : cfg.shift_period();
-  longint      fall = cycle - PIPE_STAGES;
   if (watch_ticks != load_ticks(watch_load)) begin
     watch_error($sformatf("load %0d had %0d ticks, expected %0d", watch_load, watch_ticks,
                           load_ticks(watch_load)));
@@ -265,12 +261,9 @@ function automatic void watch_end_load();
                           cycle, cycle - watch_last_tick, watch_load, expected_gap));
   end
 
-  // Committed ticks follow the fall of scan_en_o and are never held back
-  foreach (watch_held_cycle[i]) begin
-    if (watch_held_cycle[i] >= fall) begin
-      watch_error($sformatf("tick %0d of load %0d held back to cycle %0d, scan_en_o fell in cycle %0d",
-                            watch_held_index[i], watch_load, watch_held_cycle[i], fall));
-    end
+  // Held ticks just before the committed ones. The committed ticks
+  // themselves are checked by the port checker (committed_tick_on_time).
+  foreach (watch_held_index[i]) begin
     if (watch_held_index[i] + 1 + committed == watch_ticks) watch_near_end++;
   end
   watch_committed += committed;

@@ -74,7 +74,7 @@ task automatic expect_logged(err_code_e code, int detail = -1, int source = -1);
   read_error_log(count, entries);
   for (int unsigned i = 0; i < count && i < ERR_DEPTH; i++) begin
     if (entries[i][7:0] == code && (detail < 0 || entries[i][31:16] == detail) &&
-        (source < 0 || entries[i][9:8] == source)) begin
+        (source < 0 || entries[i][10:8] == source)) begin
       found = 1;
     end
   end
@@ -762,8 +762,8 @@ task automatic test_apb_rules();
   if (!result.slverr) tb_error("store write with partial strobes completed");
   apb.write_err(REG_ID, 32'h1);
   apb.write_err(REG_STATUS, 32'h1);
-  apb.write_err(16'h0070, 32'h1);
-  apb.read(16'h0070, value, slverr);
+  apb.write_err(REG_BUILD3, 32'h1);
+  apb.read(16'h0074, value, slverr);
   if (!slverr) tb_error("read of an unmapped address completed");
   apb.read_ok(REG_BUILD0, value);
   if (value != {16'(MAX_LEN), 16'(CHAINS)}) tb_error($sformatf("BUILD0 %08h", value));
@@ -780,6 +780,8 @@ task automatic test_apb_rules();
   apb.write_err(16'(STORE_WINDOW + 8 * session.seed_base), 32'hFFFF_FFFF);
   apb.write_err(REG_LENGTH, 32'd99);
   apb.write_err(REG_POLY0, 32'h0);
+  apb.write_err(REG_TP_PHASES, 32'h2);
+  apb.write_err(16'(REG_TP_OBS0 + 4), 32'h1);
   apb.write_ok(REG_IRQ_ENABLE, 32'hF);
   apb.read_ok(REG_LENGTH, value);
   if (value != session.length) tb_error($sformatf("LENGTH %0d after a locked write", value));
@@ -1004,7 +1006,7 @@ task automatic test_tdr();
   apb.read_ok(REG_IRQ_ENABLE, value);
   if (value != 5) tb_error($sformatf("IRQ_ENABLE %0h after a TDR write", value));
   apb.write_ok(REG_IRQ_ENABLE, 32'h0);
-  tdr_read(REG_ID + 16'h0070, value, error);
+  tdr_read(16'h0074, value, error);
   if (!error) tb_error("TDR read of an unmapped address without the error flag");
 
   // tap_reset and rst_ni in mid-shift perform no command
@@ -1644,7 +1646,10 @@ task automatic test_idle_commands();
   // The start source stays until the next accepted start
   foreach (registers_cleared[i]) begin
     apb.read_ok(registers_cleared[i], value);
-    if (registers_cleared[i] == REG_STATUS) value[5:4] = '0;
+    if (registers_cleared[i] == REG_STATUS) begin
+      value[11:9] = '0;
+      value[5:4]  = '0;
+    end
     if (value != 0) tb_error($sformatf("register %03h %08h after clear", registers_cleared[i], value));
   end
 
@@ -2327,6 +2332,11 @@ task automatic run_test(string name);
         "tdr_store_locked", "abort_pulse_sweep", "irq_set_and_clear": run_cov_test(name);
     "los_groups", "los_hold", "los_config", "los_abort_window", "los_topup", "los_topup_throughput",
         "se_pipe_modes", "keyon_los_short", "keyon_los_full": run_los_test(name);
+    "tp_phases", "tp_single", "tp_masks", "tp_back_to_back", "tp_topup", "tp_abort", "tp_reset",
+        "tp_pause_watchdog", "tp_config", "tp_registers": run_tp_test(name);
+    "ijtag_registers", "ijtag_locked", "ijtag_session", "ijtag_abort", "ijtag_timing",
+        "ijtag_orders", "ijtag_resets", "ijtag_meet", "ijtag_starts": run_ijtag_test(name);
+    "register_map":       test_register_map();
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

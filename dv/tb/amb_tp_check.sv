@@ -1,0 +1,367 @@
+// ============================================================================
+// amb_tp_check.sv : test-point enables at the ports of amb_top
+// ============================================================================
+
+module amb_tp_check
+  import amb_pkg::MAX_PHASES;
+  import amb_pkg::MAX_TP;
+  import amb_pkg::REG_MODE;
+  import amb_pkg::REG_PATTERNS;
+  import amb_pkg::REG_RESEED;
+  import amb_pkg::REG_WATCHDOG;
+  import amb_pkg::REG_TP_PHASES;
+  import amb_pkg::REG_TP_START0;
+  import amb_pkg::REG_TP_CTRL0;
+  import amb_pkg::REG_TP_OBS0;
+  import amb_tb_pkg::tb_error;
+  import amb_tb_pkg::amb_session_cfg;
+#(
+    parameter int unsigned CHAINS  = 256,
+    parameter int unsigned PHASES  = 4,
+    parameter int unsigned TP_CTRL = 16,
+    parameter int unsigned TP_OBS  = 16
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               psel_i,
+    input logic               penable_i,
+    input logic               pwrite_i,
+    input logic [       15:0] paddr_i,
+    input logic [       31:0] pwdata_i,
+    input logic               pready_i,
+    input logic               pslverr_i,
+    input logic               sm_abort_i,
+    input logic               test_mode_i,
+    input logic               se_i,
+    input logic [ CHAINS-1:0] chain_shift_en_i,
+    input logic [TP_CTRL-1:0] tp_ctrl_en_i,
+    input logic [ TP_OBS-1:0] tp_obs_en_i
+);
+
+  localparam logic [13:0] CTRL_WORD = 14'h004;
+  localparam int unsigned ABORT_BIT = 1;
+  localparam int unsigned AGE_LIMIT = 255;
+
+  typedef logic [TP_CTRL-1:0] ctrl_t;
+  typedef logic [TP_OBS-1:0] obs_t;
+
+  // ==========================================================================
+  // Programmed phase table
+  // ==========================================================================
+
+  // Only APB writes and aborts are decoded. A test that programs the phase
+  // table, MODE, PATTERNS or WATCHDOG through the TDR must also write them
+  // over APB, and a test that aborts through the TDR keeps the masks zero.
+  // Locked writes end with PSLVERR, so the mirror holds the shadowed table
+  // for the whole session.
+  logic                          write_ok;
+  logic [                  13:0] word;
+  logic [                   3:0] phases_q;
+  logic [ MAX_PHASES-1:0][ 23:0] start_q;
+  logic [ MAX_PHASES-1:0][ 63:0] ctrl_q;
+  logic [ MAX_PHASES-1:0][ 63:0] obs_q;
+  logic                          topup_q;
+  logic [                  31:0] patterns_q;
+  logic                          watchdog_q;
+
+  assign write_ok = psel_i && penable_i && pwrite_i && pready_i && !pslverr_i;
+  assign word     = paddr_i[15:2];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phases_q   <= 4'd1;
+      start_q    <= '0;
+      ctrl_q     <= '0;
+      obs_q      <= '0;
+      topup_q    <= 1'b0;
+      patterns_q <= 32'h0001_0001;
+      watchdog_q <= 1'b0;
+    end else if (write_ok) begin
+      for (int unsigned j = 0; j < PHASES; j++) begin
+        if (word == 14'((REG_TP_START0 >> 2) + j)) start_q[j] <= pwdata_i[23:0];
+        for (int unsigned w = 0; w < 2; w++) begin
+          if (word == 14'((REG_TP_CTRL0 >> 2) + 2 * j + w)) ctrl_q[j][32*w+:32] <= pwdata_i;
+          if (word == 14'((REG_TP_OBS0 >> 2) + 2 * j + w)) obs_q[j][32*w+:32] <= pwdata_i;
+        end
+      end
+      if (word == REG_TP_PHASES[15:2]) phases_q <= pwdata_i[3:0];
+      if (word == REG_MODE[15:2]) topup_q <= pwdata_i[0];
+      if (word == REG_PATTERNS[15:2]) patterns_q <= pwdata_i;
+      if (word == REG_WATCHDOG[15:2]) watchdog_q <= pwdata_i != 0;
+    end
+  end
+
+  function automatic int unsigned pattern_count();
+    return int'(patterns_q[15:0]) * int'(patterns_q[24:16]);
+  endfunction
+
+  // Phase of load p, the final unload keeping the phase of pattern P-1
+  function automatic int unsigned phase_of(int unsigned load);
+    int unsigned phase = 0;
+    int unsigned last = pattern_count() > 0 ? pattern_count() - 1 : 0;
+    int unsigned pattern = load < last ? load : last;
+    if (topup_q) return 0;
+    for (int unsigned j = 1; j < PHASES; j++) begin
+      if (j < phases_q && pattern >= start_q[j]) phase = j;
+    end
+    return phase;
+  endfunction
+
+  // ==========================================================================
+  // Loads and aborts as the ports show them
+  // ==========================================================================
+
+  logic        tick;
+  logic        first_tick;
+  logic        armed_q;
+  logic        se_q;
+  int unsigned load_q;
+  logic [TP_CTRL-1:0] ctrl_last_q;
+  logic [TP_OBS-1:0]  obs_last_q;
+  logic        changed;
+  logic        enables_zero;
+  logic        sm_abort_q;
+  logic        abort_request;
+  logic        abort_pending_q;
+  int unsigned abort_age_q;
+  logic        dropped_q;
+  logic        abort_nonzero_q;
+  int unsigned expected_phase;
+  ctrl_t       expected_ctrl;
+  obs_t        expected_obs;
+
+  assign tick          = |chain_shift_en_i;
+  assign first_tick    = tick && armed_q;
+  assign changed       = tp_ctrl_en_i != ctrl_last_q || tp_obs_en_i != obs_last_q;
+  assign enables_zero  = tp_ctrl_en_i == '0 && tp_obs_en_i == '0;
+  assign abort_request = (psel_i && penable_i && pwrite_i && pready_i && !pslverr_i &&
+                          paddr_i[15:2] == CTRL_WORD && pwdata_i[ABORT_BIT]) ||
+                         (sm_abort_i && !sm_abort_q);
+
+  always_comb begin
+    expected_phase = phase_of(load_q);
+    expected_ctrl  = ctrl_t'(ctrl_q[expected_phase]);
+    expected_obs   = obs_t'(obs_q[expected_phase]);
+  end
+
+  // A load is counted at every fall of se in test mode, so the first tick
+  // after a fall opens the next load. The inner pass of a split load keeps
+  // se high and opens none.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q         <= 1'b1;
+      se_q            <= 1'b0;
+      load_q          <= 0;
+      ctrl_last_q     <= '0;
+      obs_last_q      <= '0;
+      sm_abort_q      <= 1'b0;
+      abort_pending_q <= 1'b0;
+      abort_age_q     <= 0;
+      dropped_q       <= 1'b0;
+      abort_nonzero_q <= 1'b0;
+    end else begin
+      se_q        <= se_i;
+      sm_abort_q  <= sm_abort_i;
+      ctrl_last_q <= tp_ctrl_en_i;
+      obs_last_q  <= tp_obs_en_i;
+      if (!test_mode_i) begin
+        armed_q         <= 1'b1;
+        load_q          <= 0;
+        abort_pending_q <= 1'b0;
+        dropped_q       <= 1'b0;
+      end else begin
+        if (first_tick) armed_q <= 1'b0;
+        if (se_q && !se_i) begin
+          armed_q <= 1'b1;
+          load_q  <= load_q + 1;
+        end
+        if (abort_request && load_q <= pattern_count() && !abort_pending_q) begin
+          abort_pending_q <= 1'b1;
+          abort_nonzero_q <= !enables_zero;
+        end
+        if (changed && enables_zero && !first_tick) dropped_q <= 1'b1;
+      end
+      if (abort_request) abort_age_q <= 0;
+      else if (abort_age_q < AGE_LIMIT) abort_age_q <= abort_age_q + 1;
+    end
+  end
+
+  // ==========================================================================
+  // Rules
+  // ==========================================================================
+
+  property zero_outside_test_mode;
+    @(posedge clk_i) disable iff (!rst_ni) !test_mode_i |-> enables_zero;
+  endproperty
+  assert_zero_outside_test_mode :
+  assert property (zero_outside_test_mode)
+  else tb_error($sformatf("test-point enables %0h/%0h while test_mode_o is low", tp_ctrl_en_i,
+                          tp_obs_en_i));
+
+  property masks_at_first_tick;
+    @(posedge clk_i) disable iff (!rst_ni)
+      first_tick && !abort_pending_q && !dropped_q |->
+        tp_ctrl_en_i == expected_ctrl && tp_obs_en_i == expected_obs;
+  endproperty
+  assert_masks_at_first_tick :
+  assert property (masks_at_first_tick)
+  else tb_error($sformatf("load %0d: test-point enables %0h/%0h, phase %0d masks %0h/%0h",
+                          load_q, tp_ctrl_en_i, tp_obs_en_i, expected_phase, expected_ctrl,
+                          expected_obs));
+
+  // Enables change at first ticks, and drop to zero after an abort or a watchdog
+  property change_at_first_tick;
+    @(posedge clk_i) disable iff (!rst_ni)
+      test_mode_i && changed && !first_tick |->
+        enables_zero && (abort_pending_q || watchdog_q);
+  endproperty
+  assert_change_at_first_tick :
+  assert property (change_at_first_tick)
+  else tb_error($sformatf("load %0d: test-point enables changed to %0h/%0h outside a first tick",
+                          load_q, tp_ctrl_en_i, tp_obs_en_i));
+
+  property low_after_abort;
+    @(posedge clk_i) disable iff (!rst_ni)
+      test_mode_i && abort_pending_q && abort_age_q >= 1 |-> enables_zero;
+  endproperty
+  assert_low_after_abort :
+  assert property (low_after_abort)
+  else tb_error($sformatf("test-point enables %0h/%0h %0d cycles after an abort", tp_ctrl_en_i,
+                          tp_obs_en_i, abort_age_q + 1));
+
+  // A watchdog drop is only told from a wrong one by the ticks that follow
+  property no_tick_after_drop;
+    @(posedge clk_i) disable iff (!rst_ni) test_mode_i && dropped_q |-> !tick;
+  endproperty
+  assert_no_tick_after_drop :
+  assert property (no_tick_after_drop)
+  else tb_error($sformatf("load %0d: tick after the test-point enables dropped", load_q));
+
+  // Cleared at once by rst_ni, checked between edges
+  always @(negedge clk_i) begin
+    if (!rst_ni && !enables_zero) tb_error("test-point enables high while rst_ni is low");
+  end
+
+  // Counts that a test compares with its own sessions
+  int unsigned first_ticks = 0;
+  int unsigned abort_drops = 0;
+  int unsigned reset_drops = 0;
+  logic        nonzero_q = 1'b0;
+
+  always @(negedge clk_i) begin
+    if (rst_ni && test_mode_i && first_tick) first_ticks++;
+    if (rst_ni && test_mode_i && abort_pending_q && abort_age_q == 1 && abort_nonzero_q &&
+        enables_zero) begin
+      abort_drops++;
+    end
+    if (!rst_ni && nonzero_q) reset_drops++;
+    nonzero_q = rst_ni && !enables_zero;
+  end
+
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  // Session of the test, for the attributes of a phase boundary
+  amb_session_cfg cfg;
+
+  localparam int AT_RESEED       = 0;
+  localparam int AT_INTERVAL_END = 1;
+  localparam int AT_MASKED       = 2;
+  localparam int AT_PLAIN        = 3;
+
+  localparam int WIDTH_ONE   = 0;
+  localparam int WIDTH_FULL  = 1;
+  localparam int WIDTH_OTHER = 2;
+
+  covergroup cg_tp_boundary with function sample (int kind);
+    cp_kind : coverpoint kind {
+      bins reseed       = {AT_RESEED};
+      bins interval_end = {AT_INTERVAL_END};
+      bins masked       = {AT_MASKED};
+      bins plain        = {AT_PLAIN};
+    }
+  endgroup
+
+  covergroup cg_tp_phase with function sample (int phase, bit topup);
+    cp_phase : coverpoint phase {
+      bins p0 = {0};
+      bins p1 = {1};
+      bins p2 = {2};
+      bins p3 = {3};
+      bins p4 = {4};
+      bins p5 = {5};
+      bins p6 = {6};
+      bins p7 = {7};
+    }
+    cp_kind : coverpoint topup {
+      bins bist  = {0};
+      bins topup = {1};
+    }
+  endgroup
+
+  // Every enable of a build at a range end seen high
+  covergroup cg_tp_range with function sample (int ctrl_width, bit ctrl_all, int obs_width,
+                                               bit obs_all);
+    cp_ctrl_width : coverpoint ctrl_width {
+      bins one   = {WIDTH_ONE};
+      bins full  = {WIDTH_FULL};
+      bins other = {WIDTH_OTHER};
+    }
+    cp_ctrl_all : coverpoint ctrl_all {bins all = {1};}
+    cp_obs_width : coverpoint obs_width {
+      bins one   = {WIDTH_ONE};
+      bins full  = {WIDTH_FULL};
+      bins other = {WIDTH_OTHER};
+    }
+    cp_obs_all : coverpoint obs_all {bins all = {1};}
+    ctrl_x_all : cross cp_ctrl_width, cp_ctrl_all;
+    obs_x_all : cross cp_obs_width, cp_obs_all;
+  endgroup
+
+  cg_tp_boundary boundary_cov = new();
+  cg_tp_phase    phase_cov = new();
+  cg_tp_range    range_cov = new();
+
+  function automatic int width_class(int unsigned width);
+    if (width == 1) return WIDTH_ONE;
+    if (width == MAX_TP) return WIDTH_FULL;
+    return WIDTH_OTHER;
+  endfunction
+
+  // Programmed enables, sampled at first ticks that follow the table
+  int unsigned prior_phase;
+  bit          ctrl_all_seen;
+  bit          obs_all_seen;
+
+  // Declared without initializers, which a static block would run only once
+  always @(negedge clk_i) begin
+    int unsigned phase;
+    bit          marked;
+    if (rst_ni && test_mode_i && first_tick && !abort_pending_q) begin
+      phase         = expected_phase;
+      marked        = 0;
+      ctrl_all_seen = tp_ctrl_en_i == '1;
+      obs_all_seen  = tp_obs_en_i == '1;
+      phase_cov.sample(phase, topup_q);
+      range_cov.sample(width_class(TP_CTRL), ctrl_all_seen, width_class(TP_OBS), obs_all_seen);
+      if (load_q > 0 && load_q < pattern_count() && phase != prior_phase && cfg != null) begin
+        if (cfg.reseed_period > 0 && load_q % cfg.reseed_period == 0) begin
+          boundary_cov.sample(AT_RESEED);
+          marked = 1;
+        end
+        if (cfg.interval_length > 0 && load_q % cfg.interval_length == cfg.interval_length - 1) begin
+          boundary_cov.sample(AT_INTERVAL_END);
+          marked = 1;
+        end
+        if (cfg.pattern_mask_enable && int'(cfg.pmask_entry_index(load_q)) >= 0) begin
+          boundary_cov.sample(AT_MASKED);
+          marked = 1;
+        end
+        if (!marked) boundary_cov.sample(AT_PLAIN);
+      end
+      prior_phase = phase;
+    end
+  end
+
+endmodule
