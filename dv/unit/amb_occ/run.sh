@@ -14,7 +14,7 @@ coverage_args() {
 }
 
 # group count, SE_PIPE and seed of each build
-for run in "1 0 11" "3 2 23" "8 4 37" "3 1 41" "8 0 53" "2 2 67"; do
+for run in "1 0 11" "3 2 23" "8 4 37" "3 1 44" "8 0 53" "2 2 67"; do
   set -- $run
   name=amb_occ_g$1_p$2
   dir=$out/g$1_p$2

@@ -17,6 +17,9 @@ module tb_amb_regs;
   parameter int unsigned INTERVALS = 64;
   parameter int unsigned STORE_WORDS = 512;
   parameter int unsigned SE_PIPE = 2;
+  parameter int unsigned PHASES = 4;
+  parameter int unsigned TP_CTRL = 16;
+  parameter int unsigned TP_OBS = 16;
   parameter int unsigned CYCLES = 200000;
 
   // ==========================================================================
@@ -26,8 +29,10 @@ module tb_amb_regs;
   // APB: taken in the first cycle with PSEL high while the slave is free,
   // register access in the next cycle, PREADY in the one after. A window
   // access is checked in the take cycle and asks for the store from the next.
-  // TDR: valid taken when free, register access in the next cycle, read data
-  // sampled in the cycle after that, done in the cycle after that.
+  // TDR and 1687 client ports: valid taken when free, register access in the
+  // next cycle, done two cycles after that. The access of a cycle runs in the
+  // order APB, TDR, client, and each read sees the writes of the ports
+  // before it in that cycle.
   // CTRL written in cycle t gives cmd_o in t+2; an sm_* rise in t gives t+1.
   localparam int unsigned CMD_DELAY = 2;
 
@@ -53,8 +58,8 @@ module tb_amb_regs;
   logic                          pready;
   logic           [  APB_DW-1:0] prdata;
   logic                          pslverr;
-  bus_req_t                      tdr_req;
-  bus_rsp_t                      tdr_rsp;
+  bus_req_t                      bus_req       [2];
+  bus_rsp_t                      bus_rsp       [2];
   logic                          sm_start;
   logic                          sm_abort;
   logic                          busy;
@@ -77,7 +82,10 @@ module tb_amb_regs;
     .SEEDS      (SEEDS),
     .INTERVALS  (INTERVALS),
     .STORE_WORDS(STORE_WORDS),
-    .SE_PIPE    (SE_PIPE)
+    .SE_PIPE    (SE_PIPE),
+    .PHASES     (PHASES),
+    .TP_CTRL    (TP_CTRL),
+    .TP_OBS     (TP_OBS)
   ) dut (
     .clk_i          (clk),
     .rst_ni         (rst_n),
@@ -91,8 +99,10 @@ module tb_amb_regs;
     .pready_o       (pready),
     .prdata_o       (prdata),
     .pslverr_o      (pslverr),
-    .tdr_req_i      (tdr_req),
-    .tdr_rsp_o      (tdr_rsp),
+    .tdr_req_i      (bus_req[0]),
+    .tdr_rsp_o      (bus_rsp[0]),
+    .ijtag_req_i    (bus_req[1]),
+    .ijtag_rsp_o    (bus_rsp[1]),
     .sm_start_i     (sm_start),
     .sm_abort_i     (sm_abort),
     .busy_i         (busy),
@@ -125,7 +135,7 @@ module tb_amb_regs;
     ACC_PROGRAM
   } access_e;
 
-  localparam int unsigned MODEL_WORDS = 128;
+  localparam int unsigned MODEL_WORDS = 192;
 
   access_e            reg_access    [MODEL_WORDS];
   logic        [31:0] reg_mask      [MODEL_WORDS];
@@ -187,7 +197,31 @@ module tb_amb_regs;
     for (int unsigned n = 0; n < 4; n++) begin
       define_reg('h100 + 4 * n, ACC_PROGRAM, poly_word_mask(n), poly_word(n) & poly_word_mask(n));
     end
+    define_reg('h070, ACC_RO, '0, '0);
+    define_reg('h0D0, ACC_PROGRAM, 32'h0000_000F, 32'h0000_0001);
+    for (int unsigned j = 0; j < PHASES; j++) begin
+      define_reg('h200 + 4 * j, ACC_PROGRAM, 32'h00FF_FFFF, '0);
+      for (int unsigned w = 0; w < 2; w++) begin
+        define_reg('h240 + 8 * j + 4 * w, ACC_PROGRAM, point_mask(TP_CTRL, w), '0);
+        define_reg('h280 + 8 * j + 4 * w, ACC_PROGRAM, point_mask(TP_OBS, w), '0);
+      end
+    end
   endtask
+
+  // Bits of mask word w that hold one of the build's points
+  function automatic logic [31:0] point_mask(int unsigned points, int unsigned w);
+    logic [31:0] mask = '0;
+    for (int unsigned b = 0; b < 32; b++) mask[b] = (32 * w + b) < points;
+    return mask;
+  endfunction
+
+  // Phase-table registers of phases the build does not have
+  function automatic bit unmapped_phase(logic [15:0] addr);
+    int unsigned offset = {addr[15:2], 2'b00};
+    if (offset >= 'h200 && offset < 'h220) return (offset - 'h200) / 4 >= PHASES;
+    if (offset >= 'h240 && offset < 'h2C0) return ((offset - 'h240) % 'h40) / 8 >= PHASES;
+    return 1'b0;
+  endfunction
 
   function automatic access_e access_of(logic [15:0] addr);
     int unsigned word = addr[15:2];
@@ -206,7 +240,7 @@ module tb_amb_regs;
   function automatic logic [31:0] read_only_value(int unsigned offset);
     logic [31:0] value = '0;
     case (offset)
-      'h000: value = 32'h414D_4211;
+      'h000: value = 32'h414D_4213;
       'h004: value = (32'(MAX_LEN) << 16) | 32'(CHAINS);
       'h008: value = (32'(CHANNELS) << 20) | (32'(GROUPS) << 16) | (32'(MISR_W) << 8) | 32'(PRPG_W);
       'h00C: begin
@@ -217,7 +251,8 @@ module tb_amb_regs;
         value[0]     = status.busy;
         value[1]     = status.done;
         value[3:2]   = status.result;
-        value[5:4]   = status.source;
+        value[5:4]   = status.source == SRC_IJTAG ? 2'd0 : status.source[1:0];
+        value[11:9]  = status.source;
         value[6]     = status.halted;
         value[7]     = status.paused;
         value[8]     = status.error;
@@ -226,6 +261,7 @@ module tb_amb_regs;
       'h018: value = {status.fail_valid, 23'd0, status.fail_interval};
       'h01C: value = {status.interval, status.pattern};
       'h020: value = {16'd0, status.stalls};
+      'h070: value = (32'(TP_OBS) << 16) | (32'(TP_CTRL) << 8) | 32'(PHASES);
       'h02C: value = {27'd0, status.err_overflow, status.err_count};
       default: begin
         if (offset >= 'h030 && offset < 'h050) value = status.err_log[(offset-'h030)/4];
@@ -311,6 +347,12 @@ module tb_amb_regs;
     value.stream_base     = reg_value['h0C8/4][11:0];
     value.stream_words    = reg_value['h0CC/4][11:0];
     for (int unsigned n = 0; n < 4; n++) value.poly[32*n+:32] = reg_value[('h100/4)+n];
+    value.tp.phases = reg_value['h0D0/4][3:0];
+    for (int unsigned j = 0; j < PHASES; j++) begin
+      value.tp.start[j] = reg_value[('h200/4)+j][23:0];
+      value.tp.ctrl[j]  = {reg_value[('h244/4)+2*j], reg_value[('h240/4)+2*j]};
+      value.tp.obs[j]   = {reg_value[('h284/4)+2*j], reg_value[('h280/4)+2*j]};
+    end
     return value;
   endfunction
 
@@ -348,12 +390,23 @@ module tb_amb_regs;
     COV_STORE_READ,
     COV_STORE_WRITE,
     COV_STORE_CONTENTION,
+    COV_STORE_BUS_CONTENTION,
+    COV_STORE_THREE_WANT,
     COV_TDR_STORE,
     COV_TDR_ERROR,
+    COV_CLIENT_STORE,
+    COV_CLIENT_ERROR,
     COV_SAME_CYCLE_COMMIT,
     COV_SAME_CYCLE_SAME_REG,
+    COV_THREE_WAY_COMMIT,
+    COV_THREE_WAY_SAME_REG,
+    COV_THREE_WAY_READ_BETWEEN,
+    COV_CLIENT_WRITE_AFTER_READ,
     COV_START_MERGE_2,
     COV_START_MERGE_3,
+    COV_START_MERGE_4,
+    COV_CLIENT_START,
+    COV_CLIENT_ABORT,
     COV_ABORT_MERGE,
     COV_CTRL_ALL_BITS,
     COV_SM_HIGH_AT_RESET,
@@ -364,14 +417,35 @@ module tb_amb_regs;
     COV_LOS_LANE_KEPT,
     COV_LOS_LOCKED,
     COV_LOS_SHADOW,
+    COV_TP_WRITTEN,
+    COV_TP_MASKED_BITS,
+    COV_TP_UNMAPPED_PHASE,
+    COV_TP_LOCKED,
+    COV_TP_SHADOW,
     COV_COUNT
   } cover_e;
 
   int unsigned covered[COV_COUNT];
 
+  // Cases a build cannot reach: no address lies beyond a full window, no
+  // phase beyond eight and no mask bit beyond 64 points
+  function automatic bit unreachable(cover_e c);
+    case (c)
+      COV_STORE_BEYOND:      return STORE_WORDS == 4096;
+      COV_TP_UNMAPPED_PHASE: return PHASES == 8;
+      COV_TP_MASKED_BITS:    return TP_CTRL == 64 && TP_OBS == 64;
+      default:               return 1'b0;
+    endcase
+  endfunction
+
   // ==========================================================================
   // Model of the slave's engines
   // ==========================================================================
+
+  // Bus ports: 0 the TDR, 1 the 1687 client. Sources of commands: 0 the
+  // safety manager, 1 APB, 2 the TDR, 3 the client.
+  localparam int unsigned BUS_PORTS = 2;
+  localparam int unsigned SOURCES = 4;
 
   typedef struct {
     logic [15:0] addr;
@@ -388,12 +462,12 @@ module tb_amb_regs;
   } apb_stage_e;
 
   typedef enum int {
-    TDR_FREE,
-    TDR_TAKEN,
-    TDR_READ_STAGE,
-    TDR_STORE_WAIT,
-    TDR_ANSWER
-  } tdr_stage_e;
+    BUS_FREE,
+    BUS_TAKEN,
+    BUS_READ_STAGE,
+    BUS_STORE_WAIT,
+    BUS_ANSWER
+  } bus_stage_e;
 
   apb_stage_e         apb_stage;
   op_t                apb_op;
@@ -403,13 +477,14 @@ module tb_amb_regs;
   int unsigned        apb_take_cycle;
   bit                 apb_port_free_at_take;
 
-  tdr_stage_e         tdr_stage;
-  op_t                tdr_op;
-  bit                 tdr_expect_error;
-  logic        [31:0] tdr_expect_rdata;
+  bus_stage_e         bus_stage        [BUS_PORTS];
+  op_t                bus_op           [BUS_PORTS];
+  bit                 bus_expect_error [BUS_PORTS];
+  logic        [31:0] bus_expect_rdata [BUS_PORTS];
 
+  // Store port owner: 0 APB, 1 the TDR, 2 the client
   bit                 port_held;
-  bit                 port_owner_tdr;
+  int unsigned        port_owner;
 
   bit                 sm_sampled;
   bit                 sm_start_prev;
@@ -418,21 +493,21 @@ module tb_amb_regs;
   cfg_t               shadow;
   logic        [ 3:0] irq_enable_model;
 
-  // Commands by cycle, one bit per source (0 SM, 1 APB, 2 TDR)
+  // Commands by cycle, one bit per source
   localparam int unsigned SLOTS = 8;
-  logic [2:0] start_slot[SLOTS];
-  logic [2:0] abort_slot[SLOTS];
-  logic [2:0] clear_slot[SLOTS];
+  logic [SOURCES-1:0] start_slot[SLOTS];
+  logic [SOURCES-1:0] abort_slot[SLOTS];
+  logic [SOURCES-1:0] clear_slot[SLOTS];
   logic [3:0] irq_clear_slot[SLOTS];
 
   // Lane memory behind the store port
   logic [31:0] store_lanes[int];
 
   task automatic reset_model();
-    apb_stage        = APB_FREE;
-    tdr_stage        = TDR_FREE;
+    apb_stage = APB_FREE;
+    for (int b = 0; b < BUS_PORTS; b++) bus_stage[b] = BUS_FREE;
     port_held        = 1'b0;
-    port_owner_tdr   = 1'b0;
+    port_owner       = 0;
     sm_sampled       = 1'b0;
     irq_enable_model = '0;
     for (int unsigned i = 0; i < MODEL_WORDS; i++) reg_value[i] = reg_reset[i];
@@ -445,6 +520,10 @@ module tb_amb_regs;
     end
   endtask
 
+  function automatic bit tp_offset(int unsigned offset);
+    return offset == 'h0D0 || (offset >= 'h200 && offset < 'h2C0);
+  endfunction
+
   // One register access, performed in model order; returns the error
   function automatic bit model_commit(op_t op, int unsigned source);
     int unsigned offset = {op.addr[15:2], 2'b00};
@@ -456,6 +535,10 @@ module tb_amb_regs;
       else if (op.strb[0]) covered[COV_LOS_WRITTEN]++;
       else covered[COV_LOS_LANE_KEPT]++;
     end
+    if (unmapped_phase(op.addr)) covered[COV_TP_UNMAPPED_PHASE]++;
+    if (tp_offset(offset) && op.write && error && access_of(op.addr) == ACC_PROGRAM) begin
+      covered[COV_TP_LOCKED]++;
+    end
     if (error || !op.write) return error;
     mask = strobe_mask(op.strb);
     case (access_of(
@@ -463,6 +546,12 @@ module tb_amb_regs;
     ))
       ACC_PROGRAM: begin
         mask &= reg_mask[offset/4];
+        if (tp_offset(offset)) begin
+          covered[COV_TP_WRITTEN]++;
+          if (offset >= 'h240 && (op.wdata & mask) != (op.wdata & strobe_mask(op.strb))) begin
+            covered[COV_TP_MASKED_BITS]++;
+          end
+        end
         reg_value[offset/4] = (reg_value[offset/4] & ~mask) | (op.wdata & mask);
         covered[COV_PROGRAM_WRITE]++;
         if (op.strb != 4'hF) covered[COV_PARTIAL_STROBE_REG]++;
@@ -500,15 +589,16 @@ module tb_amb_regs;
     return ((addr - 16'h8000) >> 3) >= STORE_WORDS;
   endfunction
 
-  function automatic source_e first_source(logic [2:0] sources);
+  function automatic source_e first_source(logic [SOURCES-1:0] sources);
     if (sources[0]) return SRC_SM;
     if (sources[1]) return SRC_APB;
     if (sources[2]) return SRC_TDR;
+    if (sources[3]) return SRC_IJTAG;
     return SRC_NONE;
   endfunction
 
-  function automatic int unsigned count_sources(logic [2:0] sources);
-    return int'(sources[0]) + int'(sources[1]) + int'(sources[2]);
+  function automatic string bus_name(int b);
+    return b == 0 ? "TDR" : "client";
   endfunction
 
   // ==========================================================================
@@ -517,7 +607,8 @@ module tb_amb_regs;
 
   task automatic check_reset_outputs();
     if (pready) fail("pready high in reset");
-    if (tdr_rsp.done) fail("TDR done in reset");
+    if (bus_rsp[0].done) fail("TDR done in reset");
+    if (bus_rsp[1].done) fail("client done in reset");
     if (cmd != '0) fail("command in reset");
     if (irq_clear != '0) fail("irq_clear in reset");
     if (irq_enable != '0) fail("irq_enable not reset");
@@ -546,20 +637,26 @@ module tb_amb_regs;
       end
     end
 
-    // TDR answer
-    if (tdr_rsp.done != (tdr_stage == TDR_ANSWER)) begin
-      fail($sformatf("TDR done %0d, expected %0d", tdr_rsp.done, tdr_stage == TDR_ANSWER));
-    end else if (tdr_rsp.done) begin
-      if (tdr_rsp.error != tdr_expect_error || tdr_rsp.rdata != tdr_expect_rdata) begin
+    // Bus port answers
+    for (int b = 0; b < BUS_PORTS; b++) begin
+      if (bus_rsp[b].done != (bus_stage[b] == BUS_ANSWER)) begin
         fail($sformatf(
-             "TDR %s %h: error %0d rdata %h, expected %0d %h",
-             tdr_op.write ? "write" : "read",
-             tdr_op.addr,
-             tdr_rsp.error,
-             tdr_rsp.rdata,
-             tdr_expect_error,
-             tdr_expect_rdata
+             "%s done %0d, expected %0d", bus_name(b), bus_rsp[b].done, bus_stage[b] == BUS_ANSWER
              ));
+      end else if (bus_rsp[b].done) begin
+        if (bus_rsp[b].error != bus_expect_error[b] ||
+            bus_rsp[b].rdata != bus_expect_rdata[b]) begin
+          fail($sformatf(
+               "%s %s %h: error %0d rdata %h, expected %0d %h",
+               bus_name(b),
+               bus_op[b].write ? "write" : "read",
+               bus_op[b].addr,
+               bus_rsp[b].error,
+               bus_rsp[b].rdata,
+               bus_expect_error[b],
+               bus_expect_rdata[b]
+               ));
+        end
       end
     end
 
@@ -570,9 +667,12 @@ module tb_amb_regs;
     expect_cmd.abort_source = first_source(abort_slot[slot]);
     expect_cmd.clear        = clear_slot[slot] != '0;
     if (cmd != expect_cmd) fail($sformatf("cmd_o %p, expected %p", cmd, expect_cmd));
-    if (count_sources(start_slot[slot]) >= 2) covered[COV_START_MERGE_2]++;
-    if (count_sources(start_slot[slot]) == 3) covered[COV_START_MERGE_3]++;
-    if (count_sources(abort_slot[slot]) >= 2) covered[COV_ABORT_MERGE]++;
+    if ($countones(start_slot[slot]) >= 2) covered[COV_START_MERGE_2]++;
+    if ($countones(start_slot[slot]) >= 3) covered[COV_START_MERGE_3]++;
+    if ($countones(start_slot[slot]) == 4) covered[COV_START_MERGE_4]++;
+    if ($countones(abort_slot[slot]) >= 2) covered[COV_ABORT_MERGE]++;
+    if (expect_cmd.start_source == SRC_IJTAG) covered[COV_CLIENT_START]++;
+    if (expect_cmd.abort_source == SRC_IJTAG) covered[COV_CLIENT_ABORT]++;
     start_slot[slot] = '0;
     abort_slot[slot] = '0;
     clear_slot[slot] = '0;
@@ -587,28 +687,33 @@ module tb_amb_regs;
       fail($sformatf("cfg_o differs from the shadow model\n  %p\n  %p", cfg, shadow));
   endtask
 
-  // The store port: owner keeps it until ready, APB first when free
+  // The store port: owner keeps it until ready, a free port goes to APB,
+  // then the TDR, then the client
   bit apb_store_answer;
-  bit tdr_store_answer;
+  bit bus_store_answer[BUS_PORTS];
 
   task automatic check_store_port();
-    bit apb_wants = apb_stage == APB_STORE_WAIT;
-    bit tdr_wants = tdr_stage == TDR_STORE_WAIT;
-    bit owner_tdr;
+    bit wants[3];
+    int unsigned owner;
     op_t op;
     logic [STORE_AW:0] lane;
 
+    wants[0] = apb_stage == APB_STORE_WAIT;
+    for (int b = 0; b < BUS_PORTS; b++) wants[b+1] = bus_stage[b] == BUS_STORE_WAIT;
     apb_store_answer = 1'b0;
-    tdr_store_answer = 1'b0;
-    if (port_held) owner_tdr = port_owner_tdr;
-    else owner_tdr = !apb_wants;
-    if (!port_held && apb_wants && tdr_wants) covered[COV_STORE_CONTENTION]++;
+    for (int b = 0; b < BUS_PORTS; b++) bus_store_answer[b] = 1'b0;
+    if (port_held) begin
+      owner = port_owner;
+    end else begin
+      owner = 2;
+      for (int o = 2; o >= 0; o--) if (wants[o]) owner = o;
+    end
+    if (!port_held && wants[0] && (wants[1] || wants[2])) covered[COV_STORE_CONTENTION]++;
+    if (!port_held && wants[1] && wants[2]) covered[COV_STORE_BUS_CONTENTION]++;
+    if (wants[0] && wants[1] && wants[2]) covered[COV_STORE_THREE_WANT]++;
 
-    if (store_req.valid != (owner_tdr ? tdr_wants : apb_wants)) begin
-      fail(
-        $sformatf(
-        "store request valid %0d, expected %0d", store_req.valid, owner_tdr ? tdr_wants : apb_wants
-        ));
+    if (store_req.valid != wants[owner]) begin
+      fail($sformatf("store request valid %0d, expected %0d", store_req.valid, wants[owner]));
       return;
     end
     if (!store_req.valid) begin
@@ -617,20 +722,20 @@ module tb_amb_regs;
       return;
     end
 
-    op   = owner_tdr ? tdr_op : apb_op;
+    op   = owner == 0 ? apb_op : bus_op[owner-1];
     lane = (STORE_AW + 1)'((op.addr - 16'h8000) >> 2);
     if (store_req.addr != lane || store_req.write != op.write ||
         (op.write && store_req.wdata != op.wdata)) begin
       fail($sformatf(
            "store request %p does not match %s access %h",
            store_req,
-           owner_tdr ? "TDR" : "APB",
+           owner == 0 ? "APB" : bus_name(owner - 1),
            op.addr
            ));
     end
 
-    port_held      = !store_rsp.ready;
-    port_owner_tdr = owner_tdr;
+    port_held  = !store_rsp.ready;
+    port_owner = owner;
     if (!store_rsp.ready) return;
 
     if (!op.write && store_lanes.exists(
@@ -639,11 +744,11 @@ module tb_amb_regs;
       fail("store responder data lost");
     end
     if (op.write) store_lanes[int'(lane)] = op.wdata;
-    if (owner_tdr) begin
-      tdr_store_answer = 1'b1;
-      tdr_expect_error = 1'b0;
-      tdr_expect_rdata = op.write ? '0 : store_rsp.rdata;
-      covered[COV_TDR_STORE]++;
+    if (owner != 0) begin
+      bus_store_answer[owner-1] = 1'b1;
+      bus_expect_error[owner-1] = 1'b0;
+      bus_expect_rdata[owner-1] = op.write ? '0 : store_rsp.rdata;
+      covered[owner==1?COV_TDR_STORE : COV_CLIENT_STORE]++;
     end else begin
       apb_store_answer = 1'b1;
       apb_expect_error = 1'b0;
@@ -662,25 +767,22 @@ module tb_amb_regs;
 
   task automatic model_cycle();
     apb_stage_e apb_next = apb_stage;
-    tdr_stage_e tdr_next = tdr_stage;
+    bus_stage_e bus_next[BUS_PORTS];
     bit apb_commits = 1'b0;
-    bit tdr_commits = 1'b0;
+    bit bus_commits[BUS_PORTS];
+    bit read_between = 1'b0;
 
     // Answers of this cycle end the access
     if (apb_stage == APB_ANSWER) apb_next = APB_FREE;
-    if (tdr_stage == TDR_ANSWER) tdr_next = TDR_FREE;
-
-    // TDR read data comes from the state left by earlier cycles
-    if (tdr_stage == TDR_READ_STAGE) begin
-      if (!tdr_expect_error && !tdr_op.write && !in_window(tdr_op.addr)) begin
-        tdr_expect_rdata = model_read(tdr_op.addr);
-      end else begin
-        tdr_expect_rdata = '0;
-      end
-      tdr_next = TDR_ANSWER;
+    for (int b = 0; b < BUS_PORTS; b++) begin
+      bus_next[b]    = bus_stage[b];
+      bus_commits[b] = 1'b0;
+      if (bus_stage[b] == BUS_ANSWER) bus_next[b] = BUS_FREE;
+      if (bus_stage[b] == BUS_READ_STAGE) bus_next[b] = BUS_ANSWER;
     end
 
-    // APB register access, then the TDR access of the same cycle
+    // APB register access, then the TDR and client accesses of the same
+    // cycle, each reading what the ones before it left
     if (apb_stage == APB_TAKEN) begin
       if (apb_window_error) begin
         apb_expect_error = 1'b1;
@@ -704,40 +806,63 @@ module tb_amb_regs;
       apb_next = APB_ANSWER;
     end
 
-    if (tdr_stage == TDR_TAKEN) begin
-      if (in_window(tdr_op.addr)) begin
-        tdr_expect_error = beyond_store(tdr_op.addr) || (tdr_op.write && busy);
-        tdr_next = tdr_expect_error ? TDR_READ_STAGE : TDR_STORE_WAIT;
+    for (int b = 0; b < BUS_PORTS; b++) begin
+      if (bus_stage[b] != BUS_TAKEN) continue;
+      if (in_window(bus_op[b].addr)) begin
+        bus_expect_error[b] = beyond_store(bus_op[b].addr) || (bus_op[b].write && busy);
+        bus_expect_rdata[b] = '0;
+        bus_next[b] = bus_expect_error[b] ? BUS_READ_STAGE : BUS_STORE_WAIT;
       end else begin
-        tdr_expect_error = model_commit(tdr_op, 2);
-        tdr_commits      = 1'b1;
-        tdr_next         = TDR_READ_STAGE;
+        bus_expect_error[b] = model_error(bus_op[b].addr, bus_op[b].write, busy);
+        bus_expect_rdata[b] = (bus_op[b].write || bus_expect_error[b]) ? '0 :
+          model_read(bus_op[b].addr);
+        void'(model_commit(bus_op[b], b + 2));
+        bus_commits[b] = 1'b1;
+        bus_next[b]    = BUS_READ_STAGE;
+        if (b == 1 && bus_commits[0] && bus_op[0].addr[15:2] == bus_op[1].addr[15:2] &&
+            !bus_expect_error[0] && !bus_expect_error[1]) begin
+          if (bus_op[0].write && !bus_op[1].write) read_between = 1'b1;
+          if (!bus_op[0].write && bus_op[1].write &&
+              access_of(bus_op[1].addr) inside {ACC_RW, ACC_PROGRAM}) begin
+            covered[COV_CLIENT_WRITE_AFTER_READ]++;
+          end
+        end
       end
-      if (tdr_expect_error) covered[COV_TDR_ERROR]++;
+      if (bus_expect_error[b]) covered[b==0?COV_TDR_ERROR : COV_CLIENT_ERROR]++;
     end
 
-    if (apb_commits && tdr_commits) begin
+    if (apb_commits && bus_commits[0]) begin
       covered[COV_SAME_CYCLE_COMMIT]++;
-      if (apb_op.addr[15:2] == tdr_op.addr[15:2] && apb_op.write && tdr_op.write) begin
+      if (apb_op.addr[15:2] == bus_op[0].addr[15:2] && apb_op.write && bus_op[0].write) begin
         covered[COV_SAME_CYCLE_SAME_REG]++;
       end
     end
+    if (apb_commits && bus_commits[0] && bus_commits[1]) begin
+      covered[COV_THREE_WAY_COMMIT]++;
+      if (apb_op.addr[15:2] == bus_op[0].addr[15:2] && apb_op.addr[15:2] == bus_op[1].addr[15:2] &&
+          apb_op.write && bus_op[0].write && bus_op[1].write && !apb_expect_error) begin
+        covered[COV_THREE_WAY_SAME_REG]++;
+      end
+    end
+    if (read_between) covered[COV_THREE_WAY_READ_BETWEEN]++;
 
     // The shadow copy includes the writes of its own cycle
     if (shadow_load) begin
       cfg_t next = model_cfg();
-      if ((apb_commits && apb_op.write) || (tdr_commits && tdr_op.write)) begin
+      if ((apb_commits && apb_op.write) || (bus_commits[0] && bus_op[0].write) ||
+          (bus_commits[1] && bus_op[1].write)) begin
         covered[COV_SHADOW_WITH_WRITE]++;
       end
       if (next != shadow) covered[COV_SHADOW_LOAD]++;
       if (next.launch_on_shift) covered[COV_LOS_SHADOW]++;
+      if (next.tp != shadow.tp) covered[COV_TP_SHADOW]++;
       shadow = next;
     end
 
     // Store port
     check_store_port();
     if (apb_store_answer) apb_next = APB_ANSWER;
-    if (tdr_store_answer) tdr_next = TDR_ANSWER;
+    for (int b = 0; b < BUS_PORTS; b++) if (bus_store_answer[b]) bus_next[b] = BUS_ANSWER;
 
     // Takes
     if (apb_stage == APB_FREE && psel) begin
@@ -746,7 +871,8 @@ module tb_amb_regs;
       apb_op.wdata          = pwdata;
       apb_op.strb           = pstrb;
       apb_take_cycle        = cycle;
-      apb_port_free_at_take = !(port_held && port_owner_tdr) && tdr_stage != TDR_STORE_WAIT;
+      apb_port_free_at_take = !(port_held && port_owner != 0) && bus_stage[0] != BUS_STORE_WAIT &&
+          bus_stage[1] != BUS_STORE_WAIT;
       apb_window_error      = 1'b0;
       apb_next              = APB_TAKEN;
       if (in_window(paddr)) begin
@@ -758,12 +884,14 @@ module tb_amb_regs;
       end
     end
 
-    if (tdr_stage == TDR_FREE && tdr_req.valid) begin
-      tdr_op.addr  = tdr_req.addr;
-      tdr_op.write = tdr_req.write;
-      tdr_op.wdata = tdr_req.wdata;
-      tdr_op.strb  = 4'hF;
-      tdr_next     = TDR_TAKEN;
+    for (int b = 0; b < BUS_PORTS; b++) begin
+      if (bus_stage[b] == BUS_FREE && bus_req[b].valid) begin
+        bus_op[b].addr  = bus_req[b].addr;
+        bus_op[b].write = bus_req[b].write;
+        bus_op[b].wdata = bus_req[b].wdata;
+        bus_op[b].strb  = 4'hF;
+        bus_next[b]     = BUS_TAKEN;
+      end
     end
 
     // Safety-manager edges, from the second cycle after reset
@@ -778,7 +906,7 @@ module tb_amb_regs;
     sm_abort_prev = sm_abort;
 
     apb_stage = apb_next;
-    tdr_stage = tdr_next;
+    for (int b = 0; b < BUS_PORTS; b++) bus_stage[b] = bus_next[b];
   endtask
 
   // ==========================================================================
@@ -796,7 +924,7 @@ module tb_amb_regs;
   int unsigned sweep_index;
   bit          first_after_reset;
   int unsigned reset_cycles;
-  bit          tdr_busy;
+  bit          bus_busy[BUS_PORTS];
   int unsigned store_wait;
   bit          store_counting;
   int unsigned busy_run;
@@ -806,16 +934,20 @@ module tb_amb_regs;
     int unsigned r = rnd(100);
     logic [15:0] addr;
     if (r < 45) begin
-      addr = 16'(mapped_offsets[rnd(mapped_offsets.size())]);
+      // MODE more often than the rest, for its lane cases
+      addr = chance(5) ? 16'h0080 : 16'(mapped_offsets[rnd(mapped_offsets.size())]);
     end else if (r < 55) begin
       case (rnd(
-        6
+        9
       ))
-        0: addr = 16'h0070;
+        0: addr = 16'h0074;
         1: addr = 16'h00AC;
-        2: addr = 16'h00D0 + 16'(4 * rnd(12));
+        2: addr = 16'h00D4 + 16'(4 * rnd(11));
         3: addr = 16'h0110 + 16'(4 * rnd(60));
         4: addr = 16'h7FFC;
+        5: addr = 16'h0200 + 16'(4 * rnd(16));
+        6: addr = 16'h0240 + 16'(4 * rnd(32));
+        7: addr = 16'h02C0 + 16'(4 * rnd(16));
         default: addr = 16'(4 * rnd('h2000));
       endcase
     end else if (r < 92 || STORE_WORDS == 4096) begin
@@ -868,14 +1000,29 @@ module tb_amb_regs;
       end
       if (first_after_reset) covered[COV_FIRST_CYCLE_ACCESS]++;
     end else begin
+      bit same;
       if (!chance(55)) return;
       addr  = chance(10) ? 16'h0010 : pick_address();
       write = chance(55);
       data  = pick_data(addr);
       strb  = write ? (chance(80) ? 4'hF : 4'(rnd64())) : 4'h0;
 
-      // Line a TDR access up with this one, so both commit together
-      if (!tdr_busy && chance(30)) start_tdr(addr[15:2] == 14'h0004 && chance(60));
+      // Line TDR and client accesses up with this one, so they commit
+      // together, sometimes on the same register
+      same = chance(30);
+      if (addr[15:2] == 14'h0004 && write && chance(25)) begin
+        // Starts from all three ports in one cycle
+        data = 32'h1;
+        strb = 4'hF;
+        for (int b = 0; b < BUS_PORTS; b++) if (!bus_busy[b]) start_bus(b, addr, 1'b1, 32'h1);
+      end else begin
+        for (int b = 0; b < BUS_PORTS; b++) begin
+          if (bus_busy[b] || !chance(30)) continue;
+          if (same) start_bus(b, addr, b == 1 || chance(50), pick_data(addr));
+          else if (addr[15:2] == 14'h0004 && chance(60)) start_bus(b, addr, 1'b1, pick_data(addr));
+          else start_bus(b, pick_bus_address(), 1'b0, pick_data(addr));
+        end
+      end
     end
 
     psel    <= 1'b1;
@@ -888,33 +1035,37 @@ module tb_amb_regs;
     master = MASTER_SETUP;
   endtask
 
-  task automatic start_tdr(bit control);
-    logic [15:0] addr;
+  function automatic logic [15:0] pick_bus_address();
     int unsigned r = rnd(100);
-    if (control || r < 25) addr = 16'h0010;
-    else if (r < 35) addr = 16'h0024;
-    else addr = pick_address();
-    tdr_req.valid <= 1'b1;
-    tdr_req.write <= control || chance(60);
-    tdr_req.addr  <= addr;
-    tdr_req.wdata <= pick_data(addr);
-    tdr_busy = 1'b1;
+    if (r < 25) return 16'h0010;
+    if (r < 35) return 16'h0024;
+    return pick_address();
+  endfunction
+
+  // A write when asked for, else a write or a read
+  task automatic start_bus(int b, logic [15:0] addr, bit write, logic [31:0] data);
+    bus_req[b].valid <= 1'b1;
+    bus_req[b].write <= write || chance(60);
+    bus_req[b].addr  <= addr;
+    bus_req[b].wdata <= data;
+    bus_busy[b] = 1'b1;
   endtask
 
-  task automatic drive_tdr();
-    if (!rst_n) begin
-      tdr_req.valid <= 1'b0;
-      tdr_busy = 1'b0;
-      return;
-    end
-    if (tdr_busy) begin
-      if (tdr_rsp.done) begin
-        tdr_req.valid <= 1'b0;
-        tdr_busy = 1'b0;
+  task automatic drive_bus();
+    for (int b = 0; b < BUS_PORTS; b++) begin
+      if (!rst_n) begin
+        bus_req[b].valid <= 1'b0;
+        bus_busy[b] = 1'b0;
+      end else if (bus_busy[b]) begin
+        if (bus_rsp[b].done) begin
+          bus_req[b].valid <= 1'b0;
+          bus_busy[b] = 1'b0;
+        end
+      end else if (!sweep && chance(8)) begin
+        logic [15:0] addr = pick_bus_address();
+        start_bus(b, addr, 1'b0, pick_data(addr));
       end
-      return;
     end
-    if (!sweep && chance(8)) start_tdr(1'b0);
   endtask
 
   // Ready one to five cycles after a request is first seen
@@ -1015,7 +1166,7 @@ module tb_amb_regs;
       // Reset in mid-traffic
       if (rnd(1500) == 0) reset_cycles = 1 + rnd(3);
     end
-    drive_tdr();
+    drive_bus();
     drive_store();
     drive_session();
     cycle++;
@@ -1040,7 +1191,8 @@ module tb_amb_regs;
     pwdata        = '0;
     pstrb         = '0;
     pprot         = '0;
-    tdr_req       = '0;
+    bus_req[0]    = '0;
+    bus_req[1]    = '0;
     sm_start      = 1'b1;
     sm_abort      = 1'b0;
     busy          = 1'b0;
@@ -1061,15 +1213,14 @@ module tb_amb_regs;
 
     for (int c = 0; c < COV_COUNT; c++) begin
       $display("  %-24s %0d", cover_e'(c), covered[c]);
-      // No address lies beyond a full window
-      if (covered[c] == 0 && !(c == COV_STORE_BEYOND && STORE_WORDS == 4096)) begin
+      if (covered[c] == 0 && !unreachable(cover_e'(c))) begin
         $display("ERROR: case %s never reached", cover_e'(c));
         missing = 1'b1;
       end
     end
-    $display("cycles %0d, errors %0d, merges %0d/%0d, same-cycle commits %0d, resets %0d", cycle,
-             errors, covered[COV_START_MERGE_2], covered[COV_START_MERGE_3],
-             covered[COV_SAME_CYCLE_COMMIT], covered[COV_RESET_SWEEP]);
+    $display("cycles %0d, errors %0d, merges %0d/%0d/%0d, three-way commits %0d, resets %0d",
+             cycle, errors, covered[COV_START_MERGE_2], covered[COV_START_MERGE_3],
+             covered[COV_START_MERGE_4], covered[COV_THREE_WAY_COMMIT], covered[COV_RESET_SWEEP]);
     if (errors == 0 && !missing) begin
       $display("PASS amb_regs");
     end else begin

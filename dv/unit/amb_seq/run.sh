@@ -39,9 +39,9 @@ run_build() {
 # The default build has two scan-enable stages, the others 0, 1 and 4
 run_build default "1 2 3"
 run_build small "1 2" -GCHAINS=8 -GMAX_LEN=16 -GPRPG_W=24 -GMISR_W=16 -GGROUPS=1 \
-  -GCHANNELS=1 -GSEEDS=1 -GINTERVALS=1 -GSE_PIPE=0
+  -GCHANNELS=1 -GSEEDS=1 -GINTERVALS=1 -GSE_PIPE=0 -GPHASES=1
 run_build large "1 2" -GCHAINS=1024 -GMAX_LEN=4096 -GPRPG_W=128 -GMISR_W=128 \
-  -GCHANNELS=16 -GSEEDS=256 -GINTERVALS=256 -GSTORE_WORDS=4096 -GSE_PIPE=4
+  -GCHANNELS=16 -GSEEDS=256 -GINTERVALS=256 -GSTORE_WORDS=4096 -GSE_PIPE=4 -GPHASES=8
 run_build pipe0 "1" -GSE_PIPE=0
 run_build pipe1 "1 2" -GSE_PIPE=1
 exit "$status"

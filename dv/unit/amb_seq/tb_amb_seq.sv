@@ -15,6 +15,7 @@ module tb_amb_seq
     parameter int unsigned INTERVALS   = 64,
     parameter int unsigned STORE_WORDS = 512,
     parameter int unsigned SE_PIPE     = 2,
+    parameter int unsigned PHASES      = 4,
     parameter int unsigned SESSIONS    = 400
 );
 
@@ -89,6 +90,7 @@ module tb_amb_seq
   logic                         tile_reset_ack_i;
   logic                         isolate_o;
   logic                         test_mode_o;
+  logic                         test_mode_next_o;
   logic                         busy_o;
   logic                         shadow_load_o;
   load_ctl_t                    load_ctl_o;
@@ -128,7 +130,8 @@ module tb_amb_seq
       .SEEDS      (SEEDS),
       .INTERVALS  (INTERVALS),
       .STORE_WORDS(STORE_WORDS),
-      .SE_PIPE    (SE_PIPE)
+      .SE_PIPE    (SE_PIPE),
+      .PHASES     (PHASES)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_ni),
@@ -142,6 +145,7 @@ module tb_amb_seq
       .tile_reset_ack_i(tile_reset_ack_i),
       .isolate_o       (isolate_o),
       .test_mode_o     (test_mode_o),
+      .test_mode_next_o(test_mode_next_o),
       .busy_o          (busy_o),
       .shadow_load_o   (shadow_load_o),
       .load_ctl_o      (load_ctl_o),
@@ -254,7 +258,33 @@ module tb_amb_seq
     if (c.launch_on_shift && SE_PIPE < 1) return 19;
     if (c.launch_on_shift && int'(c.settle) > int'(SE_PIPE)) return 20;
     if (c.launch_on_shift && c.stagger) return 21;
+    if (tp_table_bad(c)) return 22;
     return -1;
+  endfunction
+
+  function automatic bit tp_table_bad(cfg_t c);
+    int phases = int'(c.tp.phases);
+    int total = int'(c.interval_length) * int'(c.intervals);
+    if (phases < 1 || phases > PHASES || c.tp.start[0] != 0) return 1'b1;
+    for (int j = 1; j < phases; j++) begin
+      if (c.tp.start[j-1] >= c.tp.start[j] || int'(c.tp.start[j]) >= total) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Ascending starts from pattern 0, all below P
+  function automatic void rand_tp_table(ref cfg_t c);
+    int total = int'(c.interval_length) * int'(c.intervals);
+    int phases = rnd_between(1, imin(PHASES, total));
+    c.tp = '0;
+    c.tp.phases = TP_PHASE_W'(phases);
+    for (int j = 1; j < phases; j++) begin
+      c.tp.start[j] = PATTERN_W'(rnd_between(int'(c.tp.start[j-1]) + 1, total - phases + j));
+    end
+    for (int j = 0; j < MAX_PHASES; j++) begin
+      c.tp.ctrl[j] = {rnd64()};
+      c.tp.obs[j]  = {rnd64()};
+    end
   endfunction
 
   function automatic bit stream_meets_dump(cfg_t c);
@@ -332,6 +362,7 @@ module tb_amb_seq
       c.stream_base = STORE_AW'(rnd_between(0, STORE_WORDS - int'(c.stream_words)));
     end
     if (stream_meets_dump(c)) c.dump_enable = 1'b0;
+    rand_tp_table(c);
     return c;
   endfunction
 
@@ -388,6 +419,34 @@ module tb_amb_seq
       21: begin
         c.launch_on_shift = 1'b1;
         c.stagger         = 1'b1;
+      end
+      22: begin
+        int total = int'(c.interval_length) * int'(c.intervals);
+        case (rnd_between(0, 4))
+          0: c.tp.phases = '0;
+          1: c.tp.phases = TP_PHASE_W'(rnd_between(PHASES + 1, 15));
+          2: c.tp.start[0] = PATTERN_W'(rnd_between(1, 1000));
+          3: begin
+            // Two phases or more, one start not above the one before
+            int j = rnd_between(1, PHASES - 1);
+            if (PHASES < 2) begin
+              c.tp.phases = '0;
+            end else begin
+              c.tp.phases   = TP_PHASE_W'(rnd_between(j + 1, PHASES));
+              c.tp.start[0] = '0;
+              c.tp.start[j] = c.tp.start[j-1];
+            end
+          end
+          default: begin
+            if (PHASES < 2) begin
+              c.tp.phases = TP_PHASE_W'(PHASES + 1);
+            end else begin
+              c.tp.phases   = TP_PHASE_W'(PHASES);
+              c.tp.start[0] = '0;
+              for (int j = 1; j < PHASES; j++) c.tp.start[j] = PATTERN_W'(total + j - 1);
+            end
+          end
+        endcase
       end
       16: begin
         c.topup             = 1'b1;
@@ -670,7 +729,7 @@ module tb_amb_seq
   // Coverage of the checks that ran
   int       cov_kind           [ K_KINDS];
   int       cov_abort          [AB_KINDS];
-  int       cov_refused        [       4];
+  int       cov_refused        [1<<SOURCE_W];
   int       cov_overhead       [   MODES] [4];
   int       cov_split;
   int       cov_warm;
@@ -685,7 +744,7 @@ module tb_amb_seq
   int       cov_halt_variant   [       3];
   int       cov_timed_abort;
   int       cov_result         [       4];
-  int       cov_config         [      22];
+  int       cov_config         [      23];
   int       cov_hs_waited;
   int       cov_abort_drain;
   int       cov_collide;
@@ -798,6 +857,7 @@ module tb_amb_seq
   // Previous-cycle samples
   logic                    prev_isolate;
   logic                    prev_test_mode;
+  logic                    prev_test_mode_next;
   logic                    prev_scan_on;
   logic                    prev_abort;
   logic    [          2:0] prev_req;
@@ -1044,6 +1104,7 @@ module tb_amb_seq
         s_tm_seen = 1'b1;
       end
       if (test_mode_o && !isolate_o) fail("test_mode_o without isolate_o");
+      if (test_mode_o != prev_test_mode_next) fail("test_mode_next_o does not lead test_mode_o");
       if (!test_mode_o && prev_test_mode) begin
         s_tm_fell = 1'b1;
         if (!isolate_o) fail("test_mode_o fell after isolate_o");
@@ -1569,6 +1630,7 @@ module tb_amb_seq
 
     prev_isolate   = isolate_o;
     prev_test_mode = test_mode_o;
+    prev_test_mode_next = test_mode_next_o;
     prev_scan_on   = scan_on_o;
     prev_abort     = abort_o;
     prev_req       = hs_req;
@@ -1698,14 +1760,14 @@ module tb_amb_seq
     case (kind)
       K_CONFIG: begin
         // One check in turn, sometimes with later ones broken too
-        int first = config_turn % 22;
+        int first = config_turn % 23;
         config_turn++;
         // A double pulse would hide the launch-on-shift checks behind check
         // 18, and a long settle check 21 behind check 20
         if (first > 18) c.double_pulse = 1'b0;
         if (first == 21 && SE_PIPE >= 1) c.settle = 4'(rnd_between(1, SE_PIPE));
         break_check(c, first);
-        repeat (rnd_between(0, 2)) break_check(c, rnd_between(first, 21));
+        repeat (rnd_between(0, 2)) break_check(c, rnd_between(first, 22));
         check = cfg_first_fail(c);
         if (check < 0) begin
           break_check(c, 12);
@@ -2075,7 +2137,7 @@ module tb_amb_seq
       if (cov_collide == 0) fail("no refused start in the cycle of a session error");
       // Check 19 hides 20 and 21 without scan-enable stages and can never
       // fail with them
-      for (int k = 0; k < 22; k++) begin
+      for (int k = 0; k < 23; k++) begin
         if (cov_config[k] == 0 && (k < 19 || (k == 19) == (SE_PIPE == 0))) begin
           fail($sformatf("configuration check %0d never reported", k));
         end

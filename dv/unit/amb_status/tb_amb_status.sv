@@ -41,7 +41,7 @@ module tb_amb_status;
   logic                 sm_fail;
   logic                 sm_error;
   logic [  INDEX_W-1:0] sm_fail_interval;
-  logic [          1:0] sm_source;
+  logic [ SOURCE_W-1:0] sm_source;
   logic                 sm_refused;
   logic                 irq;
 
@@ -177,7 +177,9 @@ module tb_amb_status;
     // The first eight errors are kept, a ninth sets the overflow flag
     if (err_report.valid) begin
       if (n.err_count < ERR_DEPTH) begin
-        n.err_log[n.err_count] = {err_report.detail, 6'd0, err_report.source, err_report.code};
+        n.err_log[n.err_count][7:0]   = err_report.code;
+        n.err_log[n.err_count][10:8]  = err_report.source;
+        n.err_log[n.err_count][31:16] = err_report.detail;
         n.err_count++;
       end else begin
         n.err_overflow = 1'b1;
@@ -256,7 +258,7 @@ module tb_amb_status;
 
   task automatic drive_random();
     start_accepted = chance(event_rate / 2);
-    start_source   = source_e'(rnd_between(1, 3));
+    start_source   = source_e'(rnd_between(1, 4));
     busy           = chance(60);
     halted         = chance(5);
     paused         = chance(5);
@@ -273,12 +275,12 @@ module tb_amb_status;
 
     err_report.valid  = chance(event_rate);
     err_report.code   = err_code_e'(rnd_between(1, 9));
-    err_report.source = source_e'(rnd(4));
+    err_report.source = source_e'(rnd(5));
     err_report.detail = 16'(rnd64());
 
     result_post.valid  = chance(event_rate / 2);
     result_post.result = result_e'(rnd_between(1, 3));
-    result_post.source = source_e'(rnd_between(1, 3));
+    result_post.source = source_e'(rnd_between(1, 4));
     result_post.early  = chance(30);
 
     clear      = chance(clear_rate);
@@ -323,6 +325,7 @@ module tb_amb_status;
   int resets;
   int overflows;
   int saturations;
+  int client_entries;
 
   initial begin
     rnd_seed(64'h94D0_49BB_1331_11EB ^ 64'(SEED));
@@ -345,6 +348,9 @@ module tb_amb_status;
       for (int k = 0; k < length && cycle < CYCLES; k++) begin
         step(phase == 3 && chance(80));
         if (model.err_overflow) overflows++;
+        if (model.err_count != 0 && model.err_log[model.err_count-1][10:8] == SRC_IJTAG) begin
+          client_entries++;
+        end
         if (model.stalls == 'hFFFF) saturations++;
       end
 
@@ -369,10 +375,11 @@ module tb_amb_status;
     check_outputs();
     if (model.stalls == 'hFFFF) saturations++;
 
-    if (resets == 0 || overflows == 0 || saturations == 0) begin
+    if (resets == 0 || overflows == 0 || saturations == 0 || client_entries == 0) begin
       errors++;
-      $display("ERROR coverage: %0d resets, %0d overflow cycles, %0d saturated cycles", resets,
-               overflows, saturations);
+      $display(
+          "ERROR coverage: %0d resets, %0d overflow cycles, %0d saturated cycles, %0d client entries",
+          resets, overflows, saturations, client_entries);
     end
     if (errors == 0) begin
       $display("PASS amb_status_i%0d (%0d checks, %0d resets)", INTERVALS, checks, resets);
