@@ -55,6 +55,11 @@ The builds used are listed below.
      - ``CHAINS = 8``, ``MAX_LEN = 16``, ``PRPG_W = 24``, ``MISR_W = 16``,
        ``GROUPS = 2``, ``CHANNELS = 2``, ``SEEDS = 1``, ``INTERVALS = 1``,
        ``STORE_WORDS = 512``, ``SE_PIPE = 2``
+   * - amb_tp
+     - ``PHASES = 3``, or as named by the suffix of the task (``_p1``,
+       ``_p4``), ``TP_CTRL = 2``, ``TP_OBS = 3``
+   * - amb_ijtag
+     - ``SYNC_STAGES = 2`` (the build of amb_top)
 
 2 Running
 =========
@@ -87,8 +92,11 @@ between 81 s and 344 s). ``make formal-ci`` leaves out that proof and
 ``shift_within_chains_c13``, which took between 76 s and 703 s, and keeps
 the 8-chain rotation proof. With the 13-chain proof still in it, it took 1 min
 17 s on an idle machine. The amb_occ rows were timed in a later run of the
-twelve amb_occ proofs alone, one at a time (54 s), and the new amb_seq
-proofs as section 4.7 states.
+twelve amb_occ proofs alone, one at a time (54 s), the new amb_seq
+proofs as section 4.7 states, the amb_tp rows in a run of the five
+amb_tp proofs alone, two at a time, and the amb_ijtag rows in a run of its
+three proofs alone, one at a time (4 s). ``make formal-ci`` leaves out the
+two amb_tp proofs at four phases.
 
 .. list-table::
    :header-rows: 1
@@ -324,6 +332,60 @@ proofs as section 4.7 states.
      - inductive invariant
      - proved
      - 3 s
+   * - amb_tp
+     - ``enables_follow_table``
+     - ``tp_phase_of_pattern``, ``tp_topup_phase_zero``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 23 s
+   * - amb_tp
+     - ``enables_follow_table_p1``
+     - ``tp_phase_of_pattern``, ``tp_topup_phase_zero``
+   * - amb_ijtag
+     - ``no_command_before_capture``
+     - ``request_after_scan``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 1 s
+   * - amb_ijtag
+     - ``one_command_per_update``
+     - ``one_request_per_update``, ``request_from_update``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 2 s
+   * - amb_tp
+     - ``enables_follow_table_p4``
+     - ``tp_phase_of_pattern``, ``tp_topup_phase_zero``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 70 s
+   * - amb_tp
+     - ``switch_rule``
+     - ``tp_low_outside_test_mode``, ``tp_switch_at_first_tick``,
+       ``tp_low_after_abort``, ``tp_within_phase_masks``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 7 s
+   * - amb_tp
+     - ``switch_rule_p4``
+     - ``tp_low_outside_test_mode``, ``tp_switch_at_first_tick``,
+       ``tp_low_after_abort``, ``tp_within_phase_masks``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 68 s
+   * - amb_ijtag
+     - ``closed_segment_one_bit``
+     - ``closed_segment_one_bit``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 1 s
 
 4 Environments and abstractions
 ===============================
@@ -477,8 +539,8 @@ amb_seq for its three instances. ``req_held_until_ack`` asserts that a
 request falls only after its acknowledge has been seen high since it rose.
 
 The amb_seq proof uses a fixed legal configuration (16 ticks, one interval of
-one pattern, one seed, power and quiesce timeouts of one unit, watchdog off)
-with TOPUP and the tile-reset timeout free. The proof includes the
+one pattern, one seed, one test-point phase, power and quiesce timeouts of
+one unit, watchdog off) with TOPUP and the tile-reset timeout free. The proof includes the
 submodules of the sequencer (amb_seq_wait with the three amb_hs4 instances,
 amb_seq_check, amb_seq_report and amb_seq_loop).
 The commands, ``occ_done_i``, the ready inputs, ``misr_idle_i`` and the
@@ -521,6 +583,67 @@ were added after the timed runs of sections 3 and 5, and their times and
 broken copies come from a run of the amb_seq proofs and rows alone, one job
 at a time.
 
+4.8 amb_tp
+----------
+
+The harness drives the unit as the sequencer does. A session starts only
+while test mode is high, and its loads are issued one at a time with the
+pattern numbers 0, 1 and so on up to the final unload (load ``P``). Each load
+waits for the first shifting tick of the load before it, and ticks come from
+the cycle after a load is issued until the session ends. Warm-up ticks come
+only in a top-up session, before the first shifting tick of a load other
+than the final unload. The test-mode level, the abort and the timing of
+every session start, load and tick are otherwise free, which covers more
+than the sequencer drives. The shortest spacings allowed are one cycle from
+the issue of a load to its first tick and one cycle from that tick to the
+next issue. ``P`` is 1 to 16, and the phase table is any table that passes
+check 22, held while test mode is high and free between sessions. Table
+entries at or above ``PHASES`` and mask bits at or above ``TP_CTRL`` and
+``TP_OBS`` change freely in every cycle, so a unit that read them would fail.
+
+The harness keeps a reference of the enables from section 17.2 of the
+specification. It finds the phase of a pattern by comparing the pattern
+with every start in use, takes that phase's masks at the first shifting
+tick of loads 0 to ``P-1`` (phase 0 in a top-up session), keeps them through
+the final unload, and clears them after an abort or when test mode falls.
+``enables_follow_table`` asserts that both outputs equal the reference in
+every cycle. ``switch_rule`` asserts the switching rule alone: the enables
+are zero while test mode is low, they change only in the cycle after a
+first shifting tick, the cycle after an abort or the cycle in which test
+mode falls, and they are always zero or the masks of one phase in use.
+
+The proofs leave out ``PHASES = 2`` and other widths of the masks. Sessions
+are limited to 16 patterns, with the upper bits of the pattern numbers and
+starts zero, and the reseed and interval-end flags of the loads, which only
+feed cover points, are free.
+4.8 amb_ijtag
+------------
+
+Every input of the client is free in every cycle, and ``rst_ni`` is low in
+the first cycle only, so client resets, TCK edges and enables arrive in any
+order and at any spacing. The register block is modelled by its contract
+alone: ``done`` is raised only while a request is held. The harness keeps its
+own two-flop view of the inputs with edge detection, as section 18.3 of the
+specification states it, and takes select and the enables from the sample
+that goes with the last high TCK sample. ``no_command_before_capture``
+asserts that a request rises only when that view has seen a capture and then
+a shift since the last update or client reset.
+``one_command_per_update`` asserts that a request rises only in the cycle
+after a synchronized update, so one update gives at most one command.
+
+``closed_segment_one_bit`` is checked at the ports, with the network around
+the client modelled as section 18.3 requires: every TCK level lasts at least
+two cycles, the scan input changes only while TCK is high (the segment ahead
+changes it right after its rising edge), and select and the enables change
+only in the cycle of a rising edge. When a rising edge shifts the closed
+segment, the harness takes the scan input as it was at that edge and asserts
+that ``ijtag_so_o`` holds it at the next rising edge, where the segment after
+the client takes it. The SIB state is read inside the unit in the cycle in
+which it acts on the edge, and a client reset between the two edges ends the
+check. A lost or a borrowed bit fails it. The proof works in whole
+``clk_i`` cycles, so the sampling window of section 18.3 is covered by the
+unit test, which delays each TCK edge at the client by up to 200 ps.
+
 5 Fault injection
 =================
 
@@ -528,9 +651,10 @@ Every proof was run against a copy of the RTL with one line changed, and
 each of them failed with a counterexample of its own property. The changes
 are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
 ``make formal-mutants`` (1 min 11 s before the launch-on-shift rows were
-added, and 35 s for the twelve amb_occ rows alone). ``zero_hold_any_stride`` has no row,
-because it was first run against the RTL before the fix of section 6 and
-failed there.
+added, 35 s for the twelve amb_occ rows alone, 8 s for the three amb_tp
+rows alone and 11 s for the four amb_ijtag rows alone).
+``zero_hold_any_stride`` has no row, because it was first run against the
+RTL before the fix of section 6 and failed there.
 
 .. list-table::
    :header-rows: 1
@@ -759,6 +883,55 @@ failed there.
      - ``check_fail_d[CHECK_LOS_STAGGER] = 1'b0;``
      - -
      - fails ``refusal_quiet``
+   * - amb_tp
+     - ``enables_follow_table``
+     - amb_tp.sv
+     - ``phase_d = next_phase;``
+     - ``phase_d = phase_q;``
+     - -
+     - fails ``enables_follow_table``
+   * - amb_tp
+     - ``enables_follow_table_p4``
+     - amb_tp.sv
+     - ``assign first_tick = armed_q && tick_i.tick && !tick_i.warmup;``
+     - ``assign first_tick = armed_q && tick_i.tick;``
+     - -
+     - fails ``enables_follow_table``
+   * - amb_tp
+     - ``switch_rule``
+     - amb_tp.sv
+     - ``if (abort_i || !test_mode_next_i) begin`` (second)
+     - ``if (abort_i) begin``
+     - -
+     - fails ``switch_rule``
+   * - amb_ijtag
+     - ``no_command_before_capture``
+     - amb_ijtag.sv
+     - ``shifted_d = captured_q;``
+     - ``shifted_d = 1'b1;``
+     - -
+     - fails ``no_command_before_capture``
+   * - amb_ijtag
+     - ``no_command_before_capture``
+     - amb_ijtag.sv
+     - ``if (tck_fall && control_q.update) begin``
+     - ``if (1'b0) begin``
+     - -
+     - fails ``no_command_before_capture``
+   * - amb_ijtag
+     - ``one_command_per_update``
+     - amb_ijtag.sv
+     - ``assign tck_fall     = primed_q[SYNC_STAGES] && !port.tck && tck_q;``
+     - ``assign tck_fall     = primed_q[SYNC_STAGES] && !port.tck;``
+     - -
+     - fails ``one_command_per_update``
+   * - amb_ijtag
+     - ``closed_segment_one_bit``
+     - amb_ijtag.sv
+     - ``sib_shift_d = si_q;``
+     - ``sib_shift_d = port.si;``
+     - -
+     - fails ``closed_segment_one_bit``
 
 6 Findings
 ==========

@@ -90,6 +90,7 @@ module amb_seq_fv
     cfg.quiesce_timeout = TIMEOUT_W'(1);
     cfg.reset_timeout   = reset_timeout_i;
     cfg.poly[PRPG_W-1]  = 1'b1;
+    cfg.tp.phases       = TP_PHASE_W'(1);
     if (!init_q) assume (topup_i == topup_q && reset_timeout_i == reset_timeout_q);
     if (!init_q) begin
       assume ({divider_i, los_i, sig_unload_i, double_pulse_i, stagger_i} == capture_q);
@@ -189,6 +190,7 @@ module amb_seq_fv
     .tile_reset_ack_i(tile_reset_ack_i),
     .isolate_o       (isolate),
     .test_mode_o     (test_mode),
+    .test_mode_next_o(),
     .busy_o          (busy),
     .shadow_load_o   (shadow_load),
     .load_ctl_o      (load_ctl),

@@ -37,12 +37,22 @@ FORMAL_PROOFS := \
   amb_seq:req_held_until_ack \
   amb_seq:abort_to_idle \
   amb_seq:no_hold_after_close \
-  amb_seq:refusal_quiet
+  amb_seq:refusal_quiet \
+  amb_tp:enables_follow_table \
+  amb_tp:enables_follow_table_p1 \
+  amb_tp:enables_follow_table_p4 \
+  amb_tp:switch_rule \
+  amb_tp:switch_rule_p4 \
+  amb_ijtag:no_command_before_capture \
+  amb_ijtag:one_command_per_update \
+  amb_ijtag:closed_segment_one_bit
 
-# The signature word-order proof takes two to six minutes and the 13-chain
-# rotation proof one to twelve, so they run in formal only. The 8-chain
-# rotation proof stays in the sample.
-FORMAL_CI_PROOFS ?= $(filter-out amb_misr:word_order amb_hold:shift_within_chains_c13,$(FORMAL_PROOFS))
+# The signature word-order proof takes two to six minutes, the 13-chain
+# rotation proof one to twelve and the test-point proofs at four phases about
+# one each, so they run in formal only. The 8-chain rotation proof and the
+# test-point proofs at one and three phases stay in the sample.
+FORMAL_CI_PROOFS ?= $(filter-out amb_misr:word_order amb_hold:shift_within_chains_c13 \
+                      amb_tp:enables_follow_table_p4 amb_tp:switch_rule_p4,$(FORMAL_PROOFS))
 
 .PHONY: formal formal-ci formal-mutants
 
