@@ -31,6 +31,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -51,7 +52,8 @@ PROOF_SECONDS = 1800
 # take minutes and are run by make mutants-proofs.
 CI_PROOFS = {"dv/mutants/miter_prpg.sby", "dv/mutants/miter_occ.sby",
              "dv/mutants/miter_topup_channels.sby", "dv/mutants/miter_hold.sby",
-             "dv/mutants/miter_xmask.sby"}
+             "dv/mutants/miter_xmask.sby", "dv/mutants/miter_ijtag.sby",
+             "dv/mutants/miter_bus_port.sby", "dv/mutants/miter_tp.sby"}
 
 # ============================================================================
 # Files and their tests
@@ -59,7 +61,8 @@ CI_PROOFS = {"dv/mutants/miter_prpg.sby", "dv/mutants/miter_occ.sby",
 
 CONTROL = ["amb_seq", "amb_seq_loop", "amb_seq_check", "amb_seq_wait", "amb_seq_report",
            "amb_hs4", "amb_occ", "amb_hold", "amb_regs", "amb_regfile", "amb_status", "amb_mem",
-           "amb_mem_arb", "amb_mask_fetch", "amb_decomp", "amb_tdr", "amb_sync", "amb_top"]
+           "amb_mem_arb", "amb_mask_fetch", "amb_decomp", "amb_tdr", "amb_sync", "amb_top",
+           "amb_tp", "amb_ijtag", "amb_bus_port", "amb_regfile_tp"]
 DATA = ["amb_prpg", "amb_shape", "amb_xmask", "amb_misr", "amb_pkg", "amb_xor_tree",
         "amb_sram_sp"]
 
@@ -80,6 +83,11 @@ MISR = f"{UNIT} amb_misr -GMISR_W=65 -GINTERVALS=8 -GCHANNELS=8 -GSEED=24"
 DECOMP = (f"{UNIT} amb_decomp -GCHAINS=40 -GPRPG_W=32 -GCHANNELS=2 -GSESSIONS=400 "
           "-GSEED=46")
 REGS = f"{UNIT} amb_regs -GPRPG_W=40 -GGROUPS=3 -GSTORE_WORDS=1024 -GINTERVALS=40 +SEED=1"
+
+# The odd build of the amb_regs testbench, the only one with three phases
+# and test-point widths that are no multiple of a word
+REGS_TP = (f"{UNIT} amb_regs -GPRPG_W=40 -GGROUPS=3 -GSTORE_WORDS=1024 -GINTERVALS=40 "
+           "-GSE_PIPE=1 -GPHASES=3 -GTP_CTRL=40 -GTP_OBS=33 +SEED=1")
 MEM = f"{UNIT} amb_mem -GSTORE_WORDS=512 +SEED=1"
 
 # Test of each file, one build of its unit testbench
@@ -108,6 +116,10 @@ TESTS = {
     "amb_tdr": f"{UNIT} amb_tdr -GTCK_DIV=8 -GSCANS=300 +verilator+seed+1",
     "amb_sync": f"{UNIT} amb_sync -GSEED=1",
     "amb_top": "bash dv/scripts/run_tests.sh dv/mutants/top.cfg",
+    "amb_tp": "bash dv/scripts/run_tests.sh dv/mutants/top_tp.cfg",
+    "amb_ijtag": f"{UNIT} amb_ijtag -GTCK_HIGH=2 -GTCK_LOW=2 -GAFTER_BITS=2 +verilator+seed+1",
+    "amb_bus_port": REGS_TP,
+    "amb_regfile_tp": REGS_TP,
 }
 
 # Package functions by the unit whose testbench checks them independently
@@ -480,7 +492,8 @@ def run_row(row, work):
         return "FAIL", "line gone"
     lines[index] = lines[index].replace(row["old"], row["new"])
     path.write_text("\n".join(lines) + "\n")
-    env = dict(os.environ, BUILD_DIR=str(work / "build"))
+    # Top-level builds keep each module apart, as dv/mutants/unit.sh does
+    env = dict(os.environ, BUILD_DIR=str(work / "build"), TB_EXTRA_FLAGS="-fno-inline")
     log = work / "test.log"
     with log.open("w") as handle:
         test = subprocess.Popen(row["test"], shell=True, cwd=work, env=env, stdout=handle,
@@ -516,6 +529,16 @@ def run_row(row, work):
     return "FAIL", "survived"
 
 
+def testbench(test):
+    """The build that a row's test makes: the unit command, or the top-level builds."""
+    if "run_tests.sh" not in test:
+        return test
+    listed = ROOT / test.split()[-1]
+    lines = listed.read_text().splitlines() if listed.exists() else []
+    return "top " + " ".join(sorted({line.split()[1] for line in lines
+                                     if line.strip() and not line.startswith("#")}))
+
+
 def run(selected):
     rows = [row for row in read_table() if not selected or row["id"] in selected]
     if not rows:
@@ -523,8 +546,39 @@ def run(selected):
         return 1
     jobs = int(os.environ.get("MUTANT_JOBS") or len(os.sched_getaffinity(0)))
     start = time.monotonic()
+
+    # The first row of each testbench fills the compiler cache, and the other
+    # rows of that testbench wait for it. Top-level rows go last. They are the
+    # largest builds, and by then the test step, which runs beside this one
+    # at a higher priority, has usually ended.
+    leaders = {}
+    order = []
+    for index, row in enumerate(rows):
+        bench = testbench(row["test"])
+        order.append(("run_tests.sh" in row["test"], bench in leaders, index))
+        if not proof_of(row):
+            leaders.setdefault(bench, index)
+    built = {bench: threading.Event() for bench in leaders}
+
+    def run_in_turn(index):
+        row = rows[index]
+        bench = testbench(row["test"])
+        if proof_of(row):
+            return run_one(row)
+        if leaders[bench] != index:
+            built[bench].wait()
+            return run_one(row)
+        try:
+            return run_one(row)
+        finally:
+            built[bench].set()
+
+    # The pool starts rows in the order given, so a leader always starts
+    # before the rows that wait for it
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, (verdict, reason) in zip(rows, pool.map(run_one, rows)):
+        futures = {index: pool.submit(run_in_turn, index) for _, _, index in sorted(order)}
+        for index, row in enumerate(rows):
+            verdict, reason = futures[index].result()
             print(f"{verdict} mutant-{row['id']} {row['file']}:{row['line']} {reason}", flush=True)
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"{len(rows)} mutants in {time.monotonic() - start:.0f} s with {jobs} jobs, "

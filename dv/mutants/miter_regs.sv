@@ -15,7 +15,10 @@ module miter_regs
   parameter int unsigned SEEDS       = 1,
   parameter int unsigned INTERVALS   = 1,
   parameter int unsigned STORE_WORDS = 512,
-  parameter int unsigned SE_PIPE     = 0
+  parameter int unsigned SE_PIPE     = 0,
+  parameter int unsigned PHASES      = 1,
+  parameter int unsigned TP_CTRL     = 1,
+  parameter int unsigned TP_OBS      = 1
 ) (
   input logic                clk_i,
   input logic                rst_ni,
@@ -27,6 +30,7 @@ module miter_regs
   input logic [APB_DW/8-1:0] pstrb_i,
   input logic [         2:0] pprot_i,
   input bus_req_t            tdr_req_i,
+  input bus_req_t            ijtag_req_i,
   input logic                sm_start_i,
   input logic                sm_abort_i,
   input logic                busy_i,
@@ -39,6 +43,7 @@ module miter_regs
   logic [APB_DW-1:0] prdata        [2];
   logic              pslverr       [2];
   bus_rsp_t          tdr_rsp       [2];
+  bus_rsp_t          ijtag_rsp     [2];
   cfg_t              cfg           [2];
   cmd_t              cmd           [2];
   logic [  IRQS-1:0] irq_clear     [2];
@@ -57,7 +62,10 @@ module miter_regs
         .SEEDS      (SEEDS),
         .INTERVALS  (INTERVALS),
         .STORE_WORDS(STORE_WORDS),
-        .SE_PIPE    (SE_PIPE)
+        .SE_PIPE    (SE_PIPE),
+        .PHASES     (PHASES),
+        .TP_CTRL    (TP_CTRL),
+        .TP_OBS     (TP_OBS)
       ) u_regs (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -73,6 +81,8 @@ module miter_regs
         .pslverr_o      (pslverr[v]),
         .tdr_req_i      (tdr_req_i),
         .tdr_rsp_o      (tdr_rsp[v]),
+        .ijtag_req_i    (ijtag_req_i),
+        .ijtag_rsp_o    (ijtag_rsp[v]),
         .sm_start_i     (sm_start_i),
         .sm_abort_i     (sm_abort_i),
         .busy_i         (busy_i),
@@ -96,7 +106,10 @@ module miter_regs
         .SEEDS      (SEEDS),
         .INTERVALS  (INTERVALS),
         .STORE_WORDS(STORE_WORDS),
-        .SE_PIPE    (SE_PIPE)
+        .SE_PIPE    (SE_PIPE),
+        .PHASES     (PHASES),
+        .TP_CTRL    (TP_CTRL),
+        .TP_OBS     (TP_OBS)
       ) u_regs (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -112,6 +125,8 @@ module miter_regs
         .pslverr_o      (pslverr[v]),
         .tdr_req_i      (tdr_req_i),
         .tdr_rsp_o      (tdr_rsp[v]),
+        .ijtag_req_i    (ijtag_req_i),
+        .ijtag_rsp_o    (ijtag_rsp[v]),
         .sm_start_i     (sm_start_i),
         .sm_abort_i     (sm_abort_i),
         .busy_i         (busy_i),
@@ -143,6 +158,7 @@ module miter_regs
       assert (prdata[0] == prdata[1]);
       assert (pslverr[0] == pslverr[1]);
       assert (tdr_rsp[0] == tdr_rsp[1]);
+      assert (ijtag_rsp[0] == ijtag_rsp[1]);
       assert (cfg[0] == cfg[1]);
       assert (cmd[0] == cmd[1]);
       assert (irq_clear[0] == irq_clear[1]);

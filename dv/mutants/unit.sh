@@ -17,7 +17,9 @@ command -v verilator >/dev/null || { echo "FAIL $unit (verilator not found)"; ex
 # Sources and flags per unit
 # ============================================================================
 
-flags=(--binary --timing --assert -Wno-fatal)
+# Modules stay classes of their own, so that the build of a mutant compiles
+# only the mutated module and takes the rest from the compiler cache
+flags=(--binary --timing --assert -Wno-fatal -fno-inline)
 nanoseconds=(--timescale 1ns/1ps)
 case $unit in
   amb_decomp) sources="rtl/amb_decomp.sv"; flags+=("${nanoseconds[@]}") ;;
@@ -35,7 +37,11 @@ case $unit in
     sources="dv/unit/amb_mem/fakeram7_256x32.sv rtl/amb_sram_sp.sv rtl/amb_mem_arb.sv rtl/amb_mem.sv"
     flags+=(+define+SYNTHESIS)
     ;;
-  amb_regs)   sources="rtl/amb_regfile.sv rtl/amb_regs.sv" ;;
+  amb_ijtag)
+    sources="rtl/amb_sync.sv rtl/amb_ijtag.sv"
+    flags+=(--timescale 1ps/1ps --no-sched-zero-delay)
+    ;;
+  amb_regs)   sources="rtl/amb_regfile_tp.sv rtl/amb_regfile.sv rtl/amb_bus_port.sv rtl/amb_regs.sv" ;;
   amb_seq)
     sources="rtl/amb_hs4.sv rtl/amb_seq_wait.sv rtl/amb_seq_check.sv rtl/amb_seq_report.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
     ;;

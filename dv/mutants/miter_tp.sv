@@ -1,0 +1,95 @@
+// ============================================================================
+// miter_tp.sv : original and mutated amb_tp side by side
+// ============================================================================
+
+module miter_tp
+  import amb_pkg::*;
+#(
+  parameter int unsigned PHASES  = 2,
+  parameter int unsigned TP_CTRL = 2,
+  parameter int unsigned TP_OBS  = 2
+) (
+  input logic      clk_i,
+  input logic      rst_ni,
+  input cfg_t      cfg_i,
+  input load_ctl_t load_ctl_i,
+  input tick_t     tick_i,
+  input logic      abort_i,
+  input logic      test_mode_next_i
+);
+
+  logic [TP_CTRL-1:0] tp_ctrl_en [2];
+  logic [ TP_OBS-1:0] tp_obs_en  [2];
+
+  amb_tp #(
+    .PHASES (PHASES),
+    .TP_CTRL(TP_CTRL),
+    .TP_OBS (TP_OBS)
+  ) u_original (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg_i),
+    .load_ctl_i      (load_ctl_i),
+    .tick_i          (tick_i),
+    .abort_i         (abort_i),
+    .test_mode_next_i(test_mode_next_i),
+    .tp_ctrl_en_o    (tp_ctrl_en[0]),
+    .tp_obs_en_o     (tp_obs_en[0])
+  );
+
+  amb_tp_mutant #(
+    .PHASES (PHASES),
+    .TP_CTRL(TP_CTRL),
+    .TP_OBS (TP_OBS)
+  ) u_mutant (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg_i),
+    .load_ctl_i      (load_ctl_i),
+    .tick_i          (tick_i),
+    .abort_i         (abort_i),
+    .test_mode_next_i(test_mode_next_i),
+    .tp_ctrl_en_o    (tp_ctrl_en[1]),
+    .tp_obs_en_o     (tp_obs_en[1])
+  );
+
+  // ==========================================================================
+  // Load order of the sequencer
+  // ==========================================================================
+
+  // After an abort or the end of test mode, the sequencer gives no shift
+  // tick before the first load of the next session
+  logic loaded;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded <= 1'b0;
+    end else if (abort_i || !test_mode_next_i) begin
+      loaded <= 1'b0;
+    end else if (load_ctl_i.load_start) begin
+      loaded <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) assume (loaded || !tick_i.tick || tick_i.warmup);
+  end
+
+  // ==========================================================================
+  // Equal outputs from the first reset on
+  // ==========================================================================
+
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
+
+  always_comb begin
+    if (reset_seen) begin
+      assert (tp_ctrl_en[0] == tp_ctrl_en[1]);
+      assert (tp_obs_en[0] == tp_obs_en[1]);
+    end
+  end
+
+endmodule
