@@ -395,7 +395,121 @@ The findings are listed below.
        chains.
      - ``make fault-transition`` (reported figures in the README)
 
-5 Status
+5 Test-point and 1687 client review
+===================================
+
+The phase-table design of the test-point enables and the 1687 client's
+specification were reviewed in the same way before their RTL. The findings
+are listed below. Row L2 of the review of the later work (a client timed
+like the TDR loses the first bit to a rising-edge segment after it and takes
+the next bit from the segment before it) is settled by the rising-edge
+timing of section 18.3 and covered by the network tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - J1
+     - A parent SIB deselects the client at the falling edge of its own
+       update. A client that latched select after that edge dropped the
+       update, and a sticky capture flag let the stale command run when the
+       parent reopened.
+     - high
+     - Select and the enables are taken from the last sample before the
+       synchronized falling edge, and an update needs a capture and a
+       shift seen since the last update (sections 18.2 and 18.3).
+     - parent-SIB cases of the ``amb_ijtag`` unit test; proof of no
+       command without a capture and a shift since the last update
+   * - J2
+     - Every update with the SIB open performs a command, so a status poll
+       that refilled the last written CTRL start flooded the log with
+       refused starts and started a second session, and a capture then
+       update with no shift rewrote the last address.
+     - high
+     - An update with no shift since the capture performs nothing, and the
+       ICL gives the command register a default load value that reads ID,
+       so polls shift a harmless read.
+     - PDL start and poll test (one session, no refused start); update
+       with no shift
+   * - J3
+     - ``rst_ni`` closes the SIB, so the network's path shortens while a
+       retargeter still expects the open segment.
+     - medium
+     - No change to the reset rule, which keeps every port out of use
+       while the logic behind it is in reset. Section 14 states that the
+       SoC resets the network with the block or reads the path again.
+     - ``rst_ni`` with the network shifting
+   * - J4
+     - CTRL written by three ports in one cycle had two readings (three
+       writes in turn, or one combined write).
+     - medium
+     - Section 15 states one combined write, acting clear, start, abort,
+       with one session and no refusal logged for the other starts.
+     - three-way meeting on CTRL; three start sources at once
+   * - J5
+     - Moving ``STATUS.source`` broke software of release 1.1.
+     - medium
+     - Bits 5:4 keep the two-bit field of release 1.1 beside the new field
+       at 11:9. ``sm_source_o`` widens, stated in section 11.
+     - register tests of both fields
+   * - J6
+     - At ``clk_i/6`` a store command is still in progress at the next
+       capture.
+     - low
+     - Section 18.3 asks for one Run-Test/Idle cycle, which the PDL
+       procedures give.
+     - PDL store access at the TCK limit
+   * - J7
+     - An APB store access waiting behind a TDR or client store access
+       exceeded the stated 7 wait states.
+     - low
+     - Section 10.1 states the extra delay.
+     - none beyond the existing store tests
+   * - J8
+     - Synchronizer margins: the SO bound left out the block's own delays,
+       and a reset pulse shorter than a cycle could be missed.
+     - low
+     - Section 18.3 states both, with a minimum reset width of two cycles.
+     - network tests at the TCK limit, swept over a ``clk_i`` period
+   * - J9
+     - A store write in flight when ``rst_ni`` falls can corrupt its word.
+     - low
+     - Section 14 states that word undefined. The wrapper is unchanged.
+     - none
+   * - T1
+     - Section 17.2 named two different edges for the phase switch.
+     - medium
+     - The enables change at the edge that begins the first tick, with
+       ``chain_shift_en_o``.
+     - port checker of the enables in every top-level test
+   * - T2
+     - The first tick of a top-up load 0 could be read as its first
+       warm-up tick.
+     - low
+     - Section 17.2 names the first tick after the warm-up ticks.
+     - top-up session with test points
+   * - T3
+     - Check 22 did not say whether it applies to top-up sessions.
+     - low
+     - It applies to both kinds.
+     - configuration-check tests
+   * - T4
+     - An abort that section 3.6 ignores still dropped the enables.
+     - low
+     - Section 17.2 limits the drop to aborts that are acted on.
+     - none beyond the abort tests
+   * - T5
+     - Check 22 cited the wrong section.
+     - low
+     - Corrected.
+     - none
+
+6 Status
 ========
 
 The status of every finding is listed below. A finding is closed when its
@@ -431,3 +545,19 @@ project's test targets.
    * - L4 to L6
      - closed
      -
+   * - L2
+     - closed
+     - network tests ``ijtag_timing`` (both TCK limits of section 18.3,
+       phase swept over more than a ``clk_i`` period) and ``ijtag_orders``,
+       and the unit test of ``amb_ijtag`` with segments before and after it
+   * - J1 to J6, J8, T1 to T4
+     - closed
+     - J1 by the parent-SIB cases of the ``amb_ijtag`` unit test and its
+       proof, J2 by ``ijtag_orders`` and ``ijtag_session``, J3 by
+       ``ijtag_resets``, J4 by ``ijtag_meet`` and ``ijtag_starts``, J5 by the
+       register tests, J6 by the PDL store reads of ``ijtag_registers``, J8
+       by ``ijtag_timing``, T1 to T4 by the port checker ``amb_tp_check`` in
+       every top-level test and the ``tp_*`` tests
+   * - J7, J9, T5
+     - closed
+     - settled in the specification text only, with no test of their own

@@ -13,17 +13,30 @@ summary="$out/ci-results.txt"
 : >"$summary"
 cores=$(nproc)
 
+# Verilator builds share compiled objects through ccache, most of all its
+# runtime library and the unmutated modules of the mutant builds
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$out/ccache
+fi
+
 # A step that exits non-zero without a FAIL line of its own has crashed
 run_step() {
   local name=$1; shift
   local log="$out/ci-$name.log"
   local start=$SECONDS
-  "$@" 2>&1 | bash scripts/known.sh >"$log"
-  local status=${PIPESTATUS[0]}
+  { "$@"; echo "$?" >"$out/ci-$name.status"; times >"$out/ci-$name.times"; } 2>&1 |
+    bash scripts/known.sh >"$log"
+  local status
+  status=$(cat "$out/ci-$name.status" 2>/dev/null || echo 1)
   if [ "$status" -ne 0 ] && ! grep -q '^FAIL ' "$log"; then
     echo "FAIL $name (exit $status)" >>"$log"
   fi
-  echo "INFO step $name $((SECONDS - start)) s" >>"$log"
+
+  # CPU time of the step's processes, the second line of times
+  local cpu
+  cpu=$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); sum += 60 * t[1] + t[2] } }
+             END { printf "%d", sum }' "$out/ci-$name.times" 2>/dev/null)
+  echo "INFO step $name $((SECONDS - start)) s, ${cpu:-unknown} CPU s" >>"$log"
 }
 
 # Logs are printed in step order, each once its step has ended
@@ -43,14 +56,16 @@ coverage_data=$out/coverage/data
 rm -rf "$coverage_data"
 
 # Steps share the machine from four cores up, the mutants at low priority so
-# that the test step keeps its cores. Below that they run one at a time.
+# that the test step keeps its cores. The mutants take a job per core, so that
+# they fill the machine once the test step has ended. Below four cores the
+# steps run one at a time.
 if [ "$cores" -ge 4 ]; then
   run_step lint bash scripts/lint.sh &
   run_step elab bash scripts/elab.sh &
   run_step formal make -s formal-ci &
   run_step test env AMB_COVERAGE_DIR="$coverage_data" bash scripts/test.sh &
   testing=$!
-  run_step mutants env MUTANT_JOBS=$(( cores / 2 )) nice -n 10 python3 scripts/mutants.py run &
+  run_step mutants env MUTANT_JOBS=$cores nice -n 10 python3 scripts/mutants.py run &
   wait "$testing"
   run_step coverage make -s coverage COVERAGE_RUN=0
   wait

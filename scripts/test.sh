@@ -44,12 +44,19 @@ run_suite() {
 export -f run_suite
 export out
 
-# The longest suites are listed first, so that they start first
+# The longest suites are listed first, so that they start first. The unit
+# suites with the longest chains of builds lead the others.
+long_units="amb_misr amb_seq amb_occ amb_hold amb_mem amb_prpg"
 suites() {
   echo "top bash dv/scripts/run_tests.sh"
   echo "fault make -s fault-ci"
+  for unit in $long_units; do
+    [ -f "dv/unit/$unit/run.sh" ] && echo "unit-$unit bash dv/unit/$unit/run.sh"
+  done
   for script in dv/unit/*/run.sh; do
-    [ -f "$script" ] && echo "unit-$(basename "$(dirname "$script")") bash $script"
+    unit=$(basename "$(dirname "$script")")
+    [[ " $long_units " == *" $unit "* ]] && continue
+    [ -f "$script" ] && echo "unit-$unit bash $script"
   done
   echo "cut make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest"
   echo "model make -s model-selftest"

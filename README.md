@@ -9,7 +9,10 @@ through the tile's pipelined scan enable) and compacts the responses into an X-m
 interval signatures are compared with goldens from an SRAM store. In
 production it loads deterministic top-up patterns from the tester channels
 or the store through the same ring, working as a continuous-flow
-decompressor. The block is written in SystemVerilog for ASAP7 at 320 MHz.
+decompressor. A BIST session can be split into phases that switch the
+tile's control and observe test points, and the block can be reached from
+an IEEE 1687 network as well as from APB and the 1149.1 TDR. The block is
+written in SystemVerilog for ASAP7 at 320 MHz.
 The Amble-LBIST Interface Specification (`doc/interface.rst`) defines everything seen at the
 ports and registers, and the design review table (`doc/design_review.rst`)
 lists each review finding with the test that covers it.
@@ -18,6 +21,8 @@ lists each review finding with the test that covers it.
 
 ```
    APB4 ─────► amb_regs ◄───── amb_tdr ◄── TAP (TCK domain, synchronized)
+                 │  ▲  ▲
+                 │  │  └───────── amb_ijtag ◄─► 1687 network (SIB, command, status)
                  │  ▲   cfg, cmd
      store window│  │ status            pwr_req/grant, quiesce_req/ack,
                  ▼  │                   isolate, test_mode, tile_reset_req/ack
@@ -33,13 +38,14 @@ lists each review finding with the test that covers it.
    │                         compactors)                       capture_en_o
    │  goldens, dumps ─────► amb_misr ───────────────────────► chan_out_o, chan_sig_o
    │                          └────────► amb_status ─────────► sm_*, irq_o
-   └──────────────────────────┘
+   └──────────────────────────┘       phase table ─► amb_tp ─► tp_ctrl_en_o, tp_obs_en_o
 ```
 
 ## Features
 
-The status of each feature is listed below. This is release 1.1, which the
-ID register reports in its revision field.
+The status of each feature is listed below. This is release 1.3, which the
+ID register reports in its revision field. Release 1.2 added the test-point
+enables and release 1.3 the 1687 client.
 
 | Feature | Status |
 |---|---|
@@ -55,6 +61,8 @@ ID register reports in its revision field.
 | Store on `fakeram7_256x32` macros, two banks with fixed-priority arbitration | built, tested, arbitration proved on the unit |
 | Top-up sessions: continuous-flow decompressor from the pins or the store, running sum on odd chains, injectors spaced for the programmed channel count, tick hold-back | built, tested, buffer order proved on the unit |
 | Channel outputs: top-up slices and interval signature unload through a two-signature queue | built, tested, queue order proved on the unit |
+| Test-point enables per phase: up to `PHASES` (1 to 8) phases from a locked, shadowed phase table in registers, `TP_CTRL` and `TP_OBS` (1 to 64) enables switched only at the first tick of a load, phase 0 in top-up sessions, configuration check 22 | built, tested at the top level at `PHASES` 1, 3, 4 and 8 and enable counts 1 to 64, switching rule proved on the unit |
+| IEEE 1687 client: SIB, command register in the TDR's format and a status register, rising-edge segment timing, own reset, ICL (`rtl/amb_ijtag.icl`) and PDL (`rtl/amb_ijtag.pdl`) | built, tested in a network with plain segments before and after it at the TCK limits, PDL run by a retargeting script (`dv/ijtag/amb_retarget.tcl`), update and closed-segment rules proved on the unit |
 
 ## Build and test
 
@@ -72,9 +80,28 @@ A whole `.ci/run` of release 1.0 on a clean clone with an empty HOME took
 known: the test `reset_short_pulse` and the four mutant proofs that run
 outside CI. Pinned to two cores, an earlier run of the same steps took 72
 minutes (4,317 s), within the 120-minute limit. The run time of release 1.1
-has not been measured on an unloaded machine (see known issues). The fault
+has not been measured on an unloaded machine. A whole `.ci/run` of release
+1.3 took 30 minutes on 8 cores beside a full-size synthesis (see known
+issues). The fault
 step now shares the kyupy netlist with the diagnosis build, compiles the
 gate-level testbench at `-O1` and runs its three samples side by side.
+
+The Verilator builds of CI share their objects through ccache, which
+`.ci/run` installs from Debian when it is missing. The top-level builds
+compile Verilator's one-time set-up code without optimisation and the rest
+at `-O1`, and the mutant builds keep every module apart (`-fno-inline`), so
+that a mutant recompiles only its own module. Each step's log ends with its
+wall-clock and CPU time. The CPU time (user plus system) of the heavier
+steps is listed below, each measured by itself on the shared 8-core machine
+with an empty cache.
+
+| Command | CPU time |
+|---|---|
+| `make formal-ci` | 187 s |
+| `make fault-ci` | 829 s |
+| `make mutants` (114 rows, `MUTANT_JOBS=4`) | 2,873 s |
+| `bash dv/scripts/run_tests.sh` with coverage (the `top` suite of `make test`, 103 tests on 6 builds, `JOBS=4`) | 1,505 s |
+| `bash scripts/test.sh unit cut model sweep galois` with coverage | 3,143 s |
 
 The targets that CI runs are listed below.
 
@@ -93,7 +120,7 @@ The runs below stay outside CI because of their length.
 |---|---|
 | `make coverage` alone | runs the unit tests and the fast suite with coverage, then reports |
 | `make formal` | all 32 proofs; `make formal-mutants` shows that each proof fails on a broken copy of its unit |
-| `make mutants-proofs` | the equivalence proofs of the mutants that take minutes (M04, M11, M67, M68, M113, M117) |
+| `make mutants-proofs` | the equivalence proofs of the mutants that take minutes (M04, M11, M113, M117) |
 | `make tb-checker-mutants` | deliberate one-line bugs in copies of the testbench (`dv/tb/checker_mutants.tsv`), each of which the port checkers must catch, in each capture mode |
 | `make topup-sweep` | the whole top-up encoding sweep, 587 rows |
 | `make tb-long` | the long top-level tests on the largest builds and the 4,096-pattern launch-on-shift key-on session |
@@ -103,7 +130,7 @@ The runs below stay outside CI because of their length.
 | `make gate-sim`, `make gate-x` | `smoke` and `keyon_short` on the default build's netlist under Verilator, and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state |
 | `make ps-separation` | the measured phase-shifter separation of every tested build |
 
-The mutant table holds 114 deliberate one-line test bugs. The first 94 were
+The mutant table holds 130 deliberate one-line test bugs. The first 94 were
 drawn with shuf by `scripts/mutants.py draw` over every file of `rtl/`
 except the generated
 polynomial table and the assertion macros, at least three in each file (two
@@ -113,12 +140,18 @@ to M122 were drawn in the same way by `scripts/mutants.py draw --since
 852cf9a` over the lines that launch-on-shift and the scan-enable pipeline
 added or changed, lines that only moved when `amb_seq` was split left out
 (20 rows: amb_occ 2, amb_seq 6, amb_seq_check 2, amb_seq_loop 5,
-amb_seq_report 2, amb_seq_wait 2, amb_top 1). Each row
+amb_seq_report 2, amb_seq_wait 2, amb_top 1). Rows M123 to M141 were drawn
+by `scripts/mutants.py draw --since 0065ae5` over the lines that the
+test-point phase table and the IEEE 1687 client added or changed (19 rows:
+amb_bus_port 2, amb_ijtag 5, amb_regfile 2, amb_regfile_tp 2, amb_regs 2,
+amb_seq_check 2, amb_top 2, amb_tp 2). Each row
 runs one unit build (`dv/mutants/unit.sh`) or named top-level tests. Rows
 that do not build or whose line is gone move to `dv/mutants/dropped.tsv`.
 Mutants that no test can kill are proved equivalent by SymbiYosys miters
 (`dv/mutants/miter_*.sby`): those that take seconds are proved again in
-`make mutants`, the others in `make mutants-proofs`. No waiver is used.
+`make mutants`, the others in `make mutants-proofs`. The miters of amb_hold
+and amb_tp assume the load order of the sequencer, which each states. No
+waiver is used.
 
 ## Measured results
 
@@ -136,12 +169,13 @@ that measured it.
 | Per-pattern overhead, top-up | WARMUP x d plus the BIST figure | WARMUP x d + 2 cycles at every boundary, d = 1, 2, 4, 8, from the pins and from the store with APB reading it, no tick held back | `make test`, test `topup_throughput` (default and wide builds) |
 | Scan-input toggle probability, k = 1 to 4 | within 5% of 0.5 x 2^-k | 0.24988, 0.12500, 0.06248, 0.03126 | `make test`, test `toggle_k` |
 | Scan-cell toggles, k = 1, 20% non-shift, 1,024 patterns | at most 60% of plain | 53.7% (held fraction 0.195, response toggle rate 0.480) | `make test`, test `toggle_hold` |
-| Stuck-at coverage, k = 1 with 20% non-shift against plain, 4,096 patterns | within 1.0 point | whole list of 188,142 faults (stuck-at 0 and 1 on every stem and fanout branch): 98.88% against 98.79% (+0.09 points) | `make fault-coverage` |
-| Stuck-at coverage at k = 2, 3 and 4, 20% non-shift, 4,096 patterns | reported | 98.83%, 98.73% and 98.81% over the whole list. | `make fault-coverage` |
-| Same, sampled in CI | within 1.0 point | 10,000 faults drawn on seed 1: 98.73% against 98.65% (+0.08 points) | `make test` (`make fault-coverage-ci`) |
-| kyupy and SystemVerilog CUT models agree | equal responses over 64 patterns | 264,556 and 261,276 known scan-out bits agree (k = 1 and plain), X flags equal | `make test` (`make fault-coverage-ci`) |
-| Transition-fault coverage, 4,096 patterns, whole list of 188,142 faults (design review L6) | reported | launch-on-capture 95.62% (plain), 95.39% (k = 1, 0% non-shift), 95.49% (k = 1, 20% non-shift); launch-on-shift 98.11%, 97.78% and 97.88%; 33 minutes on two cores | `make fault-transition` |
-| Same, sampled in CI | reported | sample of 2,000 faults drawn on seed 1: launch-on-capture 95.50% (plain), 95.10% (k = 1, 0% non-shift), 95.60% (k = 1, 20% non-shift); launch-on-shift 98.20%, 97.65% and 97.65% | `make test` (`make fault-transition-ci`) |
+| Stuck-at coverage, k = 1 with 20% non-shift against plain, 4,096 patterns | within 1.0 point | whole list of 189,226 faults (stuck-at 0 and 1 on every stem and fanout branch, the test-point gates and enables included, all enables low): 98.73% against 98.69% (+0.04 points) | `make fault-coverage` |
+| Stuck-at coverage at k = 2, 3 and 4, 20% non-shift, 4,096 patterns | reported | 98.69%, 98.60% and 98.66% over the whole list | `make fault-coverage` |
+| Stuck-at coverage with phased test points, k = 1, 20% non-shift, 4,096 patterns | reported | 98.91% with the phase table of `doc/fault_flow.rst` (phases from patterns 0, 2,048, 2,731 and 3,414, observe points on throughout, half of the control points in each middle phase) against 98.73% without, 2,055 faults left undetected against 2,396 | `make fault-coverage` |
+| Same, sampled in CI | within 1.0 point | 10,000 faults drawn on seed 1: 98.75% against 98.63% (+0.12 points) | `make test` (`make fault-coverage-ci`) |
+| kyupy and SystemVerilog CUT models agree | equal responses over 64 patterns | 264,540 and 261,260 known scan-out bits agree (k = 1 and plain), and the session with phased test points agrees too, X flags equal | `make test` (`make fault-coverage-ci`) |
+| Transition-fault coverage, 4,096 patterns, whole list of 188,142 faults of the CUT netlist before the test points were added (design review L6) | reported | launch-on-capture 95.62% (plain), 95.39% (k = 1, 0% non-shift), 95.49% (k = 1, 20% non-shift); launch-on-shift 98.11%, 97.78% and 97.88%; 33 minutes on two cores. Not measured again on the netlist with test points | `make fault-transition` |
+| Same, sampled in CI | reported | sample of 2,000 faults drawn on seed 1: launch-on-capture 95.35% (plain), 94.85% (k = 1, 0% non-shift), 95.15% (k = 1, 20% non-shift); launch-on-shift 98.35%, 97.85% and 98.00% | `make test` (`make fault-transition-ci`) |
 | Diagnosis: dumped signatures against the C model | at least 98% of detected faults | 200 of 200 detected faults match (100%), failing interval and fail map as predicted, 8 of 8 undetected faults pass | `make diag` (gate-level CUT with the faulty net forced) |
 | Same, sampled in CI | at least 98% | every tenth fault of the table and every undetected fault | `make test` (`make diag-ci`) |
 | Top-up encoding, 80% care-bit fill, across the parameter range | at least 95% of cubes | every one of 587 rows passes (CHAINS 8 to 1,024, PRPG_W 24 to 128, every C from 1 to 16 within the channel limit, L 16 to 4,096, separations 0 and 1 included). Worst row 97.0% (8 chains, PRPG_W 128, 16 channels, C = 1, L = 4,096). 19 minutes with 3 jobs | `make topup-sweep` |
@@ -149,18 +183,19 @@ that measured it.
 | Encoded cubes loaded through the RTL | every care bit correct | every solved cube loaded from the pins and from the store with all care bits correct at `scan_in_o` | `make test`, test `topup_cubes` (small, default, wide and `chan3`, the last with 3 channels at 128 chains) |
 | Abort to idle | at most 64 cycles | checked by a top-level assertion in every test; worst 23 cycles over the 57 aborts of the fast suite that meet the bound's preconditions (TDR aborts are not seen at the ports). Proved on amb_seq, and an abort in each port-visible sequencer state checked by `abort_states` | `make test`, checker `amb_abort_check`; `make formal-ci`, proof `amb_seq:abort_to_idle` |
 | Invariants of the requirements | hold in every test | checked at the ports in every top-level test by `amb_invariant_check`; chains that are held, masked or outside a tick return random bits instead of the CUT response, and every signature still matches | `make test` |
-| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.3%, all files 1,888 of 1,895 lines (99.6%) and 2,120 of 2,129 branches (99.6%); lowest `amb_tdr` branches 96.3% and `amb_seq` lines and branches 98.3%. Every one of the 68 `AMB_COVER` points hit. 1,855 of 1,880 port toggles of `amb_top` seen | `make coverage` |
-| Functional coverage at the top level | every bin hit or listed | 119 of 119 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, and the requirements' corner cases | `make coverage` (`dv/scripts/fcov.py`) |
-| Formal proofs | complete proofs of the unit invariants | 20 of 20 proved by k-induction or abc pdr at small builds (`doc/formal.rst`), each also shown to fail on a broken copy | `make formal`, `make formal-mutants` |
-| Mutants | every one killed or proved equivalent, at most two waived | 94 rows: 85 killed, 9 proved equivalent by SymbiYosys miters, no waiver | `make mutants`, `make mutants-proofs` |
-| 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,685 ps at the slow corner (`u_regs`), every unit above +1,685 ps; 89,899 cells and 32 macros, 24,026 um2 | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
-| 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,709 ps at the slow corner, every unit above +1,700 ps; 36,585 cells and four macros | `make synth`, `make synth-timing` |
-| 320 MHz on ASAP7, default build, layout of the RTL before launch-on-shift (commit ce794ea) up to global routing | no negative setup or hold slack at WC and BC | after clock tree synthesis and global routing: worst setup slack +1,328 ps and worst hold slack +24.9 ps over both corners, no slew, capacitance or fanout repair left. Detailed routing was not completed (see known issues) | `make pnr` (global-route report `5_global_route.rpt`) |
-| 320 MHz on ASAP7, default build, routed (RTL before the top-up running sum, the programmed-count injectors and the hold and drain fixes of this release) | every net routed, no DRC or antenna violation, no negative setup or hold slack at WC and BC | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,297 ps (WC) and +1,830 ps (BC); hold slack +58.1 ps (WC) and -20.0 ps (BC, 653 endpoints). 15,735 um2 at 44.8% utilization, 48,068 cells and 4 macros, 10.8 mW (WC, default activity), 140 minutes and 15.1 GB | `make pnr`, `make pnr-report` (hold at BC missed, see known issues) |
-| Routed netlist simulation (same RTL as the routed row) | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
-| Routed netlist from X (same RTL as the routed row) | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
-| Synthesized netlist of this release from X | every output known and at its reset value after reset | pass in Icarus (netlist of `make synth` at commit c40643c, the RTL of this release) | `make gate-x` |
-| Synthesized netlist simulation of this release (same netlist) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked | `make gate-sim` |
+| Test-point enables (specification section 17.2) | change only at the first tick of a load, equal the masks of the pattern's phase, low outside test mode and after an abort | held in every top-level test, checked at the ports by `amb_tp_check`, and every interval signature matched with the test points switching | `make test`, tests `tp_*` and every session test |
+| 1687 client at the TCK limits (specification section 18.3) | every bit of the network correct at the limits | no bit lost or borrowed at 2 high and 2 low `clk_i` cycles with a plain segment after the client and at 4 high and 2 low, the TCK phase swept over 1.25 `clk_i` periods, the neighbouring segments' bits checked. The 4 and 2 limit straight into a falling-edge TDO flop is run by the unit test only | `make test`, test `ijtag_timing` and `bash scripts/test.sh unit-amb_ijtag` |
+| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.2%, all files 2,272 of 2,281 lines (99.6%) and 2,379 of 2,391 branches (99.5%); lowest `amb_seq_check` lines 96.2% and branches 96.5%, `amb_tp` 100% and `amb_ijtag` 100% of lines and 97.4% of branches. Every one of the 96 `AMB_COVER` points hit. 2,132 of 2,152 port toggles of `amb_top` seen | `make coverage` (the CI run of commit 2bc17d9) |
+| Functional coverage at the top level | every bin hit or listed | 261 of 261 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`) |
+| Formal proofs | complete proofs of the unit invariants | 40 proofs by k-induction or abc pdr at small builds (`doc/formal.rst`), among them the test-point switching rule and the 1687 client's update and closed-segment rules, each also shown to fail on a broken copy | `make formal`, `make formal-mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 130 rows, no waiver. Rows M01 to M94 when last run whole: 85 killed, 9 proved equivalent by SymbiYosys miters. Rows M123 to M141: 15 killed, 4 proved equivalent. Rows M95 to M122 were not run again on this revision | `make mutants`, `make mutants-proofs`; rows M123 to M141 by `scripts/mutants.py run` with their ids |
+| 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,669 ps at the slow corner (`u_regs`); 107,763 cells and 32 macros (RTL of commit 4e6fbfd, before the 1687 client's update-rule change) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
+| 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,660 ps at the slow corner (`u_regs`), `u_tp` +2,092 ps, `u_ijtag` +2,098 ps; 53,899 cells and four macros (RTL of commit 4e6fbfd, before the 1687 client's update-rule change) | `make synth`, `make synth-timing` |
+| 320 MHz on ASAP7, default build, routed (RTL of release 1.1, commit 0065ae5, before the test points and the 1687 client) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,280.1 ps (WC) and +1,845.6 ps (BC); hold slack +72.9 ps (WC) and +16.4 ps (BC); 924 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 15,808 um2 at 42.9% utilization, 44,116 cells and 4 macros, 8.8 mW (WC, default activity), 164 minutes and 15.0 GB | `make pnr`, `make pnr-report` |
+| Routed netlist simulation (commit 0065ae5, the routed row) | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
+| Routed netlist from X (commit 0065ae5, the routed row) | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
+| Synthesized netlist of release 1.3 from X | every output known and at its reset value after reset | pass in Icarus, the 1687 client and test-point outputs included (netlist of `make synth` at commit 4e6fbfd, before the client's update-rule change) | `make gate-x` |
+| Synthesized netlist simulation of release 1.1 (netlist of commit c40643c) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked. Not run on a netlist of release 1.3 | `make gate-sim` |
 
 Three reachable coverage holes are left, each in a file above the limits:
 the grant withdrawn while a late prefetch is still pending (`amb_seq.sv`
@@ -186,10 +221,10 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 
 | Issue | Reason |
 |---|---|
-| Layout of releases 1.0 and 1.1 not run to its end | the routed figures are of the RTL before the top-up running sum, the programmed-count injectors and the hold and drain fixes. Two layouts of the default build were started on the RTL just before launch-on-shift. The first stopped in clock tree synthesis, where hold repair reached its buffer limit (below). The second passed clock tree synthesis and global routing with no violation, and its detailed routing was killed for lack of memory while other builds shared the machine. Release 1.1 was synthesized and timed before placement, and its synthesized netlist was checked from X, but no layout of it was run |
-| Hold at the fast corner not confirmed after detailed routing | the routed release-1.0 layout had 653 endpoints down to -20.0 ps at BC. The cause was the 60 ps clock uncertainty, which the SDC applied to hold as well as setup: before repair 3,223 flop-to-flop and 47 flop-to-macro endpoints failed at BC and 35 input-port endpoints at WC, and with a 50 ps repair margin 5,962 endpoints needed buffers, so clock tree synthesis stopped at its buffer limit. Hold now keeps 20 ps of uncertainty (jitter cancels in a same-edge check and skew is timed on the propagated clock, as `syn/constraints.sdc` states) and is repaired to 25 ps. After global routing the worst hold slack is +24.9 ps, but no layout has yet been taken through detailed routing with these settings |
-| Layout of `amb_xmask` at full size not done | the `xmask_full` row was synthesized (26,065 cells, +892 ps before placement) and its layout started, but was not run to its end. The full-size figures above are before placement and have no wire delay |
+| Layout of releases 1.2 and 1.3 not run | the routed figures are of release 1.1 (commit 0065ae5), before the test points and the 1687 client. Releases 1.2 and 1.3 were synthesized and timed before placement only, and the synthesized netlist of release 1.3 was checked from X |
+| Layout of `amb_xmask` at full size not done | the `xmask_full` row was synthesized (26,065 cells, +892 ps before placement in release 1.0) and its layout started once, but was not run to its end. The full-size figures above are before placement and have no wire delay |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
-| CI run time of release 1.1 not measured | the one whole `.ci/run` of this release shared the machine with other runs (load average about 50 on 8 cores) and was stopped before its test step had built the top-level testbench. Its finished steps gave lint 36 of 36, elab 2 of 2, mutants 108 killed or proved and 6 proofs left to `make mutants-proofs` with none failed, and formal 29 of 30, where `amb_decomp` `word_order` timed out at 900 s under that load and then proved alone in 128 s. The target of 25 minutes on 8 cores is therefore unconfirmed |
+| CI run time above the 25-minute target | one whole `.ci/run` of release 1.3 (commit 2bc17d9) on a clean clone with an empty HOME took 1,793 s (30 minutes) on 8 cores and ended with 666 passed, 3 failed and 5 known; the three failures (a mutant whose seed no longer reached its case, a unit seed below its own coverage floor, and the diagnosis build missing two defines) were fixed afterwards and the fixed parts were run again, not the whole run. The machine was not idle: a full-size synthesis and a few short builds ran beside it. The test step took 1,681 s and is the critical path. This is the second attempt at the figure, so it is listed with this best figure |
 | Test `reset_short_pulse` fails | an `rst_ni` pulse that spans no rising edge is outside the reset contract of the specification. The flops clear, but the register file's assertion `locked_program_stable` compares with values sampled before the pulse |
+| Default build larger than its units need | the default build grew from 36,585 to 53,899 cells (1,928 more flip-flops) from release 1.1 to 1.3. The phase-table registers and their shadow keep all eight phases' start patterns and masks, about 450 flip-flops beyond the build's four phases, because the write path indexes the table with a phase number that synthesis cannot bound by `PHASES`. The rest of the growth was not analysed per unit. Timing is met (+1,660 ps) |
