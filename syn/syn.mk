@@ -14,10 +14,16 @@ PNR_REPORT := $(PNR_DIR)/reports/asap7/amb/base
 PNR_TOP_xmask_full := amb_xmask
 PNR_TOP ?= $(or $(PNR_TOP_$(PNR_BUILD)),amb_top)
 
+# amb_xmask alone has 5,241 ports, which need a die perimeter of about 503 um
+# at the pin pitch, so its core is placed at a lower utilization
+PNR_UTIL_xmask_full := 18
+PNR_UTIL ?= $(PNR_UTIL_$(PNR_BUILD))
+
 # The flow reads VERILOG_TOP_PARAMS as a Tcl dict, so NAME=VALUE is split
 PNR_MAKE := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
             AMB_ROOT=$(ROOT) WORK_HOME=$(PNR_DIR) NUM_CORES=$(shell nproc) \
-            DESIGN_NAME=$(PNR_TOP) VERILOG_TOP_PARAMS="$(strip $(subst =, ,$(PNR_PARAMS)))"
+            DESIGN_NAME=$(PNR_TOP) VERILOG_TOP_PARAMS="$(strip $(subst =, ,$(PNR_PARAMS)))" \
+            $(if $(PNR_UTIL),CORE_UTILIZATION=$(PNR_UTIL))
 
 .PHONY: pnr-build synth synth-timing pnr pnr-report
 
