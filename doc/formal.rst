@@ -332,6 +332,13 @@ two amb_tp proofs at four phases.
      - inductive invariant
      - proved
      - 3 s
+   * - amb_seq
+     - ``no_shift_before_load``
+     - ``seq_no_shift_before_load``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 8 s
    * - amb_tp
      - ``enables_follow_table``
      - ``tp_phase_of_pattern``, ``tp_topup_phase_zero``
@@ -583,6 +590,21 @@ were added after the timed runs of sections 3 and 5, and their times and
 broken copies come from a run of the amb_seq proofs and rows alone, one job
 at a time.
 
+``no_shift_before_load`` frees the divider, the capture mode, SIG_UNLOAD,
+TOPUP and the interval length (one to four patterns, so up to five loads
+with the final unload). The harness keeps a flag that is cleared in any
+cycle with ``abort_o`` high or ``test_mode_next_o`` low, and is otherwise
+set by ``load_start``. It asserts that every tick without the warm-up flag
+comes while the flag is set, so after an abort or the end of test mode no
+shifting tick reaches the datapath before the first load of the next
+session. The flag and the check are those of the assumption under which
+the amb_tp miter (``dv/mutants/miter_tp.sv``) proves mutant M140
+equivalent, taken on the four outputs of amb_seq that amb_top connects to
+amb_tp. Aborts by the watchdog or a grant time-out are left out, as in
+``abort_to_idle``, because they mask the loop outputs in the same cycle as
+an abort command. The time and the two broken copies of section 5 come
+from a run of this proof and its rows alone.
+
 4.8 amb_tp
 ----------
 
@@ -652,7 +674,8 @@ each of them failed with a counterexample of its own property. The changes
 are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
 ``make formal-mutants`` (1 min 11 s before the launch-on-shift rows were
 added, 35 s for the twelve amb_occ rows alone, 8 s for the three amb_tp
-rows alone and 11 s for the four amb_ijtag rows alone).
+rows alone, 11 s for the four amb_ijtag rows alone and 26 s for the two
+``no_shift_before_load`` rows alone).
 ``zero_hold_any_stride`` has no row, because it was first run against the
 RTL before the fix of section 6 and failed there.
 
@@ -883,6 +906,20 @@ RTL before the fix of section 6 and failed there.
      - ``check_fail_d[CHECK_LOS_STAGGER] = 1'b0;``
      - -
      - fails ``refusal_quiet``
+   * - amb_seq
+     - ``no_shift_before_load``
+     - amb_seq.sv
+     - ``tick_o                   = '0;``
+     - ``tick_o                   = tick;``
+     - -
+     - fails ``no_shift_before_load``
+   * - amb_seq
+     - ``no_shift_before_load``
+     - amb_seq_loop.sv
+     - ``if (stop_i || clear_i) begin`` (first)
+     - ``if (clear_i) begin``
+     - -
+     - fails ``no_shift_before_load``
    * - amb_tp
      - ``enables_follow_table``
      - amb_tp.sv

@@ -615,6 +615,7 @@ module amb_seq
   // ==========================================================================
 
   logic       owed_q;
+  logic       loaded_q;
   logic       reset_seen_q;
   logic       refusing_q;
   logic [2:0] requests_q;
@@ -626,11 +627,17 @@ module amb_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q       <= 1'b0;
+      loaded_q     <= 1'b0;
       reset_seen_q <= 1'b0;
       refusing_q   <= 1'b0;
       requests_q   <= '0;
     end else begin
       requests_q <= requests;
+      if (abort_o || !test_mode_next_o) begin
+        loaded_q <= 1'b0;
+      end else if (load_ctl_o.load_start) begin
+        loaded_q <= 1'b1;
+      end
       if (check_decided && check_bad) begin
         refusing_q <= 1'b1;
       end else if (state_q == SEQ_IDLE) begin
@@ -677,6 +684,11 @@ module amb_seq
   `AMB_ASSERT(seq_no_start_while_owed, accept |-> !owed_q)
   `AMB_ASSERT(seq_idle_only_when_posted, (state_q == SEQ_IDLE) |-> !owed_q)
   `AMB_ASSERT(seq_tick_only_in_load, tick_o.tick |-> (state_q == SEQ_LOAD))
+
+  // No shifting tick between an abort or the end of test mode and the next
+  // load_start. The amb_tp miter of the abort clear assumes this order.
+  `AMB_ASSERT(seq_no_shift_before_load, (tick_o.tick && !tick_o.warmup) |-> loaded_q)
+
   `AMB_ASSERT(seq_occ_start_with_scan_on, occ_start_o |-> scan_on_o)
   `AMB_ASSERT(seq_tick_in_loop_run, tick_o.tick |-> loop_run_o)
   `AMB_ASSERT(seq_loop_run_isolated, loop_run_o |-> isolate_o)

@@ -3,6 +3,7 @@ abort_to_idle
 req_held_until_ack
 no_hold_after_close
 refusal_quiet
+no_shift_before_load
 
 [options]
 mode prove
@@ -13,6 +14,7 @@ abort_to_idle: smtbmc yices
 req_held_until_ack: abc pdr
 no_hold_after_close: abc pdr
 refusal_quiet: abc pdr
+no_shift_before_load: abc pdr
 
 [script]
 --pycode-begin--

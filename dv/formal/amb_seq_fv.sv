@@ -25,6 +25,7 @@ module amb_seq_fv
   input logic                 stagger_i,
   input logic [ NIBBLE_W-1:0] settle_i,
   input logic [TIMEOUT_W-1:0] reset_timeout_i,
+  input logic [          1:0] interval_length_i,
   input logic                 start_i,
   input logic                 abort_i,
   input logic                 clear_i,
@@ -60,19 +61,22 @@ module amb_seq_fv
   assign rst_n = !init_q;
 
   // A short legal session with every timeout but the tile reset fixed. The
-  // capture proofs free the divider and the capture mode, the refusal proof
-  // a launch-on-shift configuration that checks 18, 20 or 21 refuse.
+  // capture proofs free the divider and the capture mode, the load-order
+  // proof also one to four patterns, and the refusal proof a launch-on-shift
+  // configuration that checks 18, 20 or 21 refuse.
   cfg_t                 cfg;
   logic                 topup_q;
   logic [TIMEOUT_W-1:0] reset_timeout_q;
   logic [          5:0] capture_q;
   logic [NIBBLE_W-1:0]  settle_q;
+  logic [          1:0] interval_length_q;
 
   always_ff @(posedge clk_i) begin
-    topup_q         <= topup_i;
-    reset_timeout_q <= reset_timeout_i;
-    capture_q       <= {divider_i, los_i, sig_unload_i, double_pulse_i, stagger_i};
-    settle_q        <= settle_i;
+    topup_q           <= topup_i;
+    reset_timeout_q   <= reset_timeout_i;
+    capture_q         <= {divider_i, los_i, sig_unload_i, double_pulse_i, stagger_i};
+    settle_q          <= settle_i;
+    interval_length_q <= interval_length_i;
   end
 
   always_comb begin
@@ -95,11 +99,18 @@ module amb_seq_fv
     if (!init_q) begin
       assume ({divider_i, los_i, sig_unload_i, double_pulse_i, stagger_i} == capture_q);
       assume (settle_i == settle_q);
+      assume (interval_length_i == interval_length_q);
     end
 `ifdef CHECK_NO_HOLD_AFTER_CLOSE
     cfg.divider         = divider_i;
     cfg.launch_on_shift = los_i;
     cfg.sig_unload      = sig_unload_i;
+`endif
+`ifdef CHECK_NO_SHIFT_BEFORE_LOAD
+    cfg.divider         = divider_i;
+    cfg.launch_on_shift = los_i;
+    cfg.sig_unload      = sig_unload_i;
+    cfg.interval_length = 16'(interval_length_i) + 16'd1;
 `endif
 `ifdef CHECK_REFUSAL_QUIET
     cfg.divider         = divider_i;
@@ -145,6 +156,7 @@ module amb_seq_fv
   logic                         tile_reset_req;
   logic                         isolate;
   logic                         test_mode;
+  logic                         test_mode_next;
   logic                         busy;
   logic                         shadow_load;
   load_ctl_t                    load_ctl;
@@ -190,7 +202,7 @@ module amb_seq_fv
     .tile_reset_ack_i(tile_reset_ack_i),
     .isolate_o       (isolate),
     .test_mode_o     (test_mode),
-    .test_mode_next_o(),
+    .test_mode_next_o(test_mode_next),
     .busy_o          (busy),
     .shadow_load_o   (shadow_load),
     .load_ctl_o      (load_ctl),
@@ -406,6 +418,27 @@ module amb_seq_fv
   assert property (@(posedge clk_i)
       !(rst_n && (pwr_req || quiesce_req || tile_reset_req || isolate || test_mode || scan_on ||
                   loop_run || occ_start || tick.tick || load_ctl.session_start)));
+`endif
+
+  // ==========================================================================
+  // No shifting tick before the first load of a session
+  // ==========================================================================
+
+  logic loaded_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (abort || !test_mode_next) begin
+      loaded_q <= 1'b0;
+    end else if (load_ctl.load_start) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+`ifdef CHECK_NO_SHIFT_BEFORE_LOAD
+  no_shift_before_load :
+  assert property (@(posedge clk_i) !(rst_n && tick.tick && !tick.warmup) || loaded_q);
 `endif
 
 endmodule

@@ -38,6 +38,7 @@ FORMAL_PROOFS := \
   amb_seq:abort_to_idle \
   amb_seq:no_hold_after_close \
   amb_seq:refusal_quiet \
+  amb_seq:no_shift_before_load \
   amb_tp:enables_follow_table \
   amb_tp:enables_follow_table_p1 \
   amb_tp:enables_follow_table_p4 \

@@ -58,7 +58,8 @@ module miter_tp
   // ==========================================================================
 
   // After an abort or the end of test mode, the sequencer gives no shift
-  // tick before the first load of the next session
+  // tick before the first load of the next session. amb_seq asserts this as
+  // seq_no_shift_before_load, proved by amb_seq:no_shift_before_load.
   logic loaded;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -109,7 +109,7 @@ The targets that CI runs are listed below.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` |
 | `make elab` | Yosys (`read_slang`) on the default and largest builds, failing on latches, loops, undriven or multiply driven nets |
-| `make formal-ci` | every SymbiYosys proof of `doc/formal.rst` except the two slowest (the signature word order and the 13-chain rotation), which `make formal` adds |
+| `make formal-ci` | every SymbiYosys proof of `doc/formal.rst` except the four slowest (the signature word order, the 13-chain rotation and the two test-point proofs at four phases), which `make formal` adds |
 | `make test` | unit tests (`dv/unit`), the CUT self-test, the C model self-test, the top-up encoding sample (`make topup-sweep-ci`, 21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), all built with coverage. It also runs the kyupy cross-check, a 10,000-fault stuck-at sample at 4,096 patterns, a 2,000-fault transition sample of both launch modes checked against an independent tick-by-tick replay of the gate netlist (`make fault-transition-ci`), and the diagnosis of every tenth fault of the 208-fault table plus every undetected one |
 | `make coverage` | line and branch coverage per RTL file (at least 90% each, exclusions in `dv/coverage/exclusions.txt` with their reasons), every `AMB_COVER` point, the top's port toggles and the top-level covergroups (`dv/scripts/fcov.py`). In CI it reports on the data of the test step |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` |
@@ -119,7 +119,7 @@ The runs below stay outside CI because of their length.
 | Target | What it runs |
 |---|---|
 | `make coverage` alone | runs the unit tests and the fast suite with coverage, then reports |
-| `make formal` | all 32 proofs; `make formal-mutants` shows that each proof fails on a broken copy of its unit |
+| `make formal` | all 41 proofs; `make formal-mutants` shows that each proof fails on a broken copy of its unit |
 | `make mutants-proofs` | the equivalence proofs of the mutants that take minutes (M04, M11, M113, M117) |
 | `make tb-checker-mutants` | deliberate one-line bugs in copies of the testbench (`dv/tb/checker_mutants.tsv`), each of which the port checkers must catch, in each capture mode |
 | `make topup-sweep` | the whole top-up encoding sweep, 587 rows |
@@ -150,8 +150,9 @@ that do not build or whose line is gone move to `dv/mutants/dropped.tsv`.
 Mutants that no test can kill are proved equivalent by SymbiYosys miters
 (`dv/mutants/miter_*.sby`): those that take seconds are proved again in
 `make mutants`, the others in `make mutants-proofs`. The miters of amb_hold
-and amb_tp assume the load order of the sequencer, which each states. No
-waiver is used.
+and amb_tp assume the load order of the sequencer, which each states. The
+assumption of the amb_tp miter is proved on amb_seq by
+`amb_seq:no_shift_before_load`. No waiver is used.
 
 ## Measured results
 
@@ -187,7 +188,7 @@ that measured it.
 | 1687 client at the TCK limits (specification section 18.3) | every bit of the network correct at the limits | no bit lost or borrowed at 2 high and 2 low `clk_i` cycles with a plain segment after the client and at 4 high and 2 low, the TCK phase swept over 1.25 `clk_i` periods, the neighbouring segments' bits checked. The 4 and 2 limit straight into a falling-edge TDO flop is run by the unit test only | `make test`, test `ijtag_timing` and `bash scripts/test.sh unit-amb_ijtag` |
 | Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.2%, all files 2,272 of 2,281 lines (99.6%) and 2,379 of 2,391 branches (99.5%); lowest `amb_seq_check` lines 96.2% and branches 96.5%, `amb_tp` 100% and `amb_ijtag` 100% of lines and 97.4% of branches. Every one of the 96 `AMB_COVER` points hit. 2,132 of 2,152 port toggles of `amb_top` seen | `make coverage` (the CI run of commit 2bc17d9) |
 | Functional coverage at the top level | every bin hit or listed | 261 of 261 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`) |
-| Formal proofs | complete proofs of the unit invariants | 40 proofs by k-induction or abc pdr at small builds (`doc/formal.rst`), among them the test-point switching rule and the 1687 client's update and closed-segment rules, each also shown to fail on a broken copy | `make formal`, `make formal-mutants` |
+| Formal proofs | complete proofs of the unit invariants | 41 proofs by k-induction or abc pdr at small builds (`doc/formal.rst`), among them the test-point switching rule, the sequencer's load order that the test-point miter assumes, and the 1687 client's update and closed-segment rules, each also shown to fail on a broken copy | `make formal`, `make formal-mutants` |
 | Mutants | every one killed or proved equivalent, at most two waived | 130 rows, no waiver. Rows M01 to M94 when last run whole: 85 killed, 9 proved equivalent by SymbiYosys miters. Rows M123 to M141: 15 killed, 4 proved equivalent. Rows M95 to M122 were not run again on this revision | `make mutants`, `make mutants-proofs`; rows M123 to M141 by `scripts/mutants.py run` with their ids |
 | 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,669 ps at the slow corner (`u_regs`); 107,763 cells and 32 macros (RTL of commit 4e6fbfd, before the 1687 client's update-rule change) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
 | 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,660 ps at the slow corner (`u_regs`), `u_tp` +2,092 ps, `u_ijtag` +2,098 ps; 53,899 cells and four macros (RTL of commit 4e6fbfd, before the 1687 client's update-rule change) | `make synth`, `make synth-timing` |
