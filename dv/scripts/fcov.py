@@ -25,8 +25,9 @@ PLAN = (
     [f"cg_capture_mode.cp_mode.{m}" for m in MODES]
     + [f"cg_capture_mode.cp_divider.{d}" for d in DIVIDERS]
     + [f"cg_capture_mode.mode_x_divider.{m}_x_{d}" for m in MODES for d in DIVIDERS]
-    + [f"cg_capture_pipe.cp_mode_pipe.{m}_pipe{p}" for m in ("stuck_at", "loc") for p in (0, 1, 2, 4)]
-    + [f"cg_capture_pipe.cp_mode_pipe.los_pipe{p}" for p in (1, 2, 4)]
+    + [f"cg_capture_pipe.cp_mode_pipe.{m}_pipe{p}" for m in ("stuck_at", "loc")
+       for p in (0, 1, 2, 3, 4)]
+    + [f"cg_capture_pipe.cp_mode_pipe.los_pipe{p}" for p in (1, 2, 3, 4)]
     + [f"cg_capture_hold.cp_mode.{m}" for m in MODES]
     + [f"cg_capture_hold.cp_ratio.{r}" for r in RATIOS]
     + [f"cg_capture_hold.mode_x_ratio.{m}_x_{r}" for m in MODES for r in RATIOS]

@@ -1060,20 +1060,24 @@ module amb_tb_coverage
     mode_x_divider : cross cp_mode, cp_divider;
   endgroup
 
-  // One bin per mode and fast-suite build; launch-on-shift at SE_PIPE 0 is
-  // refused by the configuration check and has the los_pipe bin instead
+  // One bin per mode and SE_PIPE of the fast suite. Launch-on-shift at
+  // SE_PIPE 0 is refused by the configuration check and has the los_pipe bin
+  // instead.
   covergroup cg_capture_pipe with function sample (int mode_pipe);
     cp_mode_pipe : coverpoint mode_pipe {
       bins stuck_at_pipe0 = {STUCK_AT * 8 + 0};
       bins stuck_at_pipe1 = {STUCK_AT * 8 + 1};
       bins stuck_at_pipe2 = {STUCK_AT * 8 + 2};
+      bins stuck_at_pipe3 = {STUCK_AT * 8 + 3};
       bins stuck_at_pipe4 = {STUCK_AT * 8 + 4};
       bins loc_pipe0      = {LAUNCH_ON_CAPTURE * 8 + 0};
       bins loc_pipe1      = {LAUNCH_ON_CAPTURE * 8 + 1};
       bins loc_pipe2      = {LAUNCH_ON_CAPTURE * 8 + 2};
+      bins loc_pipe3      = {LAUNCH_ON_CAPTURE * 8 + 3};
       bins loc_pipe4      = {LAUNCH_ON_CAPTURE * 8 + 4};
       bins los_pipe1      = {LAUNCH_ON_SHIFT * 8 + 1};
       bins los_pipe2      = {LAUNCH_ON_SHIFT * 8 + 2};
+      bins los_pipe3      = {LAUNCH_ON_SHIFT * 8 + 3};
       bins los_pipe4      = {LAUNCH_ON_SHIFT * 8 + 4};
     }
   endgroup

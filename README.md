@@ -54,7 +54,7 @@ enables and release 1.3 the 1687 client.
 | Low-toggle shaper, AND of k = 0 to 4 control outputs per group, plain mode | built, tested |
 | Hold rotation with split first and last loads | built, tested, invariants proved on the unit |
 | Capture groups: stuck-at and launch-on-capture, simultaneous or staggered | built, tested, settle and abort rules proved on the unit |
-| Launch-on-shift capture on every enabled group one cycle after the last tick, with the scan enable driven `SE_PIPE` (0 to 4) cycles ahead of the tile's pipeline and the last ticks of every load committed | built, tested at the top level at `SE_PIPE` 0, 1, 2 and 4, launch edge, settle and abort rules proved on the unit |
+| Launch-on-shift capture on every enabled group one cycle after the last tick, with the scan enable driven `SE_PIPE` (0 to 4) cycles ahead of the tile's pipeline and the last ticks of every load committed | built, tested at the top level at `SE_PIPE` 0 to 4, launch edge, settle and abort rules proved on the unit |
 | Static and per-pattern X masks, MISR compactor, interval signatures, golden compare, dump | built, tested, dropped-chain independence proved on the unit |
 | Session sequencer: 4-phase handshakes, timeouts, watchdog, abort, grant pause, post-test reset | built, tested, abort bound and handshake rule proved on the unit |
 | APB4 registers with lock and shadow, TDR port, status, error log, interrupt, safety-manager outputs | built, tested |
@@ -165,7 +165,7 @@ that measured it.
 | Key-on session, 4,096 patterns | signatures match, isolation released after reset ack | pass | `make test`, test `keyon_full` |
 | Per-pattern overhead, BIST | at most 6 cycles | 2 cycles at every boundary, d = 1, 2, 4, 8 | `make test`, tests `keyon_short`, `keyon_full`, `overhead_worst` |
 | Per-pattern overhead, launch-on-shift (specification section 4.3) | at most 6 cycles | 2 cycles at every boundary, d = 1, 2, 4, 8, with one, several and all groups, split loads, reseeds, masks and held chains, at `SE_PIPE` 1, 2 and 4 | `make test`, tests `los_groups`, `los_hold`, `keyon_los_short` (mixed, default and wide builds) |
-| Stuck-at and launch-on-capture windows at the scan cells with the scan-enable pipeline | unchanged from `SE_PIPE` 0, overhead 2 | the same windows and 2 cycles at every boundary at `SE_PIPE` 0, 1, 2 and 4 | `make test`, test `se_pipe_modes` (small, mixed, default and wide builds) |
+| Stuck-at and launch-on-capture windows at the scan cells with the scan-enable pipeline | unchanged from `SE_PIPE` 0, overhead 2 | the same windows and 2 cycles at every boundary at `SE_PIPE` 0 to 4 | `make test`, test `se_pipe_modes` (small, mixed, default, wide and `chan3` builds) |
 | Top-up with committed ticks | no tick held back after `scan_en_o` falls | never held back after the fall; from the pins and from the store under APB reads, one channel word per tick and no stall at `SE_PIPE` 1, 2 and 4, d = 1; stalls counted when the pins are starved | `make test`, tests `los_topup`, `los_topup_throughput`, `topup_throughput` |
 | Per-pattern overhead, top-up | WARMUP x d plus the BIST figure | WARMUP x d + 2 cycles at every boundary, d = 1, 2, 4, 8, from the pins and from the store with APB reading it, no tick held back | `make test`, test `topup_throughput` (default and wide builds) |
 | Scan-input toggle probability, k = 1 to 4 | within 5% of 0.5 x 2^-k | 0.24988, 0.12500, 0.06248, 0.03126 | `make test`, test `toggle_k` |
@@ -181,13 +181,13 @@ that measured it.
 | Same, sampled in CI | at least 98% | every tenth fault of the table and every undetected fault | `make test` (`make diag-ci`) |
 | Top-up encoding, 80% care-bit fill, across the parameter range | at least 95% of cubes | every one of 587 rows passes (CHAINS 8 to 1,024, PRPG_W 24 to 128, every C from 1 to 16 within the channel limit, L 16 to 4,096, separations 0 and 1 included). Worst row 97.0% (8 chains, PRPG_W 128, 16 channels, C = 1, L = 4,096). 19 minutes with 3 jobs | `make topup-sweep` |
 | Same, sampled in CI | at least 95% | 21 rows, among them the formerly failing builds, worst 97.0% | `make test` (`make topup-sweep-ci`) |
-| Encoded cubes loaded through the RTL | every care bit correct | every solved cube loaded from the pins and from the store with all care bits correct at `scan_in_o` | `make test`, test `topup_cubes` (small, default, wide and `chan3`, the last with 3 channels at 128 chains) |
+| Encoded cubes loaded through the RTL | every care bit correct | every solved cube loaded from the pins and from the store with all care bits correct at `scan_in_o` | `make test`, test `topup_cubes` (small, default, wide and `chan3`, the last with 3 channels at 128 chains and `SE_PIPE` 3) |
 | Abort to idle | at most 64 cycles | checked by a top-level assertion in every test; worst 23 cycles over the 57 aborts of the fast suite that meet the bound's preconditions (TDR aborts are not seen at the ports). Proved on amb_seq, and an abort in each port-visible sequencer state checked by `abort_states` | `make test`, checker `amb_abort_check`; `make formal-ci`, proof `amb_seq:abort_to_idle` |
 | Invariants of the requirements | hold in every test | checked at the ports in every top-level test by `amb_invariant_check`; chains that are held, masked or outside a tick return random bits instead of the CUT response, and every signature still matches | `make test` |
 | Test-point enables (specification section 17.2) | change only at the first tick of a load, equal the masks of the pattern's phase, low outside test mode and after an abort | held in every top-level test, checked at the ports by `amb_tp_check`, and every interval signature matched with the test points switching | `make test`, tests `tp_*` and every session test |
 | 1687 client at the TCK limits (specification section 18.3) | every bit of the network correct at the limits | no bit lost or borrowed at 2 high and 2 low `clk_i` cycles with a plain segment after the client and at 4 high and 2 low, the TCK phase swept over 1.25 `clk_i` periods, the neighbouring segments' bits checked. The 4 and 2 limit straight into a falling-edge TDO flop is run by the unit test only | `make test`, test `ijtag_timing` and `bash scripts/test.sh unit-amb_ijtag` |
 | Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.2%, all files 2,272 of 2,281 lines (99.6%) and 2,379 of 2,391 branches (99.5%); lowest `amb_seq_check` lines 96.2% and branches 96.5%, `amb_tp` 100% and `amb_ijtag` 100% of lines and 97.4% of branches. Every one of the 96 `AMB_COVER` points hit. 2,132 of 2,152 port toggles of `amb_top` seen | `make coverage` (the CI run of commit 2bc17d9) |
-| Functional coverage at the top level | every bin hit or listed | 261 of 261 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`) |
+| Functional coverage at the top level | every bin hit or listed | 261 of 261 bins hit (before the three `SE_PIPE` 3 bins were added): session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`) |
 | Formal proofs | complete proofs of the unit invariants | 41 proofs by k-induction or abc pdr at small builds (`doc/formal.rst`), among them the test-point switching rule, the sequencer's load order that the test-point miter assumes, and the 1687 client's update and closed-segment rules, each also shown to fail on a broken copy | `make formal`, `make formal-mutants` |
 | Mutants | every one killed or proved equivalent, at most two waived | 130 rows, no waiver. Rows M01 to M94 when last run whole: 85 killed, 9 proved equivalent by SymbiYosys miters. Rows M123 to M141: 15 killed, 4 proved equivalent. Rows M95 to M122 were not run again on this revision | `make mutants`, `make mutants-proofs`; rows M123 to M141 by `scripts/mutants.py run` with their ids |
 | 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,669 ps at the slow corner (`u_regs`); 107,763 cells and 32 macros (RTL of commit 4e6fbfd, before the 1687 client's update-rule change) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
