@@ -7,6 +7,7 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 out=${BUILD_DIR:-$root/build}/amb_prpg
 mkdir -p "$out"
 cd "$root" || exit 2
+. dv/unit/unit_build.sh
 
 command -v verilator >/dev/null || { echo "FAIL amb_prpg (verilator not found)"; exit 1; }
 
@@ -23,30 +24,12 @@ w24_c48          24     48     3        2      1      2000     17
 
 run_build() {
   local name=$1 width=$2 chains=$3 channels=$4 groups=$5 layout=$6 sessions=$7 seed=$8
-  local dir="$out/$name"
-  mkdir -p "$dir"
-  if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
-      --unroll-count 4 --unroll-stmts 8 \
-      -Irtl -Idv/unit rtl/amb_pkg.sv rtl/amb_prpg.sv rtl/amb_shape.sv dv/unit/amb_prpg/tb_amb_prpg.sv \
-      --top-module tb_amb_prpg -GPRPG_W="$width" -GCHAINS="$chains" -GCHANNELS="$channels" \
-      -GGROUPS="$groups" -GLAYOUT="$layout" -GSESSIONS="$sessions" -GSEED="$seed" \
-      ${AMB_UNIT_VFLAGS:-} --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
-    echo "FAIL amb_prpg_$name (build, see $dir/build.log)"
-    return
-  fi
-
-  # The shared package is linted on its own, any other warning fails the build
-  if grep -E '^%Warning' "$dir/build.log" | grep -qv 'amb_pkg.sv'; then
-    echo "FAIL amb_prpg_$name (warnings, see $dir/build.log)"
-    return
-  fi
-  timeout 1200 "$dir/obj/tb" ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/amb_prpg_$name.dat"} >"$dir/run.log" 2>&1
-  local status=$?
-  if [ $status -eq 0 ] && grep -q "^PASS " "$dir/run.log"; then
-    echo "PASS amb_prpg_$name"
-  else
-    echo "FAIL amb_prpg_$name (exit $status, see $dir/run.log)"
-  fi
+  unit_build "amb_prpg_$name" "$out/$name" 1200 - "" \
+    --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
+    --unroll-count 4 --unroll-stmts 8 \
+    -Irtl -Idv/unit rtl/amb_pkg.sv rtl/amb_prpg.sv rtl/amb_shape.sv dv/unit/amb_prpg/tb_amb_prpg.sv \
+    --top-module tb_amb_prpg -GPRPG_W="$width" -GCHAINS="$chains" -GCHANNELS="$channels" \
+    -GGROUPS="$groups" -GLAYOUT="$layout" -GSESSIONS="$sessions" -GSEED="$seed"
 }
 export -f run_build
 export out
@@ -54,10 +37,4 @@ export out
 count=$(echo "$builds" | grep -cv '^\s*$')
 results=$(echo "$builds" | grep -v '^\s*$' |
   xargs -P "${JOBS:-$(nproc)}" -L 1 bash -c 'run_build "$@"' _ | sort)
-echo "$results"
-if [ "$(echo "$results" | grep -c '^PASS ')" -eq "$count" ]; then
-  echo "PASS amb_prpg"
-  exit 0
-fi
-echo "FAIL amb_prpg"
-exit 1
+unit_verdict amb_prpg "$count" "$results"
