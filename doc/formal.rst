@@ -349,6 +349,10 @@ two amb_tp proofs at four phases.
    * - amb_tp
      - ``enables_follow_table_p1``
      - ``tp_phase_of_pattern``, ``tp_topup_phase_zero``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 2 s
    * - amb_ijtag
      - ``no_command_before_capture``
      - ``request_after_scan``
@@ -638,8 +642,9 @@ The proofs leave out ``PHASES = 2`` and other widths of the masks. Sessions
 are limited to 16 patterns, with the upper bits of the pattern numbers and
 starts zero, and the reseed and interval-end flags of the loads, which only
 feed cover points, are free.
-4.8 amb_ijtag
-------------
+
+4.9 amb_ijtag
+-------------
 
 Every input of the client is free in every cycle, and ``rst_ni`` is low in
 the first cycle only, so client resets, TCK edges and enables arrive in any
