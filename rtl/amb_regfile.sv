@@ -344,11 +344,15 @@ module amb_regfile
     return value;
   endfunction
 
-  // Fields of groups that do not exist are forced to zero in the shadow
-  function automatic cfg_t shadow_view(cfg_t settings);
+  // Fields the build cannot use are tied to zero at the flops, so synthesis
+  // removes them. The phase table has registers of its own, so the copy in
+  // cfg_t is never stored here.
+  function automatic cfg_t clip_to_build(cfg_t settings);
     cfg_t value = settings;
     value.group_enable = settings.group_enable & GROUP_MASK;
     for (int unsigned g = GROUPS; g < MAX_GROUPS; g++) value.k[g] = '0;
+    value.poly = settings.poly & POLY_MASK;
+    value.tp   = '0;
     return value;
   endfunction
 
@@ -500,7 +504,7 @@ module amb_regfile
         end
       end
     end
-    program_d    = program_seen[PORTS];
+    program_d    = clip_to_build(program_seen[PORTS]);
     irq_enable_d = irq_enable_seen[PORTS];
   end
 
@@ -508,7 +512,7 @@ module amb_regfile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       program_q    <= reset_program();
-      cfg_q        <= shadow_view(reset_program());
+      cfg_q        <= clip_to_build(reset_program());
       irq_enable_q <= '0;
       irq_clear_q  <= '0;
       ctrl_q       <= '0;
@@ -517,7 +521,7 @@ module amb_regfile
       irq_enable_q <= irq_enable_d;
       irq_clear_q  <= irq_clear_d;
       ctrl_q       <= ctrl_d;
-      if (shadow_load_i) cfg_q <= shadow_view(program_d);
+      if (shadow_load_i) cfg_q <= program_d;
     end
   end
 
@@ -609,7 +613,7 @@ module amb_regfile
   `AMB_ASSERT(abort_has_source, cmd_o.abort == (cmd_o.abort_source != SRC_NONE))
   `AMB_ASSERT(locked_program_stable, $past(busy_i) |-> program_q == $past(program_q))
   `AMB_ASSERT(shadow_stable, $past(shadow_load_i) || $stable(cfg_q))
-  `AMB_ASSERT(poly_high_zero, (program_q.poly & ~POLY_MASK) == '0)
+  `AMB_ASSERT(poly_high_zero, (program_seen[PORTS].poly & ~POLY_MASK) == '0)
   `AMB_ASSERT(shadow_groups_exist, (cfg_q.group_enable & ~GROUP_MASK) == '0)
   `AMB_ASSERT_KNOWN(cmd_known, cmd_o)
   `AMB_ASSERT_KNOWN(cfg_known, cfg_o)

@@ -90,13 +90,23 @@ module amb_regfile_tp
     return value;
   endfunction
 
+  // Reads select among the build's phases only, so synthesis sees no path
+  // from the phases above PHASES
   function automatic logic [APB_DW-1:0] image_of(tp_cfg_t settings, select_t select);
-    logic [APB_DW-1:0] image = '0;
+    logic [   APB_DW-1:0] image = '0;
+    logic [PATTERN_W-1:0] start = '0;
+    logic [   MAX_TP-1:0] ctrl = '0;
+    logic [   MAX_TP-1:0] obs = '0;
+    for (int unsigned j = 0; j < PHASES; j++) begin
+      start |= settings.start[j] & {PATTERN_W{32'(select.phase) == j}};
+      ctrl |= settings.ctrl[j] & {MAX_TP{32'(select.phase) == j}};
+      obs |= settings.obs[j] & {MAX_TP{32'(select.phase) == j}};
+    end
     case (select.field)
       FIELD_PHASES: image[TP_PHASE_W-1:0] = settings.phases;
-      FIELD_START:  image[PATTERN_W-1:0] = settings.start[select.phase];
-      FIELD_CTRL:   image = settings.ctrl[select.phase][APB_DW*select.word+:APB_DW];
-      FIELD_OBS:    image = settings.obs[select.phase][APB_DW*select.word+:APB_DW];
+      FIELD_START:  image[PATTERN_W-1:0] = start;
+      FIELD_CTRL:   image = ctrl[APB_DW*select.word+:APB_DW];
+      FIELD_OBS:    image = obs[APB_DW*select.word+:APB_DW];
       default:      image = '0;
     endcase
     return image;
@@ -127,6 +137,20 @@ module amb_regfile_tp
     return value;
   endfunction
 
+  // Phases above the build and mask bits above the point counts are tied to
+  // zero at the flops. The write path never sets them, but synthesis cannot
+  // see that through the registered phase number or the masked write.
+  function automatic tp_cfg_t clip_to_build(tp_cfg_t settings);
+    tp_cfg_t value = '0;
+    value.phases = settings.phases;
+    for (int unsigned j = 0; j < PHASES; j++) begin
+      value.start[j] = settings.start[j];
+      value.ctrl[j]  = settings.ctrl[j] & CTRL_MASK;
+      value.obs[j]   = settings.obs[j] & OBS_MASK;
+    end
+    return value;
+  endfunction
+
   function automatic tp_cfg_t reset_table();
     tp_cfg_t value = '0;
     value.phases = TP_PHASE_W'(1);
@@ -139,6 +163,7 @@ module amb_regfile_tp
 
   select_t select_q  [  PORTS];
   tp_cfg_t table_q;
+  tp_cfg_t table_d;
   tp_cfg_t table_seen[PORTS+1];
   tp_cfg_t shadow_q;
 
@@ -171,13 +196,15 @@ module amb_regfile_tp
     for (int p = 0; p < PORTS; p++) rdata_o[p] = image_of(table_seen[p], select_q[p]);
   end
 
+  assign table_d = clip_to_build(table_seen[PORTS]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_q  <= reset_table();
       shadow_q <= reset_table();
     end else begin
-      table_q <= table_seen[PORTS];
-      if (shadow_load_i) shadow_q <= table_seen[PORTS];
+      table_q <= table_d;
+      if (shadow_load_i) shadow_q <= table_d;
     end
   end
 
@@ -202,8 +229,12 @@ module amb_regfile_tp
 
   `AMB_ASSERT(locked_table_stable, $past(busy_i) |-> table_q == $past(table_q))
   `AMB_ASSERT(shadow_stable, $past(shadow_load_i) || $stable(shadow_q))
-  `AMB_ASSERT(table_within_build, !outside_build(table_q.start, table_q.ctrl, table_q.obs))
-  `AMB_ASSERT(shadow_within_build, !outside_build(shadow_q.start, shadow_q.ctrl, shadow_q.obs))
+  // The flops are clipped to the build, so the checks look ahead of the clip.
+  // The ports must write nothing outside the build, and the clip must keep
+  // everything they wrote.
+  `AMB_ASSERT(table_within_build, !outside_build(table_seen[PORTS].start, table_seen[PORTS].ctrl,
+                                                 table_seen[PORTS].obs))
+  `AMB_ASSERT(shadow_within_build, table_d == table_seen[PORTS])
   `AMB_ASSERT_KNOWN(shadow_known, tp_o)
   `AMB_COVER(three_ports_on_table, write_i == '1 && mapped_o == '1)
 
