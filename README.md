@@ -227,4 +227,4 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
 | CI run time above the 25-minute target | one whole `.ci/run` of release 1.3 (commit 2bc17d9) on a clean clone with an empty HOME took 1,793 s (30 minutes) on 8 cores and ended with 666 passed, 3 failed and 5 known; the three failures (a mutant whose seed no longer reached its case, a unit seed below its own coverage floor, and the diagnosis build missing two defines) were fixed afterwards and the fixed parts were run again, not the whole run. The machine was not idle: a full-size synthesis and a few short builds ran beside it. The test step took 1,681 s and is the critical path. This is the second attempt at the figure, so it is listed with this best figure |
 | Test `reset_short_pulse` fails | an `rst_ni` pulse that spans no rising edge is outside the reset contract of the specification. The flops clear, but the register file's assertion `locked_program_stable` compares with values sampled before the pulse |
-| Default build larger than its units need | the default build grew from 36,585 to 53,899 cells (1,928 more flip-flops) from release 1.1 to 1.3. The phase-table registers and their shadow keep all eight phases' start patterns and masks, about 450 flip-flops beyond the build's four phases, because the write path indexes the table with a phase number that synthesis cannot bound by `PHASES`. The rest of the growth was not analysed per unit. Timing is met (+1,660 ps) |
+| Default build larger than its units need | the default build grew from 36,585 to 53,899 cells (1,928 more flip-flops) from release 1.1 to 1.3 (`make synth`, RTL of commit 4e6fbfd). The phase-table registers and their shadow kept all eight phases' start patterns and 64-bit masks, and the configuration registers kept the ring feedback bits above `PRPG_W`. Those flops are now tied to zero in the RTL. A Yosys `synth -flatten` of `amb_regs` alone, run by hand and not by a make target, gives 1,623 flip-flops and 12,977 cells at the default parameters against 3,735 and 25,355 before, and 3,610 and 24,492 against 3,738 and 25,450 at `PHASES=8 TP_CTRL=64 TP_OBS=64`. The full default build has not been synthesized again since, and the rest of the growth was not analysed per unit. Timing is met (+1,660 ps) |
