@@ -1507,6 +1507,7 @@ module amb_tb_top;
 
   amb_tp_check #(
     .CHAINS (CHAINS),
+    .GROUPS (GROUPS),
     .PHASES (PHASES),
     .TP_CTRL(TP_CTRL),
     .TP_OBS (TP_OBS)
@@ -1522,8 +1523,10 @@ module amb_tb_top;
     .pslverr_i       (apb_bus.pslverr),
     .sm_abort_i      (sm_abort),
     .test_mode_i     (test_mode),
+    .scan_en_i       (scan_en),
     .se_i            (se),
     .chain_shift_en_i(chain_shift_en),
+    .capture_en_i    (capture_en),
     .tp_ctrl_en_i    (tp_ctrl_en),
     .tp_obs_en_i     (tp_obs_en)
   );

@@ -17,6 +17,7 @@ module amb_tp_check
   import amb_tb_pkg::amb_session_cfg;
 #(
     parameter int unsigned CHAINS  = 256,
+    parameter int unsigned GROUPS  = 8,
     parameter int unsigned PHASES  = 4,
     parameter int unsigned TP_CTRL = 16,
     parameter int unsigned TP_OBS  = 16
@@ -32,8 +33,10 @@ module amb_tp_check
     input logic               pslverr_i,
     input logic               sm_abort_i,
     input logic               test_mode_i,
+    input logic               scan_en_i,
     input logic               se_i,
     input logic [ CHAINS-1:0] chain_shift_en_i,
+    input logic [ GROUPS-1:0] capture_en_i,
     input logic [TP_CTRL-1:0] tp_ctrl_en_i,
     input logic [ TP_OBS-1:0] tp_obs_en_i
 );
@@ -209,11 +212,16 @@ module amb_tp_check
                           load_q, tp_ctrl_en_i, tp_obs_en_i, expected_phase, expected_ctrl,
                           expected_obs));
 
+  // Aborts through the TDR or the 1687 client are not decoded here. A test
+  // that makes one sets this flag before the request and clears it after
+  // the session.
+  bit remote_abort = 0;
+
   // Enables change at first ticks, and drop to zero after an abort or a watchdog
   property change_at_first_tick;
     @(posedge clk_i) disable iff (!rst_ni)
       test_mode_i && changed && !first_tick |->
-        enables_zero && (abort_pending_q || watchdog_q);
+        enables_zero && (abort_pending_q || watchdog_q || remote_abort);
   endproperty
   assert_change_at_first_tick :
   assert property (change_at_first_tick)
@@ -228,6 +236,18 @@ module amb_tp_check
   assert property (low_after_abort)
   else tb_error($sformatf("test-point enables %0h/%0h %0d cycles after an abort", tp_ctrl_en_i,
                           tp_obs_en_i, abort_age_q + 1));
+
+  // An abort or watchdog drops them together with scan_en_o and every shift
+  // and capture enable
+  property drop_with_scan_enables;
+    @(posedge clk_i) disable iff (!rst_ni)
+      test_mode_i && changed && enables_zero && !first_tick |->
+        !scan_en_i && !tick && !(|capture_en_i);
+  endproperty
+  assert_drop_with_scan_enables :
+  assert property (drop_with_scan_enables)
+  else tb_error($sformatf("load %0d: test-point enables dropped with scan_en_o %0b, capture %0h, tick %0b",
+                          load_q, scan_en_i, capture_en_i, tick));
 
   // A watchdog drop is only told from a wrong one by the ticks that follow
   property no_tick_after_drop;

@@ -2333,7 +2333,7 @@ task automatic run_test(string name);
     "los_groups", "los_hold", "los_config", "los_abort_window", "los_topup", "los_topup_throughput",
         "se_pipe_modes", "keyon_los_short", "keyon_los_full": run_los_test(name);
     "tp_phases", "tp_single", "tp_masks", "tp_back_to_back", "tp_topup", "tp_abort", "tp_reset",
-        "tp_pause_watchdog", "tp_config", "tp_registers": run_tp_test(name);
+        "tp_pause_watchdog", "tp_config", "tp_registers", "tp_abort_remote": run_tp_test(name);
     "ijtag_registers", "ijtag_locked", "ijtag_session", "ijtag_abort", "ijtag_timing",
         "ijtag_orders", "ijtag_resets", "ijtag_meet", "ijtag_starts": run_ijtag_test(name);
     "register_map":       test_register_map();

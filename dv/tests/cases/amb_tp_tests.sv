@@ -222,6 +222,79 @@ task automatic test_tp_abort();
   tp_run(keyon_cfg(2, 2, 0));
 endtask
 
+// Abort from the TDR or the 1687 client. Their request cycle is not seen at
+// the ports, so when scan_en_o falls inside a load, which only an abort
+// does, the enables must drop in that same cycle.
+task automatic test_tp_abort_remote();
+  int unsigned inside_load = 0;
+  max_cycles = 6_000_000;
+  ijtag_begin();
+  for (int unsigned n = 0; n < 4; n++) begin
+    source_e        source = n % 2 ? SRC_TDR : SRC_IJTAG;
+    amb_session_cfg session = keyon_cfg(2, 8, 3);
+    longint         request_cycle;
+    longint         drop_cycle = -1;
+    longint         fall_cycle = -1;
+    bit             posted;
+    bit             stop = 0;
+    tp_even_table(session, PHASES < 3 ? PHASES : 3);
+    tile.reset_latency_min = 1;
+    tile.reset_latency_max = 12;
+    prepare_session(session);
+    start_session(SRC_APB, request_cycle);
+    wait_load(1 + rng.below(2), rng.below(session.length / 2));
+    if (tp_ctrl_en == '0 && tp_obs_en == '0) tb_error("test-point enables low before the abort");
+    tp_check.remote_abort  = 1;
+    checkers.window_checks = 0;
+    fork
+      begin
+        bit high_q = 1;
+        bit scan_en_q = scan_en;
+        while (!stop) begin
+          @(negedge clk);
+          if (test_mode && high_q && tp_ctrl_en == '0 && tp_obs_en == '0 && drop_cycle < 0) begin
+            drop_cycle = cycle;
+          end
+          if (test_mode && scan_en_q && !scan_en && fall_cycle < 0 && sb_load >= 1 &&
+              sb_load < int'(session.patterns()) && sb_index < int'(session.length) - 1) begin
+            fall_cycle = cycle;
+          end
+          high_q    = tp_ctrl_en != '0 || tp_obs_en != '0;
+          scan_en_q = scan_en;
+        end
+      end
+      begin
+        if (source == SRC_TDR) begin
+          abort_session(SRC_TDR, request_cycle);
+        end else begin
+          ijtag_do("iCall client.abort_session");
+          sig_stop = cycle;
+        end
+        wait_result(session_limit(session), posted);
+        stop = 1;
+      end
+    join
+    tp_check.remote_abort = 0;
+    check_early_result(SRC_APB);
+    expect_logged(ERR_ABORT, source);
+    if (drop_cycle < 0) begin
+      tb_error($sformatf("abort from source %0d: the test-point enables never dropped", source));
+    end else if (fall_cycle >= 0) begin
+      inside_load++;
+      if (fall_cycle != drop_cycle) begin
+        tb_error($sformatf("abort from source %0d: scan_en_o fell inside load %0d in cycle %0d, the test-point enables dropped in cycle %0d",
+                           source, sb_load, fall_cycle, drop_cycle));
+      end
+    end
+    tb_note($sformatf("abort from source %0d: enables dropped in cycle %0d, %s", source, drop_cycle,
+                      fall_cycle >= 0 ? string'("inside a load") : string'("in a capture window")));
+    clear_results();
+  end
+  if (inside_load == 0) tb_error("no abort landed inside a load");
+  tp_run(keyon_cfg(2, 2, 0));
+  ijtag_summary();
+endtask
+
 // A withdrawn grant pauses the session with the enables held, and a
 // watchdog drops them like an abort
 task automatic test_tp_pause_watchdog();
@@ -538,6 +611,7 @@ task automatic run_tp_test(string name);
     "tp_back_to_back":   test_tp_back_to_back();
     "tp_topup":          test_tp_topup();
     "tp_abort":          test_tp_abort();
+    "tp_abort_remote":   test_tp_abort_remote();
     "tp_reset":          test_tp_reset();
     "tp_pause_watchdog": test_tp_pause_watchdog();
     "tp_config":         test_tp_config();
