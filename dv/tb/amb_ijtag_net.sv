@@ -4,7 +4,9 @@
 
 `timescale 1ps / 1ps
 
-module amb_ijtag_net #(
+module amb_ijtag_net
+  import amb_tb_pkg::tb_error;
+#(
     parameter int unsigned BEFORE   = 3,
     parameter int unsigned AFTER    = 4,
     parameter int unsigned CLOCK_PS = 3125
@@ -17,7 +19,8 @@ module amb_ijtag_net #(
     output logic update_en_o,
     output logic si_o,
     input  logic so_i,
-    output logic tdo_o
+    output logic tdo_o,
+    input  logic rst_ni
 );
 
   // ==========================================================================
@@ -30,10 +33,15 @@ module amb_ijtag_net #(
   int unsigned phase_ps = 0;
   int unsigned skew_ps = 0;
 
+  // Delay in ps from a TCK rising edge to the change of si_o. A value above
+  // three clk_i cycles stands for another client of this design in front.
+  int unsigned si_lag_ps = 0;
+
   initial begin
     void'($value$plusargs("IJTAG_TCK_HIGH=%d", high_cycles));
     void'($value$plusargs("IJTAG_TCK_LOW=%d", low_cycles));
     void'($value$plusargs("IJTAG_PHASE=%d", phase_ps));
+    void'($value$plusargs("IJTAG_SI_LAG=%d", si_lag_ps));
     tck_o = 1'b0;
     #(CLOCK_PS + phase_ps % CLOCK_PS);
     forever begin
@@ -88,8 +96,61 @@ module amb_ijtag_net #(
   // Retiming flop of the TAP, outside the network reset
   always @(negedge tck_o) tdo_q <= after_q[0];
 
-  assign si_o  = before_q[0];
+  logic si_late = 1'b0;
+
+  always @(posedge tck_o or negedge net_reset_n) begin
+    if (!net_reset_n) begin
+      si_late = 1'b0;
+    end else if (si_lag_ps > 0) begin
+      #(si_lag_ps);
+      si_late = before_q[0];
+    end
+  end
+
+  assign si_o  = si_lag_ps > 0 ? si_late : before_q[0];
   assign tdo_o = tdo_q;
+
+  // ==========================================================================
+  // Scan output timing
+  // ==========================================================================
+
+  // ijtag_so_o may change only two to three clk_i cycles after a TCK rising
+  // edge, or fall while a reset is low or within four cycles after it, because
+  // ijtag_reset_ni is synchronized too. With a high phase of four cycles a
+  // falling-edge TDO flop right after the client takes the same bit as the
+  // after segment takes at the next rising edge.
+  realtime rise_time = 0;
+  realtime fall_time = 0;
+  realtime reset_time = 0;
+  logic    falling_q;
+
+  always @(posedge net_reset_n or negedge net_reset_n or posedge rst_ni or negedge rst_ni) begin
+    reset_time = $realtime;
+  end
+
+  always @(negedge tck_o) begin
+    falling_q = so_i;
+    fall_time = $realtime;
+  end
+
+  always @(posedge tck_o) begin
+    if (high_cycles >= 4 && shift_en_o && net_reset_n && rst_ni && reset_time < fall_time &&
+        fall_time > rise_time && so_i !== falling_q) begin
+      tb_error($sformatf("ijtag_so_o %0b at a TCK rising edge, %0b at the falling edge before it",
+                         so_i, falling_q));
+    end
+    rise_time = $realtime;
+  end
+
+  always @(so_i) begin
+    realtime delay;
+    delay = $realtime - rise_time;
+    if (net_reset_n && rst_ni && !(so_i == 1'b0 && $realtime - reset_time <= 4 * CLOCK_PS) &&
+        (delay < 2 * CLOCK_PS || delay > 3 * CLOCK_PS)) begin
+      tb_error($sformatf("ijtag_so_o changed to %0b %0.0f ps after the TCK rising edge, %0d to %0d expected",
+                         so_i, delay, 2 * CLOCK_PS, 3 * CLOCK_PS));
+    end
+  end
 
   // ==========================================================================
   // Coverage

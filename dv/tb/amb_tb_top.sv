@@ -56,7 +56,8 @@ module amb_tb_top;
     .update_en_o (ijtag_update_en),
     .si_o        (ijtag_si),
     .so_i        (ijtag_so),
-    .tdo_o       (ijtag_tdo)
+    .tdo_o       (ijtag_tdo),
+    .rst_ni      (rst_n)
   );
 
   // ==========================================================================
