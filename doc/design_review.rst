@@ -547,13 +547,15 @@ project's test targets.
      -
    * - L2
      - closed
-     - network tests ``ijtag_timing`` (both TCK limits of section 18.3,
-       phase swept over more than a ``clk_i`` period) and ``ijtag_orders``,
-       and the unit test of ``amb_ijtag`` with segments before and after it
+     - network tests ``ijtag_timing`` (the three TCK limits of section
+       18.3, phase swept over more than a ``clk_i`` period, with the scan
+       output window checked on every change) and ``ijtag_orders``, and the
+       unit test of ``amb_ijtag`` with segments before and after it
    * - J1 to J6, J8, T1 to T4
      - closed
-     - J1 by the parent-SIB cases of the ``amb_ijtag`` unit test and its
-       proof, J2 by ``ijtag_orders`` and ``ijtag_session``, J3 by
+     - J1 by the parent-SIB cases of the ``amb_ijtag`` unit test, its
+       proof and ``ijtag_commands``, J2 by ``ijtag_orders``,
+       ``ijtag_commands`` and ``ijtag_session``, J3 by
        ``ijtag_resets``, J4 by ``ijtag_meet`` and ``ijtag_starts``, J5 by the
        register tests, J6 by the PDL store reads of ``ijtag_registers``, J8
        by ``ijtag_timing``, T1 to T4 by the port checker ``amb_tp_check`` in

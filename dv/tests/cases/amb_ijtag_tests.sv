@@ -16,8 +16,12 @@ int unsigned ijtag_bits;
 int unsigned ijtag_errors;
 int unsigned ijtag_poll_limit = 400;
 int unsigned ijtag_reset_delay = 1;
+bit          ijtag_parent_deselect = 0;
 bit          ijtag_sib_open;
 int          ijtag_activity;
+
+// Bits seen at the network's TDO, one string per scan of the last script
+string       ijtag_seen[$];
 
 localparam int unsigned IJTAG_BEFORE = 3;
 localparam int unsigned IJTAG_AFTER = 4;
@@ -88,6 +92,7 @@ task automatic ijtag_scan(bit capture, int unsigned shift, bit update, string ki
   int unsigned high_ps = ijtag_net.high_cycles * CLOCK_PS;
   errors = 0;
   first  = "";
+  ijtag_seen.push_back("");
   @(posedge ijtag_net.tck_o);
   ijtag_net.sample_scan(open, capture, shift, update, IJTAG_BEFORE + IJTAG_AFTER + (open ? IJTAG_OPEN : 1));
   ijtag_activity = open ? ijtag_net.AT_SHIFT_OPEN : ijtag_net.AT_SHIFT_CLOSED;
@@ -111,6 +116,7 @@ task automatic ijtag_scan(bit capture, int unsigned shift, bit update, string ki
     end
     @(posedge ijtag_net.tck_o);
     ijtag_bits++;
+    ijtag_seen[$] = {ijtag_seen[$], ijtag_net.tdo_o ? "1" : "0"};
     if (out_bits[step+1] != "x" && ijtag_net.tdo_o !== (out_bits[step+1] == "1")) begin
       errors++;
       if (first == "") begin
@@ -131,6 +137,16 @@ task automatic ijtag_scan(bit capture, int unsigned shift, bit update, string ki
   end
   if (update) begin
     ijtag_activity = open ? ijtag_net.AT_COMMAND : ijtag_net.AT_UPDATE_CLOSED;
+
+    // A parent SIB deselects the client at the falling edge of its own update
+    if (ijtag_parent_deselect) begin
+      fork
+        begin
+          @(negedge ijtag_net.tck_o);
+          ijtag_net.select_o = 1'b0;
+        end
+      join_none
+    end
     if (kind != "none" && from < 0) begin
       fork
         begin
@@ -242,6 +258,7 @@ task automatic ijtag_do(string script);
   status = $system($sformatf("tclsh %s/dv/ijtag/amb_retarget.tcl %s/rtl/amb_ijtag.icl %s/rtl/amb_ijtag.pdl %s.state %s.tcl %s.ops %0d %0d",
                              `AMB_ROOT, `AMB_ROOT, `AMB_ROOT, ijtag_base, ijtag_base, ijtag_base,
                              IJTAG_BEFORE, IJTAG_AFTER));
+  ijtag_seen.delete();
   fd = status == 0 ? $fopen({ijtag_base, ".ops"}, "r") : 0;
   if (fd == 0) begin
     tb_error($sformatf("retargeting failed with status %0d: %s", status, script));
@@ -376,7 +393,7 @@ task automatic test_ijtag_registers();
       tb_error($sformatf("store word %0d lane %0d holds %08h after a client write of %08h", index,
                          n % 2, word[32*(n%2)+:32], written));
     end
-    ijtag_read_apb(address, 4);
+    ijtag_read_apb(address, 3);
   end
 
   // Refusals flagged as the TDR flags them
@@ -673,9 +690,10 @@ endtask
 
 // APB, TDR and client writes to one address, the APB write starting offset
 // cycles after the shared falling edge of the updates. Returns the value
-// that stays.
+// that stays, or the value that APB reads when it reads instead of writing.
 task automatic meet_once(bit [15:0] address, int offset, bit [31:0] apb_value, bit [31:0] tdr_value,
-                         bit [31:0] client_value, output bit [31:0] final_value);
+                         bit [31:0] client_value, output bit [31:0] final_value,
+                         input bit apb_reads = 0);
   int unsigned open_length = IJTAG_BEFORE + IJTAG_OPEN + IJTAG_AFTER;
   word_t       word;
   tdr_on_net = 1;
@@ -690,10 +708,15 @@ task automatic meet_once(bit [15:0] address, int offset, bit [31:0] apb_value, b
       @(posedge ijtag_net.tck_o);
       repeat (open_length + 1) @(posedge ijtag_net.tck_o);
       wait_cycles(offset + ijtag_net.high_cycles);
-      apb.write_ok(address, apb_value);
+      if (apb_reads) apb.read_ok(address, apb_value);
+      else apb.write_ok(address, apb_value);
     end
   join
   tdr_on_net = 0;
+  if (apb_reads) begin
+    final_value = apb_value;
+    return;
+  end
   wait_cycles(40);
   if (address >= STORE_WINDOW) begin
     apb.store_read((address - STORE_WINDOW) / 8, word);
@@ -706,6 +729,7 @@ endtask
 // Outcome of section 15 on one register and on one store word
 task automatic test_ijtag_meet();
   bit [15:0] addresses[2];
+  int        register_switch = -100;
   max_cycles = 4_000_000;
   apb.idle_max = 0;
   ijtag_net.high_cycles = 4;
@@ -743,9 +767,31 @@ task automatic test_ijtag_meet();
       end
     end
     tb_note($sformatf("%04h: the APB value stays from offset %0d", addresses[a], switched));
+    if (a == 0) register_switch = switched;
     if (switched == -100 || switched == -4) begin
       tb_error($sformatf("%04h: the sweep did not cross the meeting (APB value from offset %0d)",
                          addresses[a], switched));
+    end
+  end
+
+  // At the offset before the switch the APB and client writes met in one
+  // cycle, so an APB read there comes before the client's write and one
+  // offset later it comes after it
+  for (int offset = register_switch - 2; offset <= register_switch + 1 && register_switch > -4;
+       offset++) begin
+    bit [31:0] old_value = 32'h0D00_0000 | 32'(offset + 100);
+    bit [31:0] client_value = 32'h0C00_0000 | 32'(offset + 100);
+    bit [31:0] tdr_value = 32'h0B00_0000 | 32'(offset + 100);
+    bit [31:0] read_value;
+    apb.write_ok(REG_WATCHDOG, old_value);
+    meet_once(REG_WATCHDOG, offset, 32'h0, tdr_value, client_value, read_value, 1);
+    if (offset < register_switch && read_value == client_value) begin
+      tb_error($sformatf("an APB read %0d cycles after the shared update edge sees the client's write, which meets it or comes later",
+                         offset));
+    end
+    if (offset >= register_switch && read_value != client_value) begin
+      tb_error($sformatf("an APB read %0d cycles after the shared update edge reads %08h, the client's earlier write %08h",
+                         offset, read_value, client_value));
     end
   end
   ijtag_summary();
@@ -845,6 +891,279 @@ task automatic test_ijtag_starts();
 endtask
 
 // ============================================================================
+// Status register
+// ============================================================================
+
+// The status image of the next capture, built from the pins and the APB
+// registers that section 18.1 names for each field
+task automatic ijtag_expect_status(string when);
+  bit [31:0]   status;
+  bit [31:0]   fail;
+  bit [31:0]   errors;
+  bit [31:0]   first;
+  int unsigned code;
+  apb.read_ok(REG_STATUS, status);
+  apb.read_ok(REG_FAIL_INTERVAL, fail);
+  apb.read_ok(REG_ERR_STATUS, errors);
+  apb.read_ok(REG_ERR_LOG0, first);
+  code = errors[3:0] > 0 ? first[7:0] : 0;
+  tb_note($sformatf("status image %s: STATUS %08h FAIL_INTERVAL %08h ERR_STATUS %08h ERR_LOG0 %08h",
+                    when, status, fail, errors, first));
+  ijtag_do({"iNote status ", when, "\n",
+            "iWrite cmd_address 0x014\niWrite cmd_write 0\niWrite cmd_data 0\niWrite cmd_error 0\n",
+            $sformatf("iRead st_busy %0d\niRead st_done %0d\niRead st_pass %0d\n", sm_busy, sm_done,
+                      sm_pass),
+            $sformatf("iRead st_fail %0d\niRead st_error %0d\niRead st_result %0d\n", sm_fail,
+                      sm_error, status[3:2]),
+            $sformatf("iRead st_fail_valid %0d\niRead st_fail_interval %0d\n", fail[31], fail[7:0]),
+            $sformatf("iRead st_log_entries %0d\niRead st_log_overflow %0d\n", errors[3:0], errors[4]),
+            $sformatf("iRead st_halted %0d\niRead st_paused %0d\niRead st_first_code %0d\niApply",
+                      status[6], status[7], code)});
+endtask
+
+// Every field of the status register against the pins and registers: idle,
+// in a load, paused, pass, fail, aborted, a full error log, cleared from the
+// client and halted
+task automatic test_ijtag_status();
+  amb_session_cfg session;
+  longint         request_cycle;
+  bit             posted;
+  bit [31:0]      value;
+  max_cycles = 4_000_000;
+  ijtag_begin();
+  ijtag_expect_status("after reset");
+
+  // In a load, then paused on a withdrawn grant
+  session = base_cfg(INTERVALS < 2 ? INTERVALS : 2, 16);
+  session.divider = 2;
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  wait_load(1);
+  ijtag_expect_status("in a load");
+  fork
+    pmu.withdraw(4000);
+    begin
+      do apb.read_ok(REG_STATUS, value); while (!value[7] && sm_busy);
+      if (!value[7]) tb_error("STATUS.paused not seen while the grant was withdrawn");
+      else ijtag_expect_status("paused");
+    end
+  join
+  finish_session(SRC_APB);
+  check_complete_session();
+  ijtag_expect_status("after a pass");
+
+  // A failing interval, then an abort with the fail already posted
+  session = base_cfg(INTERVALS < 3 ? INTERVALS : 3, 3);
+  prepare_session(session);
+  golden[1][0] = ~golden[1][0];
+  store.put_sig(session.gold_base, 1, golden[1]);
+  for (int unsigned w = 0; w < MW; w++) begin
+    apb.store_write(session.gold_base + MW + w, store.words[session.gold_base+MW+w]);
+  end
+  start_session(SRC_APB, request_cycle);
+  finish_session(SRC_APB);
+  ijtag_expect_status("after a failing interval");
+  clear_results();
+  session = base_cfg(INTERVALS < 3 ? INTERVALS : 3, 8);
+  prepare_session(session);
+  start_session(SRC_SM, request_cycle);
+  wait_load(3);
+  checkers.window_checks = 0;
+  abort_session(SRC_SM, request_cycle);
+  wait_result(session_limit(session), posted);
+  check_early_result(SRC_SM);
+  ijtag_expect_status("after an abort");
+
+  // Nine refused configurations fill the log and set the overflow flag
+  for (int unsigned n = 0; n < 9; n++) begin
+    amb_session_cfg broken = broken_cfg(12);
+    prepare_session(broken, 0);
+    start_session(SRC_APB, request_cycle);
+    wait_result(2000, posted);
+  end
+  apb.read_ok(REG_ERR_STATUS, value);
+  if (value[3:0] != 8 || !value[4]) tb_error($sformatf("ERR_STATUS %08h after nine errors", value));
+  ijtag_expect_status("with a full error log");
+
+  // Clear from the client empties the result and the log
+  ijtag_write(REG_CTRL, 32'h4);
+  apb.read_ok(REG_ERR_STATUS, value);
+  if (value != 0) tb_error($sformatf("ERR_STATUS %08h after a clear from the client", value));
+  apb.read_ok(REG_STATUS, value);
+  if (value[3:0] != 0 || value[8]) tb_error($sformatf("STATUS %08h after a clear from the client", value));
+  ijtag_expect_status("after a clear from the client");
+
+  // Halted on a tile-reset timeout, released by the acknowledge
+  session = base_cfg(1, 2);
+  session.reset_timeout = 4;
+  prepare_session(session);
+  tile.withhold_reset = 1;
+  start_session(SRC_APB, request_cycle);
+  wait_result(session_limit(session), posted);
+  apb.read_ok(REG_STATUS, value);
+  if (!value[6]) tb_error($sformatf("STATUS %08h after a tile-reset timeout, halted expected", value));
+  ijtag_expect_status("halted");
+  tile.withhold_reset = 0;
+  wait_cycles(100);
+  if (isolate || sm_busy) tb_error("the acknowledge did not release the halt");
+  ijtag_expect_status("after the halt");
+  ijtag_summary();
+endtask
+
+// ============================================================================
+// Commands that must not be performed
+// ============================================================================
+
+// Capture, shift and update enables driven by hand, select as given, with no
+// check of the bits. The network state is stale afterwards.
+task automatic ijtag_raw_scan(bit selected, bit capture, int unsigned shift, bit update);
+  @(posedge ijtag_net.tck_o);
+  ijtag_net.select_o <= selected;
+  if (capture) begin
+    ijtag_net.capture_en_o <= 1'b1;
+    @(posedge ijtag_net.tck_o);
+    ijtag_net.capture_en_o <= 1'b0;
+  end
+  if (shift > 0) begin
+    ijtag_net.shift_en_o <= 1'b1;
+    repeat (shift) @(posedge ijtag_net.tck_o);
+    ijtag_net.shift_en_o <= 1'b0;
+  end
+  if (update) begin
+    ijtag_net.update_en_o <= 1'b1;
+    @(posedge ijtag_net.tck_o);
+    ijtag_net.update_en_o <= 1'b0;
+  end
+  ijtag_net.select_o <= 1'b0;
+  wait_cycles(16);
+endtask
+
+// Each rule of section 18 that keeps an update from acting, with a command
+// in the register whose effect shows on LENGTH
+task automatic test_ijtag_commands();
+  int unsigned closed_length = IJTAG_BEFORE + 1 + IJTAG_AFTER;
+  int unsigned open_length = IJTAG_BEFORE + IJTAG_OPEN + IJTAG_AFTER;
+  max_cycles = 4_000_000;
+  ijtag_begin();
+  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+
+  // The scan that closes the SIB performs the command shifted in with it
+  ijtag_do({"iWrite sib 0\niWrite cmd_address 0x84\niWrite cmd_write 1\niWrite cmd_data 36\n",
+            "iWrite cmd_error 0\niApply"});
+  expect_length(36, "after the scan that closed the SIB with a write");
+
+  // Updates of the closed segment and the scan that opens it perform nothing
+  apb.write_ok(REG_LENGTH, 32'd40);
+  ijtag_do("iApply\niApply -capture 0\niApply -shift 0\niApply -capture 0 -shift 0");
+  expect_length(40, "after updates of the closed segment");
+  ijtag_do("iWrite sib 1\niApply");
+  expect_length(40, "after the scan that opened the SIB");
+
+  // A second update with no capture and shift since the first
+  ijtag_write(REG_LENGTH, 32'd44);
+  expect_length(44, "after a client write");
+  apb.write_ok(REG_LENGTH, 32'd48);
+  ijtag_do("iApply -capture 0 -shift 0");
+  expect_length(48, "after a second update with no capture or shift");
+
+  // A capture and update without shift: the captured result of the write
+  // would write zero
+  ijtag_do("iApply -shift 0");
+  expect_length(48, "after a capture and update without shift");
+
+  // A read that ends in an error captures zero data
+  ijtag_do({"iWrite cmd_address 0x74\niWrite cmd_write 0\niWrite cmd_data 0xffffffff\n",
+            "iWrite cmd_error 0\niApply\n",
+            "iWrite cmd_address 0x014\niWrite cmd_write 0\niWrite cmd_data 0\niWrite cmd_error 0\n",
+            "iRead cmd_address 0x74\niRead cmd_write 0\niRead cmd_error 1\niRead cmd_data 0\niApply"});
+
+  // Capture and shift with the client deselected do not count
+  ijtag_write(REG_LENGTH, 32'd52);
+  apb.write_ok(REG_LENGTH, 32'd56);
+  ijtag_raw_scan(0, 1, open_length, 0);
+  ijtag_raw_scan(1, 0, 0, 1);
+  expect_length(56, "after an update that follows a deselected capture and shift");
+  ijtag_do("iReset ijtag");
+
+  // A deselected update performs nothing and still clears the record
+  ijtag_do({"iWrite cmd_address 0x84\niWrite cmd_write 1\niWrite cmd_data 60\niWrite cmd_error 0\n",
+            "iApply -update 0"});
+  ijtag_raw_scan(0, 0, 0, 1);
+  expect_length(56, "after a deselected update");
+  ijtag_raw_scan(1, 0, 0, 1);
+  expect_length(56, "after an update that follows a deselected one");
+  ijtag_do("iReset ijtag");
+
+  // A reset in mid-shift of the closed segment, a one reaching the SIB after
+  // it: the SIB stays closed, which the next scan shows by its length
+  for (int unsigned k = 0; k < 2; k++) begin
+    string kind = k == 0 ? "ijtag" : "rst";
+    ijtag_do("iCall client.close_segment");
+    ijtag_do({"iWrite sib 1\n", $sformatf("iApply -reset %s -from 1 -to 3\n", kind),
+              "iCall client.read_register 0x0 0x414d4213"});
+  end
+
+  // Store writes back to back while APB keeps the store port busy. A write
+  // still in progress at the next capture shows the error flag, and the
+  // write updated while it runs is recorded with the error flag and not
+  // performed. Three Run-Test/Idle cycles let the second write finish.
+  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  for (int unsigned n = 0; n < 4; n++) begin
+    int unsigned index = rng.below(STORE_WORDS);
+    bit [15:0]   address = 16'(STORE_WINDOW + 8 * index);
+    bit [31:0]   first_value = 32'h1A00_0000 | 32'(n);
+    bit [31:0]   second_value = 32'h2B00_0000 | 32'(n);
+    bit          stop = 0;
+    bit          first_busy;
+    bit          second_refused;
+    word_t       word;
+    fork
+      begin
+        wait_cycles(rng.below(24));
+        while (!stop) apb.store_read(rng.below(STORE_WORDS), word);
+      end
+      begin
+        ijtag_do({"iWrite cmd_address ", ijtag_hex(address), "\niWrite cmd_write 1\n",
+                  "iWrite cmd_data ", ijtag_hex(first_value), "\niWrite cmd_error 0\niApply\n",
+                  "iWrite cmd_address ", ijtag_hex(address), "\niWrite cmd_write 1\n",
+                  "iWrite cmd_data ", ijtag_hex(second_value), "\niWrite cmd_error 0\niApply\n",
+                  "iRunLoop 3\n",
+                  "iWrite cmd_address 0x014\niWrite cmd_write 0\niWrite cmd_data 0\n",
+                  "iWrite cmd_error 0\niApply"});
+        stop = 1;
+      end
+    join
+    if (ijtag_seen.size() != 3) begin
+      tb_error($sformatf("%0d scans for the back-to-back store writes, 3 expected", ijtag_seen.size()));
+      break;
+    end
+    first_busy     = ijtag_seen[1][IJTAG_AFTER+33+49] == "1";
+    second_refused = ijtag_seen[2][IJTAG_AFTER+33+49] == "1";
+    apb.store_read(index, word);
+    tb_note($sformatf("back-to-back store writes %0d: first %s at the next capture, second %s", n,
+                      first_busy ? string'("in progress") : string'("finished"),
+                      second_refused ? string'("refused") : string'("performed")));
+    if (!first_busy && second_refused) begin
+      tb_error("a store write updated after the previous one had finished was refused");
+    end
+    if (word[31:0] != (second_refused ? first_value : second_value)) begin
+      tb_error($sformatf("store word %0d holds %08h after back-to-back client writes of %08h and %08h, the second %s",
+                         index, word[31:0], first_value, second_value,
+                         second_refused ? string'("refused") : string'("performed")));
+    end
+  end
+
+  // Select dropped at the falling edge of the update, as a parent SIB does,
+  // does not cut the update short
+  ijtag_parent_deselect = 1;
+  ijtag_write(REG_LENGTH, 32'd64);
+  ijtag_parent_deselect = 0;
+  expect_length(64, "after an update whose select fell at its falling edge");
+  ijtag_do("iCall client.close_segment");
+  ijtag_summary();
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -859,6 +1178,8 @@ task automatic run_ijtag_test(string name);
     "ijtag_resets":    test_ijtag_resets();
     "ijtag_meet":      test_ijtag_meet();
     "ijtag_starts":    test_ijtag_starts();
+    "ijtag_status":    test_ijtag_status();
+    "ijtag_commands":  test_ijtag_commands();
     default:           tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

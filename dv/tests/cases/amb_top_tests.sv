@@ -2335,7 +2335,8 @@ task automatic run_test(string name);
     "tp_phases", "tp_single", "tp_masks", "tp_back_to_back", "tp_topup", "tp_abort", "tp_reset",
         "tp_pause_watchdog", "tp_config", "tp_registers", "tp_abort_remote": run_tp_test(name);
     "ijtag_registers", "ijtag_locked", "ijtag_session", "ijtag_abort", "ijtag_timing",
-        "ijtag_orders", "ijtag_resets", "ijtag_meet", "ijtag_starts": run_ijtag_test(name);
+        "ijtag_orders", "ijtag_resets", "ijtag_meet", "ijtag_starts", "ijtag_status",
+        "ijtag_commands": run_ijtag_test(name);
     "register_map":       test_register_map();
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
