@@ -56,7 +56,8 @@ module amb_tb_top;
     .update_en_o (ijtag_update_en),
     .si_o        (ijtag_si),
     .so_i        (ijtag_so),
-    .tdo_o       (ijtag_tdo)
+    .tdo_o       (ijtag_tdo),
+    .rst_ni      (rst_n)
   );
 
   // ==========================================================================
@@ -1507,6 +1508,7 @@ module amb_tb_top;
 
   amb_tp_check #(
     .CHAINS (CHAINS),
+    .GROUPS (GROUPS),
     .PHASES (PHASES),
     .TP_CTRL(TP_CTRL),
     .TP_OBS (TP_OBS)
@@ -1522,8 +1524,10 @@ module amb_tb_top;
     .pslverr_i       (apb_bus.pslverr),
     .sm_abort_i      (sm_abort),
     .test_mode_i     (test_mode),
+    .scan_en_i       (scan_en),
     .se_i            (se),
     .chain_shift_en_i(chain_shift_en),
+    .capture_en_i    (capture_en),
     .tp_ctrl_en_i    (tp_ctrl_en),
     .tp_obs_en_i     (tp_obs_en)
   );
