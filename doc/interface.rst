@@ -1591,7 +1591,10 @@ completes with its response discarded.
 --------------
 
 The error log holds the first eight errors since the last clear. A further
-error sets the overflow flag and is not stored. The codes are listed below.
+error sets the overflow flag and is not stored. The source field of an entry
+is the start source of the session the error belongs to, and for
+ERR_START_REFUSED the source of the refused start. The source of an abort
+is given in the detail of ERR_ABORT. The codes are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1923,6 +1926,8 @@ The status image is listed below.
      - halted
    * - 22
      - paused
+   * - 23
+     - reserved, captures 0
    * - 31:24
      - code of the first error-log entry, 0 when the log is empty
 
