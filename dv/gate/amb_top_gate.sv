@@ -77,6 +77,10 @@ module amb_top
   output logic [CHAINS-1:0] chain_shift_en_o,
   output logic [GROUPS-1:0] capture_en_o,
 
+  // Test points
+  output logic [TP_CTRL-1:0] tp_ctrl_en_o,
+  output logic [ TP_OBS-1:0] tp_obs_en_o,
+
   // Tester channels
   input  logic [CHANNELS-1:0] chan_in_i,
   output logic                chan_in_req_o,
