@@ -22,7 +22,7 @@ done
 if [ -n "${AMB_COVERAGE_DIR:-}" ]; then
   mkdir -p "$AMB_COVERAGE_DIR"
   export AMB_COVERAGE_DIR
-  export AMB_UNIT_VFLAGS="${AMB_UNIT_VFLAGS:-} --coverage-line --coverage-user"
+  export AMB_UNIT_VFLAGS="${AMB_UNIT_VFLAGS:-} --coverage-line --coverage-user $root/dv/coverage/testbench.vlt"
 fi
 
 # A suite must print PASS or FAIL lines; a crash or a silent suite is a failure
@@ -39,7 +39,10 @@ run_suite() {
   elif ! grep -qE '^(PASS|FAIL|KNOWN) |^cut .*: PASS$' "$log"; then
     echo "FAIL $name (no result lines, see $log)"
   fi
-  echo "INFO suite $name $((SECONDS - start)) s"
+  local wall=$((SECONDS - start))
+  times >"$out/$name.times"
+  echo "INFO suite $name $wall s, $(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); sum += 60 * t[1] + t[2] } }
+                                         END { printf "%d", sum }' "$out/$name.times") CPU s"
 }
 export -f run_suite
 export out

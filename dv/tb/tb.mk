@@ -7,7 +7,8 @@ TB_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 # Coverage builds have a folder of their own, so that a binary built without
 # coverage is never taken for one built with it
 TB_COVERAGE       ?= 0
-TB_COVERAGE_FLAGS := --coverage-line --coverage-toggle --coverage-user
+HRULE             := ============================================================================
+TB_COVERAGE_FLAGS := --coverage-line --coverage-toggle --coverage-user $(TB_ROOT)/dv/coverage/testbench.vlt
 TB_BUILD          := $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb$(if $(filter 1,$(TB_COVERAGE)),-cov)
 
 # ----------------------------------------------------------------------------
@@ -61,7 +62,7 @@ $(TB_MODEL_LIB): $(MODEL_SRCS) $(MODEL_DPI) $(MODEL_DIR)/amb_model.h $(MODEL_POL
 
 TB_DEPS := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.svh $(TB_ROOT)/rtl/amb.f) \
            $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB) \
-           $(wildcard $(TB_ROOT)/dv/tests/cases/*.sv)
+           $(wildcard $(TB_ROOT)/dv/tests/cases/*.sv) $(TB_ROOT)/dv/coverage/testbench.vlt
 
 # Verilator's slow files (one-time set-up code) are most of the C++ and are
 # compiled without optimisation, and the rest at -O1. Against -O2 everywhere
@@ -87,7 +88,7 @@ tb_defines = $(foreach p,$(TB_PARAMS_$(1)),+define+AMB_$(p))
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: tb-build tb-test tb-long tb-keyon tb-run tb-checker-mutants
+.PHONY: tb-build tb-test tb-times tb-long tb-keyon tb-run tb-checker-mutants
 
 # A failed build must not leave the previous binary to be run. Sources are
 # named from the root, so that a copy of the tree (a mutant run) generates the
@@ -112,6 +113,17 @@ tb-build: $(foreach c,$(TB_CONFIGS_FAST),$(TB_BUILD)/$(c)/Vamb_tb_top)
 # Fast suite, also run from the project test target
 tb-test:
 	bash $(TB_ROOT)/dv/scripts/run_tests.sh $(TB_ROOT)/dv/tests/cases/fast.cfg
+
+# CPU seconds of each fast-suite test in its last run with coverage, which
+# run_tests.sh reads to start the longest tests first
+TB_TIMES := $(TB_ROOT)/dv/tests/cases/fast.times
+
+tb-times:
+	@test -s $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb-cov/times.txt
+	{ printf '%s\n' "# $(HRULE)" "# fast.times : CPU seconds per fast-suite test, written by make tb-times" \
+	    "# $(HRULE)" "# test.build.seed  CPU seconds of the coverage build's run"; \
+	  sort -k2,2nr -k1,1 $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb-cov/times.txt | awk '{ printf "%-36s %s\n", $$1, $$2 }'; \
+	} > $(TB_TIMES)
 
 # Use case 1 alone: 4,096 patterns at the default build
 tb-keyon: $(TB_BUILD)/default/Vamb_tb_top

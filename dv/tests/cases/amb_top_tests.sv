@@ -926,11 +926,12 @@ endtask
 // Shift power
 // ============================================================================
 
-// Scan-input toggle probability against 0.5 * 2^-k
-task automatic test_toggle_k();
+// Scan-input toggle probability against 0.5 * 2^-k. The fast suite runs each
+// k as a test of its own (toggle_k1 to toggle_k4) so that they run side by side.
+task automatic test_toggle_k(int unsigned first_k, int unsigned last_k);
   int unsigned length = MAX_LEN < 256 ? MAX_LEN : 256;
   max_cycles = 40_000_000;
-  for (int unsigned k = 1; k <= 4; k++) begin
+  for (int unsigned k = first_k; k <= last_k; k++) begin
     amb_session_cfg session = base_cfg(1, (65536 + length - 1) / length + 1);
     real            measured;
     real            target = 0.5 / real'(1 << k);
@@ -2303,7 +2304,11 @@ task automatic run_test(string name);
     "reset_timeout":      test_reset_timeout();
     "handshake_race":     test_handshake_race();
     "grant_withdraw":     test_grant_withdraw();
-    "toggle_k":           test_toggle_k();
+    "toggle_k":           test_toggle_k(1, 4);
+    "toggle_k1":          test_toggle_k(1, 1);
+    "toggle_k2":          test_toggle_k(2, 2);
+    "toggle_k3":          test_toggle_k(3, 3);
+    "toggle_k4":          test_toggle_k(4, 4);
     "toggle_hold":        test_toggle_hold();
     "tdr":                test_tdr();
     "topup":              test_topup();

@@ -11,17 +11,15 @@ cd "$root" || exit 2
 command -v verilator >/dev/null || { echo "FAIL amb_seq (verilator not found)"; exit 1; }
 
 rtl="rtl/amb_pkg.sv rtl/amb_hs4.sv rtl/amb_seq_wait.sv rtl/amb_seq_check.sv rtl/amb_seq_report.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
-status=0
 
 # Build name, seeds, then parameter overrides
 run_build() {
   local name=$1 seeds=$2
   shift 2
   local obj="$out/obj_$name"
-  if ! verilator --binary --timing --assert -j 4 -Irtl -Idv/unit $rtl dv/unit/amb_seq/tb_amb_seq.sv \
+  if ! verilator --binary --timing --assert -j 2 -Irtl -Idv/unit $rtl dv/unit/amb_seq/tb_amb_seq.sv \
       --top-module tb_amb_seq -Mdir "$obj" "$@" ${AMB_UNIT_VFLAGS:-} >"$out/$name.build.log" 2>&1; then
     echo "FAIL amb_seq_$name (build, see $out/$name.build.log)"
-    status=1
     return
   fi
   for seed in $seeds; do
@@ -31,17 +29,25 @@ run_build() {
       echo "PASS amb_seq_${name}_s$seed"
     else
       echo "FAIL amb_seq_${name}_s$seed (see $log)"
-      status=1
     fi
   done
 }
 
 # The default build has two scan-enable stages, the others 0, 1 and 4
-run_build default "1 2 3"
+# Builds side by side, each followed by its own seeds
+run_build default "1 2 3" > "$out/default.results" &
 run_build small "1 2" -GCHAINS=8 -GMAX_LEN=16 -GPRPG_W=24 -GMISR_W=16 -GGROUPS=1 \
-  -GCHANNELS=1 -GSEEDS=1 -GINTERVALS=1 -GSE_PIPE=0 -GPHASES=1
+  -GCHANNELS=1 -GSEEDS=1 -GINTERVALS=1 -GSE_PIPE=0 -GPHASES=1 > "$out/small.results" &
 run_build large "1 2" -GCHAINS=1024 -GMAX_LEN=4096 -GPRPG_W=128 -GMISR_W=128 \
-  -GCHANNELS=16 -GSEEDS=256 -GINTERVALS=256 -GSTORE_WORDS=4096 -GSE_PIPE=4 -GPHASES=8
-run_build pipe0 "1" -GSE_PIPE=0
-run_build pipe1 "1 2" -GSE_PIPE=1
+  -GCHANNELS=16 -GSEEDS=256 -GINTERVALS=256 -GSTORE_WORDS=4096 -GSE_PIPE=4 -GPHASES=8 > "$out/large.results" &
+run_build pipe0 "1" -GSE_PIPE=0 > "$out/pipe0.results" &
+run_build pipe1 "1 2" -GSE_PIPE=1 > "$out/pipe1.results" &
+wait
+
+status=0
+for name in default small large pipe0 pipe1; do
+  cat "$out/$name.results"
+  grep -q "^PASS " "$out/$name.results" || status=1
+  grep -q "^FAIL " "$out/$name.results" && status=1
+done
 exit "$status"
