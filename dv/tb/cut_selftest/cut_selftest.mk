@@ -25,30 +25,45 @@ CUT_PARAMS_c256     := -GCHAINS=256 -GGROUPS=8
 CUT_PARAMS_c1024    := -GCHAINS=1024 -GGROUPS=5 -GUNEVEN=1 -GMAX_LEN=4096 -GTP_CTRL=1 -GTP_OBS=1
 CUT_PARAMS_c8_short := -GCHAINS=8 -GGROUPS=1 -GMAX_LEN=16
 
-CUT_SIMS := $(foreach config,$(CUT_CONFIGS),$(CUT_BUILD)/$(config)/Vamb_cut_tb)
-
 .PHONY: cut-selftest cut-netlist
 
 $(CUT_BUILD)/%/Vamb_cut_tb: $(CUT_SOURCES)
 	@mkdir -p $(CUT_BUILD)/$*
 	verilator $(CUT_VFLAGS) $(CUT_PARAMS_$*) -Mdir $(CUT_BUILD)/$* -o Vamb_cut_tb $(CUT_SOURCES)
 
-# Every build must pass, and X values must follow +amb_cut_seed alone
-cut-selftest: $(CUT_SIMS)
-	@set -e; for config in $(CUT_CONFIGS); do \
-	  $(CUT_BUILD)/$$config/Vamb_cut_tb > $(CUT_BUILD)/$$config.log 2>&1 \
-	    || { tail -20 $(CUT_BUILD)/$$config.log; exit 1; }; \
-	  grep -q "amb_cut_tb: PASS" $(CUT_BUILD)/$$config.log; \
-	  echo "cut $$config: PASS"; \
-	done
-	@set -e; for run in "a +amb_cut_seed=5 +verilator+seed+1" \
-	                    "b +amb_cut_seed=5 +verilator+seed+2" \
-	                    "c +amb_cut_seed=6"; do \
-	  set -- $$run; name=$$1; shift; \
-	  $(CUT_BUILD)/c256/Vamb_cut_tb "$$@" > $(CUT_BUILD)/seed_$$name.log 2>&1; \
-	  grep -q "amb_cut_tb: PASS" $(CUT_BUILD)/seed_$$name.log; \
-	  grep "x digest" $(CUT_BUILD)/seed_$$name.log > $(CUT_BUILD)/digest_$$name.txt; \
-	done
+# Every build must pass, and X values must follow +amb_cut_seed alone. Each
+# build and run is a target of its own, so that they all run side by side.
+# The logs of a previous run are removed first, so that every run checks
+# again.
+CUT_MAKEFILE := $(lastword $(MAKEFILE_LIST))
+CUT_JOBS     ?= $(shell nproc)
+CUT_LOGS     := $(foreach config,$(CUT_CONFIGS),$(CUT_BUILD)/$(config).log)
+
+# X digests of three runs of c256: the simulator seed must not change the X
+# values, and the CUT seed must
+CUT_SEED_RUNS   := a b c
+CUT_SEED_ARGS_a := +amb_cut_seed=5 +verilator+seed+1
+CUT_SEED_ARGS_b := +amb_cut_seed=5 +verilator+seed+2
+CUT_SEED_ARGS_c := +amb_cut_seed=6
+CUT_DIGESTS     := $(foreach run,$(CUT_SEED_RUNS),$(CUT_BUILD)/digest_$(run).txt)
+
+$(CUT_BUILD)/%.log: $(CUT_BUILD)/%/Vamb_cut_tb
+	@$< > $@.run 2>&1 || { tail -20 $@.run; exit 1; }
+	@grep -q "amb_cut_tb: PASS" $@.run
+	@mv $@.run $@
+	@echo "cut $*: PASS"
+
+$(CUT_BUILD)/digest_%.txt: $(CUT_BUILD)/c256/Vamb_cut_tb
+	@$< $(CUT_SEED_ARGS_$*) > $(CUT_BUILD)/seed_$*.log 2>&1
+	@grep -q "amb_cut_tb: PASS" $(CUT_BUILD)/seed_$*.log
+	@grep "x digest" $(CUT_BUILD)/seed_$*.log > $@
+
+.PHONY: cut-runs
+cut-runs: $(CUT_LOGS) $(CUT_DIGESTS)
+
+cut-selftest:
+	@rm -f $(CUT_LOGS) $(CUT_DIGESTS)
+	@$(MAKE) --no-print-directory -s -j $(CUT_JOBS) -f $(CUT_MAKEFILE) cut-runs
 	@cmp -s $(CUT_BUILD)/digest_a.txt $(CUT_BUILD)/digest_b.txt \
 	  || { echo "cut: X values follow the simulator seed"; exit 1; }
 	@! cmp -s $(CUT_BUILD)/digest_a.txt $(CUT_BUILD)/digest_c.txt \
