@@ -12,19 +12,22 @@ command -v verilator >/dev/null || { echo "FAIL amb_seq (verilator not found)"; 
 
 rtl="rtl/amb_pkg.sv rtl/amb_hs4.sv rtl/amb_seq_wait.sv rtl/amb_seq_check.sv rtl/amb_seq_report.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
 
-# Build name, seeds, then parameter overrides
-run_build() {
-  local name=$1 seeds=$2
-  shift 2
-  local obj="$out/obj_$name"
+# Build name, then parameter overrides
+build() {
+  local name=$1
+  shift
   if ! verilator --binary --timing --assert -j 2 -Irtl -Idv/unit $rtl dv/unit/amb_seq/tb_amb_seq.sv \
-      --top-module tb_amb_seq -Mdir "$obj" "$@" ${AMB_UNIT_VFLAGS:-} >"$out/$name.build.log" 2>&1; then
+      --top-module tb_amb_seq -Mdir "$out/obj_$name" "$@" ${AMB_UNIT_VFLAGS:-} >"$out/$name.build.log" 2>&1; then
     echo "FAIL amb_seq_$name (build, see $out/$name.build.log)"
-    return
+    return 1
   fi
+}
+
+run_seeds() {
+  local name=$1 seeds=$2
   for seed in $seeds; do
     local log="$out/$name.seed$seed.log"
-    if timeout 600 "$obj/Vtb_amb_seq" +seed="$seed" +verilator+quiet ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/amb_seq_$name.$seed.dat"} >"$log" 2>&1 &&
+    if timeout 600 "$out/obj_$name/Vtb_amb_seq" +seed="$seed" +verilator+quiet ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/amb_seq_$name.$seed.dat"} >"$log" 2>&1 &&
         grep -qx "PASS amb_seq" "$log" && ! grep -qE "ERROR|Assertion failed" "$log"; then
       echo "PASS amb_seq_${name}_s$seed"
     else
@@ -33,9 +36,19 @@ run_build() {
   done
 }
 
-# The default build has two scan-enable stages, the others 0, 1 and 4
-# Builds side by side, each followed by its own seeds
-run_build default "1 2 3" > "$out/default.results" &
+# Build name, seeds, then parameter overrides
+run_build() {
+  local name=$1 seeds=$2
+  shift 2
+  build "$name" "$@" && run_seeds "$name" "$seeds"
+}
+
+# The default build has two scan-enable stages, the others 0, 1 and 4. It
+# is made first, which leaves Verilator's runtime library in the compiler
+# cache, and then the other builds run side by side with its seeds.
+if build default >"$out/default.results"; then
+  run_seeds default "1 2 3" >>"$out/default.results" &
+fi
 run_build small "1 2" -GCHAINS=8 -GMAX_LEN=16 -GPRPG_W=24 -GMISR_W=16 -GGROUPS=1 \
   -GCHANNELS=1 -GSEEDS=1 -GINTERVALS=1 -GSE_PIPE=0 -GPHASES=1 > "$out/small.results" &
 run_build large "1 2" -GCHAINS=1024 -GMAX_LEN=4096 -GPRPG_W=128 -GMISR_W=128 \
