@@ -47,24 +47,26 @@ run_suite() {
 export -f run_suite
 export out
 
-# The longest suites are listed first, so that they start first. The unit
-# suites with the longest chains of builds lead the others.
-long_units="amb_misr amb_seq amb_occ amb_hold amb_mem amb_prpg"
+# The longest suites are listed first, so that they start first, in the
+# order of their measured wall-clock time with coverage on the shared
+# machine. Unit suites that build in turn take longer than their CPU time
+# suggests.
+long_units="amb_misr amb_seq amb_regs amb_occ amb_prpg amb_mem amb_hold"
 suites() {
   echo "top bash dv/scripts/run_tests.sh"
   echo "fault make -s fault-ci"
+  echo "cut make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest"
   for unit in $long_units; do
     [ -f "dv/unit/$unit/run.sh" ] && echo "unit-$unit bash dv/unit/$unit/run.sh"
   done
+  echo "galois make -s galois"
   for script in dv/unit/*/run.sh; do
     unit=$(basename "$(dirname "$script")")
     [[ " $long_units " == *" $unit "* ]] && continue
     [ -f "$script" ] && echo "unit-$unit bash $script"
   done
-  echo "cut make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest"
-  echo "model make -s model-selftest"
   echo "sweep make -s topup-sweep-ci"
-  echo "galois make -s galois"
+  echo "model make -s model-selftest"
 }
 
 # Model files that several suites need are made once, so that no two
