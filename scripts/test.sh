@@ -22,7 +22,7 @@ done
 if [ -n "${AMB_COVERAGE_DIR:-}" ]; then
   mkdir -p "$AMB_COVERAGE_DIR"
   export AMB_COVERAGE_DIR
-  export AMB_UNIT_VFLAGS="${AMB_UNIT_VFLAGS:-} --coverage-line --coverage-user $root/dv/coverage/testbench.vlt"
+  export AMB_UNIT_VFLAGS="${AMB_UNIT_VFLAGS:-} --coverage-line --coverage-user"
 fi
 
 # A suite must print PASS or FAIL lines; a crash or a silent suite is a failure

@@ -7,8 +7,7 @@ TB_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 # Coverage builds have a folder of their own, so that a binary built without
 # coverage is never taken for one built with it
 TB_COVERAGE       ?= 0
-HRULE             := ============================================================================
-TB_COVERAGE_FLAGS := --coverage-line --coverage-toggle --coverage-user $(TB_ROOT)/dv/coverage/testbench.vlt
+TB_COVERAGE_FLAGS := --coverage-line --coverage-toggle --coverage-user
 TB_BUILD          := $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb$(if $(filter 1,$(TB_COVERAGE)),-cov)
 
 # ----------------------------------------------------------------------------
@@ -62,7 +61,7 @@ $(TB_MODEL_LIB): $(MODEL_SRCS) $(MODEL_DPI) $(MODEL_DIR)/amb_model.h $(MODEL_POL
 
 TB_DEPS := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.svh $(TB_ROOT)/rtl/amb.f) \
            $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB) \
-           $(wildcard $(TB_ROOT)/dv/tests/cases/*.sv) $(TB_ROOT)/dv/coverage/testbench.vlt
+           $(wildcard $(TB_ROOT)/dv/tests/cases/*.sv)
 
 # Verilator's slow files (one-time set-up code) are most of the C++ and are
 # compiled without optimisation, and the rest at -O1. Against -O2 everywhere
@@ -117,11 +116,12 @@ tb-test:
 # CPU seconds of each fast-suite test in its last run with coverage, which
 # run_tests.sh reads to start the longest tests first
 TB_TIMES := $(TB_ROOT)/dv/tests/cases/fast.times
+TB_RULE  := ============================================================================
 
 tb-times:
 	@test -s $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb-cov/times.txt
-	{ printf '%s\n' "# $(HRULE)" "# fast.times : CPU seconds per fast-suite test, written by make tb-times" \
-	    "# $(HRULE)" "# test.build.seed  CPU seconds of the coverage build's run"; \
+	{ printf '%s\n' "# $(TB_RULE)" "# fast.times : CPU seconds per fast-suite test, written by make tb-times" \
+	    "# $(TB_RULE)" "# test.build.seed  CPU seconds of the coverage build's run"; \
 	  sort -k2,2nr -k1,1 $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb-cov/times.txt | awk '{ printf "%-36s %s\n", $$1, $$2 }'; \
 	} > $(TB_TIMES)
 
