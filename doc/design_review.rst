@@ -77,7 +77,7 @@ in the design and the test or run that covers it.
      - medium
      - The tap rule gives every shaper window five distinct top cells, so
        its tap vectors are independent by construction.
-     - model self-test and ``make galois`` rank checks at the parameter extremes, ``amb_prpg`` unit test, top-level test ``toggle_k``
+     - model self-test and ``make galois`` rank checks at the parameter extremes, ``amb_prpg`` unit test, top-level tests ``toggle_k1`` to ``toggle_k4``
    * - R8
      - With fewer odd columns than chains, two equal-column chains failing
        together cancel on ``chan_out_o``.

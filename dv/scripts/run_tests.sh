@@ -86,7 +86,7 @@ run_one() {
   local id="${name}.${cfg}.${seed}" bin="$build/$cfg/Vamb_tb_top" log="$logs/${name}.${cfg}.${seed}.log"
   local verdict
   while [ ! -s "$build/$cfg/build.status" ] && kill -0 "$builder" 2>/dev/null; do sleep 2; done
-  if [ "$(cat "$build/$cfg/build.status")" != 0 ] || [ ! -x "$bin" ]; then
+  if [ "$(cat "$build/$cfg/build.status" 2>/dev/null)" != 0 ] || [ ! -x "$bin" ]; then
     { echo "build failed"; tail -n 40 "$build/$cfg/make.log"; } > "$log"
     verdict=FAIL
   else

@@ -91,17 +91,35 @@ The Verilator builds of CI share their objects through ccache, which
 compile Verilator's one-time set-up code without optimisation and the rest
 at `-O1`, and the mutant builds keep every module apart (`-fno-inline`), so
 that a mutant recompiles only its own module. Each step's log ends with its
-wall-clock and CPU time. The CPU time (user plus system) of the heavier
-steps is listed below, each measured by itself on the shared 8-core machine
-with an empty cache.
+wall-clock and CPU time, and so does each suite of the test step.
+
+The test step starts its longest suites first: the top-level tests, the
+fault samples, the CUT self-test and the unit suites with the longest
+chains of builds. The top-level builds run side by side, and each test
+starts as soon as its own build is done. Tests start in the order of the CPU
+time that `dv/tests/cases/fast.times` records for them, longest first, and
+a test that has no record yet starts ahead of them. `make tb-times` writes
+that file from the last run of the fast suite with coverage. The
+scan-input toggle test runs as one test per k (`toggle_k1` to `toggle_k4`),
+and the CUT self-test and the `amb_seq` unit test make their builds side by
+side.
+
+The CPU time (user plus system) of the heavier steps is listed below, each
+measured by itself on the shared 8-core machine with an empty cache. The
+rows below `make mutants` were measured with `/usr/bin/time` while other
+jobs kept 20 to 50 processes runnable, which raises CPU time as well as
+wall-clock time. The top-level row was measured before `toggle_k` was
+split, with one job per core.
 
 | Command | CPU time |
 |---|---|
 | `make formal-ci` | 187 s |
 | `make fault-ci` | 829 s |
 | `make mutants` (114 rows, `MUTANT_JOBS=4`) | 2,873 s |
-| `bash dv/scripts/run_tests.sh` with coverage (the `top` suite of `make test`, 103 tests on 6 builds, `JOBS=4`) | 1,505 s |
-| `bash scripts/test.sh unit cut model sweep galois` with coverage | 3,143 s |
+| `bash dv/scripts/run_tests.sh` with coverage (the `top` suite of `make test`, 138 tests on 6 builds) | 2,824 s, of which the builds 1,486 s |
+| `bash scripts/test.sh unit cut model sweep galois` with coverage, before the side-by-side builds | 3,936 s |
+| `make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest` | CUTPLACE |
+| `bash dv/unit/amb_seq/run.sh` with coverage | SEQPLACE |
 
 The targets that CI runs are listed below.
 
@@ -167,7 +185,7 @@ that measured it.
 | Stuck-at and launch-on-capture windows at the scan cells with the scan-enable pipeline | unchanged from `SE_PIPE` 0, overhead 2 | the same windows and 2 cycles at every boundary at `SE_PIPE` 0, 1, 2 and 4 | `make test`, test `se_pipe_modes` (small, mixed, default and wide builds) |
 | Top-up with committed ticks | no tick held back after `scan_en_o` falls | never held back after the fall; from the pins and from the store under APB reads, one channel word per tick and no stall at `SE_PIPE` 1, 2 and 4, d = 1; stalls counted when the pins are starved | `make test`, tests `los_topup`, `los_topup_throughput`, `topup_throughput` |
 | Per-pattern overhead, top-up | WARMUP x d plus the BIST figure | WARMUP x d + 2 cycles at every boundary, d = 1, 2, 4, 8, from the pins and from the store with APB reading it, no tick held back | `make test`, test `topup_throughput` (default and wide builds) |
-| Scan-input toggle probability, k = 1 to 4 | within 5% of 0.5 x 2^-k | 0.24988, 0.12500, 0.06248, 0.03126 | `make test`, test `toggle_k` |
+| Scan-input toggle probability, k = 1 to 4 | within 5% of 0.5 x 2^-k | 0.24988, 0.12488, 0.06241, 0.03116 | `make test`, tests `toggle_k1` to `toggle_k4` |
 | Scan-cell toggles, k = 1, 20% non-shift, 1,024 patterns | at most 60% of plain | 53.7% (held fraction 0.195, response toggle rate 0.480) | `make test`, test `toggle_hold` |
 | Stuck-at coverage, k = 1 with 20% non-shift against plain, 4,096 patterns | within 1.0 point | whole list of 189,226 faults (stuck-at 0 and 1 on every stem and fanout branch, the test-point gates and enables included, all enables low): 98.73% against 98.69% (+0.04 points) | `make fault-coverage` |
 | Stuck-at coverage at k = 2, 3 and 4, 20% non-shift, 4,096 patterns | reported | 98.69%, 98.60% and 98.66% over the whole list | `make fault-coverage` |
