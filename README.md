@@ -107,7 +107,7 @@ side.
 The CPU time (user plus system) of the heavier steps is listed below, each
 measured by itself on the shared 8-core machine with an empty cache. The
 rows below `make mutants` were measured with `/usr/bin/time` while other
-jobs kept 20 to 50 processes runnable, which raises CPU time as well as
+jobs kept 7 to 50 processes runnable, which raises CPU time as well as
 wall-clock time. The top-level row was measured before `toggle_k` was
 split, with one job per core.
 
@@ -118,8 +118,8 @@ split, with one job per core.
 | `make mutants` (114 rows, `MUTANT_JOBS=4`) | 2,873 s |
 | `bash dv/scripts/run_tests.sh` with coverage (the `top` suite of `make test`, 138 tests on 6 builds) | 2,824 s, of which the builds 1,486 s |
 | `bash scripts/test.sh unit cut model sweep galois` with coverage, before the side-by-side builds | 3,936 s |
-| `make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest` | CUTPLACE |
-| `bash dv/unit/amb_seq/run.sh` with coverage | SEQPLACE |
+| `make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest` | 602 s |
+| `bash dv/unit/amb_seq/run.sh` with coverage | 432 s |
 
 The targets that CI runs are listed below.
 
