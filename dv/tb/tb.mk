@@ -88,7 +88,7 @@ tb_defines = $(foreach p,$(TB_PARAMS_$(1)),+define+AMB_$(p))
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: tb-build tb-test tb-long tb-keyon tb-run tb-checker-mutants
+.PHONY: tb-build tb-test tb-times tb-long tb-keyon tb-run tb-checker-mutants
 
 # A failed build must not leave the previous binary to be run. Sources are
 # named from the root, so that a copy of the tree (a mutant run) generates the
@@ -113,6 +113,18 @@ tb-build: $(foreach c,$(TB_CONFIGS_FAST),$(TB_BUILD)/$(c)/Vamb_tb_top)
 # Fast suite, also run from the project test target
 tb-test:
 	bash $(TB_ROOT)/dv/scripts/run_tests.sh $(TB_ROOT)/dv/tests/cases/fast.cfg
+
+# CPU seconds of each fast-suite test in its last run with coverage, which
+# run_tests.sh reads to start the longest tests first
+TB_TIMES := $(TB_ROOT)/dv/tests/cases/fast.times
+TB_RULE  := ============================================================================
+
+tb-times:
+	@test -s $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb-cov/times.txt
+	{ printf '%s\n' "# $(TB_RULE)" "# fast.times : CPU seconds per fast-suite test, written by make tb-times" \
+	    "# $(TB_RULE)" "# test.build.seed  CPU seconds of the coverage build's run"; \
+	  sort -k2,2nr -k1,1 $(or $(BUILD_DIR),$(TB_ROOT)/build)/tb-cov/times.txt | awk '{ printf "%-36s %s\n", $$1, $$2 }'; \
+	} > $(TB_TIMES)
 
 # Use case 1 alone: 4,096 patterns at the default build
 tb-keyon: $(TB_BUILD)/default/Vamb_tb_top
