@@ -209,12 +209,12 @@ that measured it.
 | Formal proofs | complete proofs of the unit invariants | 41 proofs by k-induction or abc pdr at small builds (`doc/formal.rst`), among them the test-point switching rule, the sequencer's load order that the test-point miter assumes, and the 1687 client's update and closed-segment rules, each also shown to fail on a broken copy | `make formal`, `make formal-mutants` |
 | Mutants | every one killed or proved equivalent, at most two waived | 130 rows, no waiver. Rows M01 to M94 when last run whole: 85 killed, 9 proved equivalent by SymbiYosys miters. Rows M123 to M141: 15 killed, 4 proved equivalent. Rows M95 to M122 were not run again on this revision | `make mutants`, `make mutants-proofs`; rows M123 to M141 by `scripts/mutants.py run` with their ids |
 | 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,631 ps at the slow corner (`u_regs`), `u_tp` +2,110 ps, `u_ijtag` +2,098 ps; 101,732 cells and 32 macros (RTL of commit dc204ac) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
-| 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,622 ps at the slow corner (`u_regs`), `u_tp` +2,101 ps, `u_ijtag` +2,098 ps; 45,103 cells and four macros (RTL of commit dc204ac) | `make synth`, `make synth-timing` |
+| 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,622 ps at the slow corner (`u_regs`), `u_tp` +2,101 ps, `u_ijtag` +2,098 ps; 45,103 cells, 6,758 flip-flops and four macros (RTL of commit dc204ac). Before the register flops that the build cannot use were tied to zero (commit 7ab3dba) it had 53,167 cells and 7,814 flip-flops, the difference all in `u_regs` | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build, routed (RTL of release 1.1, commit 0065ae5, before the test points and the 1687 client) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,280.1 ps (WC) and +1,845.6 ps (BC); hold slack +72.9 ps (WC) and +16.4 ps (BC); 924 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 15,808 um2 at 42.9% utilization, 44,116 cells and 4 macros, 8.8 mW (WC, default activity), 164 minutes and 15.0 GB | `make pnr`, `make pnr-report` |
 | Routed netlist simulation (commit 0065ae5, the routed row) | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
 | Routed netlist from X (commit 0065ae5, the routed row) | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
 | Synthesized netlist of release 1.3 from X | every output known and at its reset value after reset | pass in Icarus, the 1687 client and test-point outputs included (netlist of `make synth` at commit dc204ac) | `make gate-x` |
-| Synthesized netlist simulation of release 1.3 (netlist of `make synth` at commit dc204ac) | `smoke` and `keyon_short` pass | fail, the testbench does not build (see known issues), so neither test ran | `make gate-sim` |
+| Synthesized netlist simulation of release 1.3 (netlist of `make synth` at commit dc204ac) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked | `make gate-sim` |
 
 Three reachable coverage holes are left, each in a file above the limits:
 the grant withdrawn while a late prefetch is still pending (`amb_seq.sv`
@@ -246,5 +246,3 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
 | CI run time above the 25-minute target | one whole `.ci/run` of release 1.3 (commit 2bc17d9) on a clean clone with an empty HOME took 1,793 s (30 minutes) on 8 cores and ended with 666 passed, 3 failed and 5 known; the three failures (a mutant whose seed no longer reached its case, a unit seed below its own coverage floor, and the diagnosis build missing two defines) were fixed afterwards and the fixed parts were run again, not the whole run. The machine was not idle: a full-size synthesis and a few short builds ran beside it. The test step took 1,681 s and is the critical path. This is the second attempt at the figure, so it is listed with this best figure |
 | Test `reset_short_pulse` fails | an `rst_ni` pulse that spans no rising edge is outside the reset contract of the specification. The flops clear, but the register file's assertion `locked_program_stable` compares with values sampled before the pulse |
-| Default build larger than its units need | the default build grew from 36,585 cells in release 1.1 to 53,899 at commit 4e6fbfd. The phase-table registers and their shadow kept all eight phases' start patterns and 64-bit masks, and the configuration registers kept the ring feedback bits above `PRPG_W`. Those flops are now tied to zero in the RTL, and the build has 45,103 cells and 6,758 flip-flops at commit dc204ac, 8,796 cells fewer than at 4e6fbfd (`make synth`). Commit 7ab3dba, the RTL just before the tie-off, gives 53,167 cells and 7,814 flip-flops by the same target. Counted by instance name in the two netlists, `u_regs` went from 2,678 to 1,622 flip-flops and every other unit kept its count. The flat netlist does not split the other cells by unit, and the growth since release 1.1 was not analysed per unit. Timing is met (+1,622 ps) |
-| Synthesized netlist simulation of release 1.3 does not build | the netlist shell `dv/gate/amb_top_gate.sv` lacks the test-point enable outputs `tp_ctrl_en_o` and `tp_obs_en_o` of `amb_top`, so Verilator stops on the testbench's connections to them and `make gate-sim` runs no test. The check from X uses its own testbench and passes |
