@@ -211,6 +211,7 @@ that measured it.
 | 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,631 ps at the slow corner (`u_regs`), `u_tp` +2,110 ps, `u_ijtag` +2,098 ps; 101,732 cells and 32 macros (RTL of commit dc204ac) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
 | 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,622 ps at the slow corner (`u_regs`), `u_tp` +2,101 ps, `u_ijtag` +2,098 ps; 45,103 cells, 6,758 flip-flops and four macros (RTL of commit dc204ac). Before the register flops that the build cannot use were tied to zero (commit 7ab3dba) it had 53,167 cells and 7,814 flip-flops, the difference all in `u_regs` | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build, routed (RTL of release 1.1, commit 0065ae5, before the test points and the 1687 client) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,280.1 ps (WC) and +1,845.6 ps (BC); hold slack +72.9 ps (WC) and +16.4 ps (BC); 924 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 15,808 um2 at 42.9% utilization, 44,116 cells and 4 macros, 8.8 mW (WC, default activity), 164 minutes and 15.0 GB | `make pnr`, `make pnr-report` |
+| 320 MHz on ASAP7, `amb_xmask` alone at full size (1,024 chains, MISR_W 128, 16 channels), routed (commit 0bbdbc4, whose `amb_xmask` RTL is that of this release) | the release rule of the routed row | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +687.2 ps (WC) and +958.7 ps (BC); hold slack +71.8 ps (WC) and +20.6 ps (BC); minimum and maximum delays on all 5,240 ports but the clock; no unconstrained endpoint. 21,439 um2 at 20.8% utilization (placed at 18%, because its 5,241 ports need a die perimeter of about 503 um), 35,538 cells, 6.6 mW (WC, default activity), 144 minutes and 16.8 GB | `make pnr PNR_BUILD=xmask_full`, `make pnr-report PNR_BUILD=xmask_full` |
 | Routed netlist simulation (commit 0065ae5, the routed row) | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
 | Routed netlist from X (commit 0065ae5, the routed row) | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
 | Synthesized netlist of release 1.3 from X | every output known and at its reset value after reset | pass in Icarus, the 1687 client and test-point outputs included (netlist of `make synth` at commit dc204ac) | `make gate-x` |
@@ -241,7 +242,6 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 | Issue | Reason |
 |---|---|
 | Layout of releases 1.2 and 1.3 not run | the routed figures are of release 1.1 (commit 0065ae5), before the test points and the 1687 client. Releases 1.2 and 1.3 were synthesized and timed before placement only, and the synthesized netlist of release 1.3 was checked from X |
-| Layout of `amb_xmask` at full size not done | the `xmask_full` row was synthesized (26,065 cells, +892 ps before placement in release 1.0) and its layout started once, but was not run to its end. The full-size figures above are before placement and have no wire delay |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
 | CI run time above the 25-minute target | one whole `.ci/run` of release 1.3 (commit 2bc17d9) on a clean clone with an empty HOME took 1,793 s (30 minutes) on 8 cores and ended with 666 passed, 3 failed and 5 known; the three failures (a mutant whose seed no longer reached its case, a unit seed below its own coverage floor, and the diagnosis build missing two defines) were fixed afterwards and the fixed parts were run again, not the whole run. The machine was not idle: a full-size synthesis and a few short builds ran beside it. The test step took 1,681 s and is the critical path. This is the second attempt at the figure, so it is listed with this best figure |
