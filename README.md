@@ -79,11 +79,14 @@ A whole `.ci/run` of release 1.0 on a clean clone with an empty HOME took
 22 minutes (1,337 s) on six cores and ended with 529 passed, 0 failed and 5
 known: the test `reset_short_pulse` and the four mutant proofs that run
 outside CI. Pinned to two cores, an earlier run of the same steps took 72
-minutes (4,317 s), within the 120-minute limit. The run time of release 1.1
-has not been measured on an unloaded machine. A whole `.ci/run` of release
-1.3 took 30 minutes on 8 cores beside a full-size synthesis (see known
-issues). The fault
-step now shares the kyupy netlist with the diagnosis build, compiles the
+minutes (4,317 s), within the 120-minute limit. A whole `.ci/run` of
+release 1.3 (commit 64decec) on a clean clone with an empty HOME, on an
+otherwise idle 8-core machine, took 28 minutes (1,700 s) and ended with 681
+passed, 0 failed and 5 known. Its steps took 1,575 s (test, 7,023 CPU s),
+1,479 s (formal-ci), 801 s (lint), 756 s (mutants, 4,429 CPU s), 421 s
+(elab) and 121 s (coverage), side by side. Within the test step the fault
+samples took 1,428 s and the top-level suite 1,358 s. The fault
+step shares the kyupy netlist with the diagnosis build, compiles the
 gate-level testbench at `-O1` and runs its three samples side by side.
 
 The Verilator builds of CI share their objects through ccache, which
@@ -204,10 +207,10 @@ that measured it.
 | Invariants of the requirements | hold in every test | checked at the ports in every top-level test by `amb_invariant_check`; chains that are held, masked or outside a tick return random bits instead of the CUT response, and every signature still matches | `make test` |
 | Test-point enables (specification section 17.2) | change only at the first tick of a load, equal the masks of the pattern's phase, low outside test mode and after an abort | held in every top-level test, checked at the ports by `amb_tp_check`, and every interval signature matched with the test points switching | `make test`, tests `tp_*` and every session test |
 | 1687 client at the TCK limits (specification section 18.3) | every bit of the network correct at the limits | no bit lost or borrowed at 2 high and 2 low `clk_i` cycles with a plain segment after the client and at 4 high and 2 low, the TCK phase swept over 1.25 `clk_i` periods, the neighbouring segments' bits checked. The 4 and 2 limit straight into a falling-edge TDO flop is run by the unit test only | `make test`, test `ijtag_timing` and `bash scripts/test.sh unit-amb_ijtag` |
-| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.2%, all files 2,272 of 2,281 lines (99.6%) and 2,379 of 2,391 branches (99.5%); lowest `amb_seq_check` lines 96.2% and branches 96.5%, `amb_tp` 100% and `amb_ijtag` 100% of lines and 97.4% of branches. Every one of the 96 `AMB_COVER` points hit. 2,132 of 2,152 port toggles of `amb_top` seen | `make coverage` (the CI run of commit 2bc17d9) |
-| Functional coverage at the top level | every bin hit or listed | 261 of 261 bins hit (before the three `SE_PIPE` 3 bins were added): session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`) |
-| Formal proofs | complete proofs of the unit invariants | 41 proofs by k-induction or abc pdr at small builds (`doc/formal.rst`), among them the test-point switching rule, the sequencer's load order that the test-point miter assumes, and the 1687 client's update and closed-segment rules, each also shown to fail on a broken copy | `make formal`, `make formal-mutants` |
-| Mutants | every one killed or proved equivalent, at most two waived | 130 rows, no waiver. Rows M01 to M94 when last run whole: 85 killed, 9 proved equivalent by SymbiYosys miters. Rows M123 to M141: 15 killed, 4 proved equivalent. Rows M95 to M122 were not run again on this revision | `make mutants`, `make mutants-proofs`; rows M123 to M141 by `scripts/mutants.py run` with their ids |
+| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.2%, all files 2,283 of 2,292 lines (99.6%) and 2,397 of 2,409 branches (99.5%); lowest `amb_seq_check` lines 96.2% and branches 96.5%, `amb_tp` 100% of lines and branches, `amb_ijtag` 100% of lines and 97.3% of branches. Every one of the 96 `AMB_COVER` points hit. 2,133 of 2,152 port toggles of `amb_top` seen | `make coverage` (the CI run of commit 64decec) |
+| Functional coverage at the top level | every bin hit or listed | 264 of 264 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit 64decec) |
+| Formal proofs | complete proofs of the unit invariants | 41 proofs by k-induction or abc pdr at small builds (`doc/formal.rst`), among them the test-point switching rule, the sequencer's load order that the test-point miter assumes, and the 1687 client's update and closed-segment rules, each also shown to fail on a broken copy. The CI run of commit 64decec proved the 37 of `make formal-ci`. The four slowest, which the later changes do not touch, were not run again | `make formal`, `make formal-ci`, `make formal-mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 130 rows, no waiver. In the CI run of commit 64decec every row ran: 117 killed and 9 proved equivalent by SymbiYosys miters in CI, and 4 whose proofs take minutes (M04, M11, M113, M117) left to `make mutants-proofs`, which was not run again on this revision | `make mutants`, `make mutants-proofs` |
 | 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,631 ps at the slow corner (`u_regs`), `u_tp` +2,110 ps, `u_ijtag` +2,098 ps; 101,732 cells and 32 macros (RTL of commit dc204ac) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
 | 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,622 ps at the slow corner (`u_regs`), `u_tp` +2,101 ps, `u_ijtag` +2,098 ps; 45,103 cells, 6,758 flip-flops and four macros (RTL of commit dc204ac). Before the register flops that the build cannot use were tied to zero (commit 7ab3dba) it had 53,167 cells and 7,814 flip-flops, the difference all in `u_regs` | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build, routed (RTL of release 1.1, commit 0065ae5, before the test points and the 1687 client) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,280.1 ps (WC) and +1,845.6 ps (BC); hold slack +72.9 ps (WC) and +16.4 ps (BC); 924 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 15,808 um2 at 42.9% utilization, 44,116 cells and 4 macros, 8.8 mW (WC, default activity), 164 minutes and 15.0 GB | `make pnr`, `make pnr-report` |
@@ -217,12 +220,13 @@ that measured it.
 | Synthesized netlist of release 1.3 from X | every output known and at its reset value after reset | pass in Icarus, the 1687 client and test-point outputs included (netlist of `make synth` at commit dc204ac) | `make gate-x` |
 | Synthesized netlist simulation of release 1.3 (netlist of `make synth` at commit dc204ac) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked | `make gate-sim` |
 
-Three reachable coverage holes are left, each in a file above the limits:
+Two reachable coverage holes are left, each in files above the limits:
 the grant withdrawn while a late prefetch is still pending (`amb_seq.sv`
-lines 363 to 380, which no test times that closely), the `default` branch of
-the register write decode (`amb_regfile.sv` line 332) and a dropped TDR
-command with nothing in flight (`amb_tdr.sv` line 200, reachable only from
-the unit testbench). What each proof leaves out is listed in section 4 of
+lines 366 to 383, which no test times that closely) and a dropped command
+whose predecessor completes in the same cycle, so that nothing is in flight
+(`amb_tdr.sv` line 183 and `amb_ijtag.sv` line 273). Lines 47 to 49 of
+`amb_seq_check.sv` are a function evaluated at elaboration only, which
+coverage counts but no simulation runs. What each proof leaves out is listed in section 4 of
 `doc/formal.rst`.
 
 The coverage and diagnosis sessions use L = 16, a single simultaneous
@@ -244,5 +248,5 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 | Layout of releases 1.2 and 1.3 not run | the routed figures are of release 1.1 (commit 0065ae5), before the test points and the 1687 client. Releases 1.2 and 1.3 were synthesized and timed before placement only, and the synthesized netlist of release 1.3 was checked from X |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
-| CI run time above the 25-minute target | one whole `.ci/run` of release 1.3 (commit 2bc17d9) on a clean clone with an empty HOME took 1,793 s (30 minutes) on 8 cores and ended with 666 passed, 3 failed and 5 known; the three failures (a mutant whose seed no longer reached its case, a unit seed below its own coverage floor, and the diagnosis build missing two defines) were fixed afterwards and the fixed parts were run again, not the whole run. The machine was not idle: a full-size synthesis and a few short builds ran beside it. The test step took 1,681 s and is the critical path. This is the second attempt at the figure, so it is listed with this best figure |
+| CI run time above the 25-minute target | a whole `.ci/run` of release 1.3 (commit 64decec) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 1,700 s (28 minutes) and ended with 681 passed, 0 failed and 5 known. The test step (1,575 s) is the critical path, with the fault samples (1,428 s) and the top-level suite (1,358 s) inside it, and `make formal-ci` runs about as long beside it. The limit of 120 minutes is met. This was the second attempt at the figure, so it is listed with this best figure |
 | Test `reset_short_pulse` fails | an `rst_ni` pulse that spans no rising edge is outside the reset contract of the specification. The flops clear, but the register file's assertion `locked_program_stable` compares with values sampled before the pulse |
