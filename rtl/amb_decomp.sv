@@ -374,15 +374,15 @@ module amb_decomp
   // Buffer input and outputs
   // ==========================================================================
 
-  assign push         = pins_on ? sample_2_q : unpack;
-  assign push_word    = (pins_on ? chan_in_i : current_q[CHANNELS-1:0]) & channel_mask;
-  assign admit        = pins_on ? request_d : unpack;
+  assign push = pins_on ? sample_2_q : unpack;
+  assign push_word = (pins_on ? chan_in_i : current_q[CHANNELS-1:0]) & channel_mask;
+  assign admit = pins_on ? request_d : unpack;
 
   // A tick fired now pops in the next cycle, so a word must remain after
   // this cycle's pop. It is decoded from flops only: the buffer count, the
   // pin word landing now and the tick popping now. A store word unpacked in
   // this cycle is not counted.
-  assign landing      = pins_on && sample_2_q;
+  assign landing = pins_on && sample_2_q;
   assign word_ready_o = (count_q + COUNT_BITS'(landing)) > COUNT_BITS'(pop);
 
   // The count for committed ticks also takes the pin words still in flight,
@@ -390,7 +390,7 @@ module amb_decomp
   // one per cycle ahead of the ticks that need them
   assign word_count_o = pins_on ? ahead_q - COUNT_BITS'(pop) :
                                   count_q + COUNT_BITS'(landing) - COUNT_BITS'(pop);
-  assign inject_o     = buffer_q[0];
+  assign inject_o = buffer_q[0];
 
   // ==========================================================================
   // Checks

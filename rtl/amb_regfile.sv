@@ -369,10 +369,10 @@ module amb_regfile
   logic [APB_DW-1:0] err_status_word;
 
   always_comb begin
-    status_word        = '0;
-    status_word[0]     = status_i.busy;
-    status_word[1]     = status_i.done;
-    status_word[3:2]   = status_i.result;
+    status_word      = '0;
+    status_word[0]   = status_i.busy;
+    status_word[1]   = status_i.done;
+    status_word[3:2] = status_i.result;
     // Bits 5:4 keep the two-bit source of release 1.1, zero for the client
     if (status_i.source != SRC_IJTAG) status_word[5:4] = status_i.source[1:0];
     status_word[11:9]  = status_i.source;

@@ -38,15 +38,15 @@ module amb_status
   output status_t            status_o,
 
   // Safety manager
-  output logic               sm_busy_o,
-  output logic               sm_done_o,
-  output logic               sm_pass_o,
-  output logic               sm_fail_o,
-  output logic               sm_error_o,
-  output logic [INDEX_W-1:0] sm_fail_interval_o,
+  output logic                sm_busy_o,
+  output logic                sm_done_o,
+  output logic                sm_pass_o,
+  output logic                sm_fail_o,
+  output logic                sm_error_o,
+  output logic [ INDEX_W-1:0] sm_fail_interval_o,
   output logic [SOURCE_W-1:0] sm_source_o,
-  output logic               sm_refused_o,
-  output logic               irq_o
+  output logic                sm_refused_o,
+  output logic                irq_o
 );
 
   if (INTERVALS < 1 || INTERVALS > MAX_INTERVALS) begin : g_bad_intervals

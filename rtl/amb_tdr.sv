@@ -85,29 +85,29 @@ module amb_tdr
   command_word_t shift_d;
   command_word_t result_q;
   command_word_t result_d;
-  bus_req_t  req_q;
-  bus_req_t  req_d;
-  logic      in_capture_q;
-  logic      in_capture_d;
-  logic      in_shift_q;
-  logic      in_shift_d;
-  logic      capture_busy_q;
-  logic      capture_busy_d;
-  logic      capture_seen_q;
-  logic      capture_seen_d;
-  logic      discard_q;
-  logic      discard_d;
-  logic      tdo_q;
-  logic      tdo_d;
+  bus_req_t      req_q;
+  bus_req_t      req_d;
+  logic          in_capture_q;
+  logic          in_capture_d;
+  logic          in_shift_q;
+  logic          in_shift_d;
+  logic          capture_busy_q;
+  logic          capture_busy_d;
+  logic          capture_seen_q;
+  logic          capture_seen_d;
+  logic          discard_q;
+  logic          discard_d;
+  logic          tdo_q;
+  logic          tdo_d;
 
   // ==========================================================================
   // Commands
   // ==========================================================================
 
-  logic      update;
-  logic      issue;
-  logic      overrun;
-  logic      in_flight;
+  logic          update;
+  logic          issue;
+  logic          overrun;
+  logic          in_flight;
 
   assign update    = tck_fall && tap.select && tap.update && capture_seen_q && !tap.reset;
   assign issue     = update && !req_q.valid;

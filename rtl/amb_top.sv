@@ -86,17 +86,17 @@ module amb_top
   output logic                chan_sig_o,
 
   // Safety manager
-  input  logic               sm_start_i,
-  input  logic               sm_abort_i,
-  output logic               sm_busy_o,
-  output logic               sm_done_o,
-  output logic               sm_pass_o,
-  output logic               sm_fail_o,
-  output logic               sm_error_o,
-  output logic [INDEX_W-1:0] sm_fail_interval_o,
+  input  logic                sm_start_i,
+  input  logic                sm_abort_i,
+  output logic                sm_busy_o,
+  output logic                sm_done_o,
+  output logic                sm_pass_o,
+  output logic                sm_fail_o,
+  output logic                sm_error_o,
+  output logic [ INDEX_W-1:0] sm_fail_interval_o,
   output logic [SOURCE_W-1:0] sm_source_o,
-  output logic               sm_refused_o,
-  output logic               irq_o
+  output logic                sm_refused_o,
+  output logic                irq_o
 );
 
   // ==========================================================================
