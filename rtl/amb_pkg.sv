@@ -45,6 +45,9 @@ package amb_pkg;
   localparam int unsigned MEM_LATENCY = 2;
   localparam int unsigned TP_PHASE_W  = 4;
   localparam int unsigned SOURCE_W    = 3;
+  localparam int unsigned PWR_UNITS_W = 8;
+  localparam int unsigned PREFIX_W    = 16;
+  localparam int unsigned REPLAY_W    = 5;
 
   // Timeout and watchdog units in clock cycles
   localparam int unsigned TIMEOUT_UNIT  = 16;
@@ -89,10 +92,16 @@ package amb_pkg;
   localparam logic [APB_AW-1:0] REG_STREAM_BASE   = 16'h00C8;
   localparam logic [APB_AW-1:0] REG_STREAM_WORDS  = 16'h00CC;
   localparam logic [APB_AW-1:0] REG_TP_PHASES     = 16'h00D0;
+  localparam logic [APB_AW-1:0] REG_POWER         = 16'h00D4;
+  localparam logic [APB_AW-1:0] REG_BISECT        = 16'h00D8;
+  localparam logic [APB_AW-1:0] REG_BISECT_BASE   = 16'h00DC;
   localparam logic [APB_AW-1:0] REG_POLY0         = 16'h0100;
   localparam logic [APB_AW-1:0] REG_TP_START0     = 16'h0200;
   localparam logic [APB_AW-1:0] REG_TP_CTRL0      = 16'h0240;
   localparam logic [APB_AW-1:0] REG_TP_OBS0       = 16'h0280;
+  localparam logic [APB_AW-1:0] REG_BISECT_STATUS = 16'h0300;
+  localparam logic [APB_AW-1:0] REG_BISECT_PATTERN = 16'h0304;
+  localparam logic [APB_AW-1:0] REG_BISECT_SIG0   = 16'h0310;
   localparam logic [APB_AW-1:0] STORE_WINDOW      = 16'h8000;
 
   // Identifier and release, 1.3
@@ -158,8 +167,23 @@ package amb_pkg;
     CHECK_LOS_PIPE     = 5'd19,
     CHECK_LOS_SETTLE   = 5'd20,
     CHECK_LOS_STAGGER  = 5'd21,
-    CHECK_TP_TABLE     = 5'd22
+    CHECK_TP_TABLE     = 5'd22,
+    CHECK_PWR_UNITS    = 5'd23,
+    CHECK_BISECT_TOPUP = 5'd24,
+    CHECK_BISECT_INTERVAL = 5'd25,
+    CHECK_BISECT_REGION = 5'd26,
+    CHECK_BISECT_OVERLAP = 5'd27
   } check_e;
+
+  // Outcome of a bisection run
+  typedef enum logic [2:0] {
+    BISECT_NONE           = 3'd0,
+    BISECT_FOUND          = 3'd1,
+    BISECT_NOT_REPRODUCED = 3'd2,
+    BISECT_REFUSED        = 3'd3,
+    BISECT_ABORTED        = 3'd4,
+    BISECT_TIMEOUT        = 3'd5
+  } bisect_cause_e;
 
   typedef enum logic [4:0] {
     SEQ_IDLE        = 5'd0,
@@ -241,6 +265,9 @@ package amb_pkg;
     logic [STORE_AW-1:0]                    stream_words;
     logic [MAX_PRPG_W-1:0]                  poly;
     tp_cfg_t                                tp;
+    logic [PWR_UNITS_W-1:0]                 pwr_units;
+    logic [INDEX_W-1:0]                     bisect_interval;
+    logic [STORE_AW-1:0]                    bisect_base;
   } cfg_t;
 
   // ==========================================================================
@@ -255,6 +282,8 @@ package amb_pkg;
     logic    abort;
     source_e abort_source;
     logic    clear;
+    logic    bisect;
+    source_e bisect_source;
   } cmd_t;
   /* verilator lint_on SYMRSVDWORD */
 
@@ -402,6 +431,23 @@ package amb_pkg;
   typedef struct packed {
     logic      [APB_DW-1:0] entry;
   } log_entry_t;
+
+  // Signature of a replay and golden m, from the MISR at the end of a replay
+  typedef struct packed {
+    logic                  valid;
+    logic [MAX_MISR_W-1:0] signature;
+    logic [MAX_MISR_W-1:0] golden;
+  } replay_sig_t;
+
+  // Result registers of a bisection run
+  typedef struct packed {
+    logic                  busy;
+    logic                  done;
+    bisect_cause_e         cause;
+    logic [REPLAY_W-1:0]   replays;
+    logic [PATTERN_W-1:0]  pattern;
+    logic [MAX_MISR_W-1:0] signature;
+  } bisect_result_t;
 
   typedef struct packed {
     logic                     busy;
