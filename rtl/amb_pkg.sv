@@ -305,6 +305,9 @@ package amb_pkg;
     logic                 next_reseed;
     logic [INDEX_W-1:0]   next_seed_index;
     logic                 split;
+    logic                 replay;
+    logic                 replay_last;
+    logic [PREFIX_W-1:0]  prefix;
   } load_ctl_t;
 
   // One shift tick of the scan datapath
