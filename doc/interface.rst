@@ -95,6 +95,10 @@ of its range.
      - 1 to 64
      - 16
      - observe-point enables of the tile
+   * - ``PWR_LIMIT``
+     - 1 to 255
+     - 255
+     - largest session cost in budget units (section 2.2)
 
 Capture groups are contiguous ranges of chains. Group ``g`` covers chains
 ``GROUP_FIRST_CHAIN[g]`` up to ``GROUP_FIRST_CHAIN[g+1]-1`` (the last group up
@@ -215,6 +219,14 @@ which are synchronized inside the block. The port list of ``amb_top`` is given b
      - out, in
      - 1
      - test-power request to the PMU, 4-phase
+   * - ``pwr_units_o``
+     - out
+     - 8
+     - cost of the requested session in budget units (section 2.2)
+   * - ``pwr_active_o``
+     - out
+     - 1
+     - the session may shift or capture (section 2.2)
    * - ``scan_en_o``
      - out
      - 1
@@ -320,6 +332,70 @@ the last stage's hop is the tile's and is covered by its timing analysis.
 ``rst_ni`` clears every output, so the SoC must reset the tile together
 with the block.
 
+2.2 Power cost and activity
+---------------------------
+
+Two outputs let a power scheduler share one budget among several
+instances. ``pwr_units_o`` carries the cost of the session that requests
+power, in budget units, taken from the shadowed PWR_UNITS field of the
+POWER register. ``pwr_active_o`` is high while the session can shift or
+capture. A scheduler charges a tile while its grant or ``pwr_active_o`` is
+high, so a tile that shifts on after its grant is withdrawn stays charged
+until it pauses. Both outputs leave flops and are zero while ``rst_ni`` is
+low. Integration sets ``PWR_LIMIT`` to the scheduler's cost limit, because
+the configuration check refuses a larger cost (section 3.5).
+
+``pwr_grant_i`` passes through a two-flop synchronizer, so the sequencer
+sees it two cycles after the port. ``pwr_units_o`` is loaded at the clock
+edge that ends a cycle in which the sequencer is in HS_WAIT or PWR_WAIT
+(section 11.3), ``pwr_req_o`` is low and the synchronized grant is low. At
+the ports this gives the following rules:
+
+- ``pwr_units_o`` holds the session's PWR_UNITS in the cycle before
+  ``pwr_req_o`` rises and in every later cycle until the power handshake
+  of that request is complete (``pwr_req_o`` low and ``pwr_grant_i`` seen
+  low through the synchronizer, section 3.3). This includes a handshake
+  that completes in the background after the session has ended.
+- It changes only in a cycle in which ``pwr_req_o`` is low and the last
+  power handshake is complete, and only after a start that has passed the
+  configuration check. A refused start leaves it unchanged. A session that
+  ends at step 3 before ``pwr_req_o`` rises (``ERR_HANDSHAKE_BUSY``, an
+  abort or the watchdog) may already have changed it.
+
+The sequencer checks the synchronized grant before every load (section
+3.6), two cycles before the first tick of that load would come. After a
+capture window this is the first of the two boundary cycles of the tables
+of section 4.3, and while the next load waits for a late prefetch it is
+every cycle of that wait. The cycles of ``pwr_active_o`` are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - ``pwr_active_o``
+   * - first tick of load 0, or of the first load after a pause
+     - rises in the cycle of that tick (section 4.2), which in a top-up
+       load is its first warm-up tick and shows no shift enable
+   * - loads, capture windows and boundaries of the session, late
+       prefetches and held ticks included
+     - stays high
+   * - synchronized grant low at the check before a load
+     - falls in the cycle in which that load's first tick would have come,
+       two cycles after the check, and stays low through the pause
+   * - last tick of the final unload
+     - falls in the next cycle
+   * - abort or watchdog after ``isolate_o`` (section 3.6)
+     - falls in the second cycle after the request, with the shift and
+       capture enables
+   * - ``rst_ni`` low
+     - zero at once
+
+It follows that ``pwr_active_o`` is high in every cycle in which a bit of
+``chain_shift_en_o`` or ``capture_en_o`` is high, and that it is never high
+while ``pwr_req_o`` or ``test_mode_o`` is low. A grant that is withdrawn and
+returned before the sequencer checks it causes no pause, and
+``pwr_active_o`` then stays high.
+
 3 Session flow
 ==============
 
@@ -380,6 +456,9 @@ completion runs on in the background after the session has posted its result
 and returned to idle. A new session waits at step 3 until all three
 handshakes are complete, for at most the power timeout, and ends incomplete
 with ``ERR_HANDSHAKE_BUSY`` if they are not.
+
+The power request carries the session's cost on ``pwr_units_o``, which
+stays on the port until the power handshake is complete (section 2.2).
 
 3.4 Results
 -----------
@@ -458,6 +537,8 @@ table, is reported as the detail of ``ERR_CONFIG``.
      - launch-on-shift only: ``STAGGER`` clear
    * - 22
      - test-point phase table (section 17.1), in both kinds of session: ``1 <= TP_PHASES <= PHASES``, ``TP_START0 = 0``, and for ``0 < j < TP_PHASES`` ``TP_START[j-1] < TP_START[j] < P``
+   * - 23
+     - session cost, for every start: ``1 <= PWR_UNITS <= PWR_LIMIT``
 
 ``SW = ceil(PRPG_W/64)``, ``MW = ceil(MISR_W/64)`` and ``CW = ceil(CHAINS/64)``
 are the store words of a seed, a signature and a chain mask.
@@ -1256,8 +1337,11 @@ start until the sequencer is idle again. A write while locked ends with
 PSLVERR and leaves the register unchanged. CTRL, IRQ_STATUS and IRQ_ENABLE
 stay writable.
 
+Release 1.4 added the POWER register, the ``PWR_LIMIT`` field of BUILD3
+and the outputs ``pwr_units_o`` and ``pwr_active_o``.
+
 ID holds the device code ``0x414D42`` and the release as a major and a
-minor revision. This release is 1.3.
+minor revision. This release is 1.4.
 
 11.1 Map
 --------
@@ -1276,7 +1360,7 @@ The register map is listed below.
      - ID
      - RO
      - 3:0 minor revision, 7:4 major revision, 31:8 device
-     - 0x414D4213
+     - 0x414D4214
    * - 0x004
      - BUILD0
      - RO
@@ -1345,7 +1429,7 @@ The register map is listed below.
    * - 0x070
      - BUILD3
      - RO
-     - 3:0 PHASES, 14:8 TP_CTRL, 22:16 TP_OBS
+     - 3:0 PHASES, 14:8 TP_CTRL, 22:16 TP_OBS, 31:24 PWR_LIMIT
      - build
    * - 0x080
      - MODE
@@ -1446,6 +1530,11 @@ The register map is listed below.
      - TP_PHASES
      - RW, locked
      - 3:0 phases in use
+     - 1
+   * - 0x0D4
+     - POWER
+     - RW, locked
+     - 7:0 PWR_UNITS, session cost in budget units (section 2.2)
      - 1
    * - 0x100 to 0x10C
      - POLY0 to POLY3
@@ -1656,7 +1745,10 @@ TDR ignores the TAP. The tile's scan-enable stages are not cleared by
 ``scan_en_o`` for up to ``SE_PIPE`` cycles after ``rst_ni`` falls. Every
 shift and capture enable is low from the first cycle of the reset, so no
 chain is clocked in those cycles. Acknowledges that are high when ``rst_ni`` rises are
-treated as handshakes in progress (section 3.3). The first APB access after
+treated as handshakes in progress (section 3.3). ``pwr_active_o`` is zero
+from the first cycle of the reset, and ``pwr_units_o`` stays zero afterwards
+until the next session loads its cost (section 2.2), which is only after a
+grant that was high when ``rst_ni`` rose has been seen low. The first APB access after
 ``rst_ni`` rises is served normally. A store word that an APB, TDR or client
 write is writing when ``rst_ni`` falls is undefined afterwards, and every
 other word keeps its value.
