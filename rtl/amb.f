@@ -18,6 +18,7 @@ amb_seq_wait.sv
 amb_seq_report.sv
 amb_seq_loop.sv
 amb_seq.sv
+amb_power.sv
 amb_decomp.sv
 amb_prpg.sv
 amb_shape.sv

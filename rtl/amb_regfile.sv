@@ -19,7 +19,8 @@ module amb_regfile
   parameter int unsigned SE_PIPE     = 2,
   parameter int unsigned PHASES      = 4,
   parameter int unsigned TP_CTRL     = 16,
-  parameter int unsigned TP_OBS      = 16
+  parameter int unsigned TP_OBS      = 16,
+  parameter int unsigned PWR_LIMIT   = 255
 ) (
   input logic clk_i,
   // Reset also gates the assertions, which Verilator takes for a synchronous use
@@ -72,7 +73,7 @@ module amb_regfile
     4'(STORE_LOG2), 3'(SE_PIPE), 9'(INTERVALS), 7'd0, 9'(SEEDS)
   };
   localparam logic [APB_DW-1:0] BUILD3_VALUE = {
-    9'd0, 7'(TP_OBS), 1'b0, 7'(TP_CTRL), 4'd0, 4'(PHASES)
+    8'(PWR_LIMIT), 1'b0, 7'(TP_OBS), 1'b0, 7'(TP_CTRL), 4'd0, 4'(PHASES)
   };
 
   localparam logic [MAX_PRPG_W-1:0] POLY_MASK = {MAX_PRPG_W{1'b1}} >> (MAX_PRPG_W - PRPG_W);
@@ -123,6 +124,7 @@ module amb_regfile
     KIND_PMASK_COUNT,
     KIND_STREAM_BASE,
     KIND_STREAM_WORDS,
+    KIND_POWER,
     KIND_POLY,
     KIND_TP
   } kind_e;
@@ -171,6 +173,7 @@ module amb_regfile
       REG_PMASK_COUNT:   return KIND_PMASK_COUNT;
       REG_STREAM_BASE:   return KIND_STREAM_BASE;
       REG_STREAM_WORDS:  return KIND_STREAM_WORDS;
+      REG_POWER:         return KIND_POWER;
       default:           return KIND_UNMAPPED;
     endcase
   endfunction
@@ -211,6 +214,7 @@ module amb_regfile
     value.intervals       = COUNT_W'(1);
     value.seed_count      = COUNT_W'(1);
     value.channels        = CHANNEL_W'(1);
+    value.pwr_units       = PWR_UNITS_W'(1);
     value.pwr_timeout     = TIMEOUT_W'(16'h0100);
     value.quiesce_timeout = TIMEOUT_W'(16'h0100);
     value.reset_timeout   = TIMEOUT_W'(16'h0100);
@@ -269,6 +273,7 @@ module amb_regfile
       KIND_PMASK_COUNT:  image[STORE_AW-1:0] = settings.pmask_count;
       KIND_STREAM_BASE:  image[STORE_AW-1:0] = settings.stream_base;
       KIND_STREAM_WORDS: image[STORE_AW-1:0] = settings.stream_words;
+      KIND_POWER:        image[PWR_UNITS_W-1:0] = settings.pwr_units;
       KIND_POLY:         image = settings.poly[APB_DW*index+:APB_DW];
       default:           image = '0;
     endcase
@@ -336,6 +341,7 @@ module amb_regfile
       KIND_PMASK_COUNT:  value.pmask_count = image[STORE_AW-1:0];
       KIND_STREAM_BASE:  value.stream_base = image[STORE_AW-1:0];
       KIND_STREAM_WORDS: value.stream_words = image[STORE_AW-1:0];
+      KIND_POWER:        value.pwr_units = image[PWR_UNITS_W-1:0];
       KIND_POLY: begin
         value.poly[APB_DW*index+:APB_DW] = image & POLY_MASK[APB_DW*index+:APB_DW];
       end

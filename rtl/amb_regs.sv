@@ -19,7 +19,8 @@ module amb_regs
   parameter int unsigned SE_PIPE     = 2,
   parameter int unsigned PHASES      = 4,
   parameter int unsigned TP_CTRL     = 16,
-  parameter int unsigned TP_OBS      = 16
+  parameter int unsigned TP_OBS      = 16,
+  parameter int unsigned PWR_LIMIT   = 255
 ) (
   input logic clk_i,
   // Reset also gates the assertions, which Verilator takes for a synchronous use
@@ -132,7 +133,8 @@ module amb_regs
     .SE_PIPE    (SE_PIPE),
     .PHASES     (PHASES),
     .TP_CTRL    (TP_CTRL),
-    .TP_OBS     (TP_OBS)
+    .TP_OBS     (TP_OBS),
+    .PWR_LIMIT  (PWR_LIMIT)
   ) u_regfile (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

@@ -15,7 +15,8 @@ module amb_seq
   parameter int unsigned INTERVALS   = 64,
   parameter int unsigned STORE_WORDS = 512,
   parameter int unsigned SE_PIPE     = 2,
-  parameter int unsigned PHASES      = 4
+  parameter int unsigned PHASES      = 4,
+  parameter int unsigned PWR_LIMIT   = 255
 ) (
   input logic clk_i,
   /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
@@ -188,7 +189,8 @@ module amb_seq
     .INTERVALS  (INTERVALS),
     .STORE_WORDS(STORE_WORDS),
     .SE_PIPE    (SE_PIPE),
-    .PHASES     (PHASES)
+    .PHASES     (PHASES),
+    .PWR_LIMIT  (PWR_LIMIT)
   ) u_check (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),

@@ -15,7 +15,8 @@ module amb_seq_check
   parameter int unsigned INTERVALS   = 64,
   parameter int unsigned STORE_WORDS = 512,
   parameter int unsigned SE_PIPE     = 2,
-  parameter int unsigned PHASES      = 4
+  parameter int unsigned PHASES      = 4,
+  parameter int unsigned PWR_LIMIT   = 255
 ) (
   input logic clk_i,
   /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
@@ -85,6 +86,7 @@ module amb_seq_check
   logic                      tp_order_q;
   logic                      tp_range_bad;
   logic                      tp_range_q;
+  logic                      units_over;
 
   always_comb begin
     k_bad = 1'b0;
@@ -108,6 +110,13 @@ module amb_seq_check
         if (TOTAL_W'(cfg_i.tp.start[j]) >= patterns_q) tp_range_bad = 1'b1;
       end
     end
+  end
+
+  // Every field value fits the largest limit
+  if (PWR_LIMIT < (1 << PWR_UNITS_W) - 1) begin : g_units_limit
+    assign units_over = cfg_i.pwr_units > PWR_UNITS_W'(PWR_LIMIT);
+  end else begin : g_units_full
+    assign units_over = 1'b0;
   end
 
   always_comb begin
@@ -143,6 +152,7 @@ module amb_seq_check
     check_fail_d[CHECK_LOS_SETTLE] = cfg_i.launch_on_shift && (32'(cfg_i.settle) > SE_PIPE);
     check_fail_d[CHECK_LOS_STAGGER] = cfg_i.launch_on_shift && cfg_i.stagger;
     check_fail_d[CHECK_TP_TABLE] = tp_count_bad || tp_order_q || tp_range_q;
+    check_fail_d[CHECK_PWR_UNITS] = (cfg_i.pwr_units == '0) || units_over;
   end
 
   // Lowest failing check wins

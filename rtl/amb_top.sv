@@ -18,7 +18,8 @@ module amb_top
   parameter int unsigned  SE_PIPE           = 2,
   parameter int unsigned  PHASES            = 4,
   parameter int unsigned  TP_CTRL           = 16,
-  parameter int unsigned  TP_OBS            = 16
+  parameter int unsigned  TP_OBS            = 16,
+  parameter int unsigned  PWR_LIMIT         = 255
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -63,9 +64,11 @@ module amb_top
   output logic tile_reset_req_o,
   input  logic tile_reset_ack_i,
 
-  // PMU
-  output logic pwr_req_o,
-  input  logic pwr_grant_i,
+  // PMU and power scheduler
+  output logic                   pwr_req_o,
+  input  logic                   pwr_grant_i,
+  output logic [PWR_UNITS_W-1:0] pwr_units_o,
+  output logic                   pwr_active_o,
 
   // Scan
   output logic              scan_en_o,
@@ -98,6 +101,8 @@ module amb_top
   output logic                sm_refused_o,
   output logic                irq_o
 );
+
+  `include "amb_assert.svh"
 
   // ==========================================================================
   // Build checks
@@ -143,6 +148,9 @@ module amb_top
   end
   if (TP_CTRL < 1 || TP_CTRL > MAX_TP || TP_OBS < 1 || TP_OBS > MAX_TP) begin : g_bad_tp
     $error("TP_CTRL or TP_OBS out of range");
+  end
+  if (PWR_LIMIT < 1 || PWR_LIMIT >= (1 << PWR_UNITS_W)) begin : g_bad_pwr_limit
+    $error("PWR_LIMIT out of range");
   end
 
   // ==========================================================================
@@ -241,7 +249,8 @@ module amb_top
     .SE_PIPE    (SE_PIPE),
     .PHASES     (PHASES),
     .TP_CTRL    (TP_CTRL),
-    .TP_OBS     (TP_OBS)
+    .TP_OBS     (TP_OBS),
+    .PWR_LIMIT  (PWR_LIMIT)
   ) u_regs (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -306,7 +315,8 @@ module amb_top
     .INTERVALS  (INTERVALS),
     .STORE_WORDS(STORE_WORDS),
     .SE_PIPE    (SE_PIPE),
-    .PHASES     (PHASES)
+    .PHASES     (PHASES),
+    .PWR_LIMIT  (PWR_LIMIT)
   ) u_seq (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -349,6 +359,24 @@ module amb_top
     .state_o         (seq_state),
     .pattern_o       (pattern),
     .interval_o      (interval)
+  );
+
+  // ==========================================================================
+  // Session cost and activity
+  // ==========================================================================
+
+  amb_power u_power (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .state_i     (seq_state),
+    .units_i     (cfg.pwr_units),
+    .pwr_req_i   (pwr_req_o),
+    .pwr_grant_i (pwr_grant_sync),
+    .tick_i      (tick),
+    .load_ctl_i  (load_ctl),
+    .abort_i     (abort),
+    .pwr_units_o (pwr_units_o),
+    .pwr_active_o(pwr_active_o)
   );
 
   // ==========================================================================
@@ -584,5 +612,11 @@ module amb_top
     .bus_rsp_i   (ijtag_rsp)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `AMB_ASSERT(top_scan_only_while_active, ((|chain_shift_en_o) || (|capture_en_o)) |-> pwr_active_o)
+  `AMB_ASSERT(top_active_in_test_mode, pwr_active_o |-> test_mode_o)
 
 endmodule
