@@ -20,6 +20,7 @@ module tb_amb_regs;
   parameter int unsigned PHASES = 4;
   parameter int unsigned TP_CTRL = 16;
   parameter int unsigned TP_OBS = 16;
+  parameter int unsigned PWR_LIMIT = 255;
   parameter int unsigned CYCLES = 200000;
 
   // ==========================================================================
@@ -85,7 +86,8 @@ module tb_amb_regs;
     .SE_PIPE    (SE_PIPE),
     .PHASES     (PHASES),
     .TP_CTRL    (TP_CTRL),
-    .TP_OBS     (TP_OBS)
+    .TP_OBS     (TP_OBS),
+    .PWR_LIMIT  (PWR_LIMIT)
   ) dut (
     .clk_i          (clk),
     .rst_ni         (rst_n),
@@ -199,6 +201,7 @@ module tb_amb_regs;
     end
     define_reg('h070, ACC_RO, '0, '0);
     define_reg('h0D0, ACC_PROGRAM, 32'h0000_000F, 32'h0000_0001);
+    define_reg('h0D4, ACC_PROGRAM, 32'h0000_00FF, 32'h0000_0001);
     for (int unsigned j = 0; j < PHASES; j++) begin
       define_reg('h200 + 4 * j, ACC_PROGRAM, 32'h00FF_FFFF, '0);
       for (int unsigned w = 0; w < 2; w++) begin
@@ -240,7 +243,7 @@ module tb_amb_regs;
   function automatic logic [31:0] read_only_value(int unsigned offset);
     logic [31:0] value = '0;
     case (offset)
-      'h000: value = 32'h414D_4213;
+      'h000: value = 32'h414D_4214;
       'h004: value = (32'(MAX_LEN) << 16) | 32'(CHAINS);
       'h008: value = (32'(CHANNELS) << 20) | (32'(GROUPS) << 16) | (32'(MISR_W) << 8) | 32'(PRPG_W);
       'h00C: begin
@@ -261,7 +264,9 @@ module tb_amb_regs;
       'h018: value = {status.fail_valid, 23'd0, status.fail_interval};
       'h01C: value = {status.interval, status.pattern};
       'h020: value = {16'd0, status.stalls};
-      'h070: value = (32'(TP_OBS) << 16) | (32'(TP_CTRL) << 8) | 32'(PHASES);
+      'h070: begin
+        value = (32'(PWR_LIMIT) << 24) | (32'(TP_OBS) << 16) | (32'(TP_CTRL) << 8) | 32'(PHASES);
+      end
       'h02C: value = {27'd0, status.err_overflow, status.err_count};
       default: begin
         if (offset >= 'h030 && offset < 'h050) value = status.err_log[(offset-'h030)/4];
@@ -347,6 +352,7 @@ module tb_amb_regs;
     value.stream_base     = reg_value['h0C8/4][11:0];
     value.stream_words    = reg_value['h0CC/4][11:0];
     for (int unsigned n = 0; n < 4; n++) value.poly[32*n+:32] = reg_value[('h100/4)+n];
+    value.pwr_units = reg_value['h0D4/4][7:0];
     value.tp.phases = reg_value['h0D0/4][3:0];
     for (int unsigned j = 0; j < PHASES; j++) begin
       value.tp.start[j] = reg_value[('h200/4)+j][23:0];

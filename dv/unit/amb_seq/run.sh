@@ -50,11 +50,11 @@ if build default >"$out/default.results"; then
   run_seeds default "1 2 3" >>"$out/default.results" &
 fi
 run_build small "1 2" -GCHAINS=8 -GMAX_LEN=16 -GPRPG_W=24 -GMISR_W=16 -GGROUPS=1 \
-  -GCHANNELS=1 -GSEEDS=1 -GINTERVALS=1 -GSE_PIPE=0 -GPHASES=1 > "$out/small.results" &
+  -GCHANNELS=1 -GSEEDS=1 -GINTERVALS=1 -GSE_PIPE=0 -GPHASES=1 -GPWR_LIMIT=1 > "$out/small.results" &
 run_build large "1 2" -GCHAINS=1024 -GMAX_LEN=4096 -GPRPG_W=128 -GMISR_W=128 \
   -GCHANNELS=16 -GSEEDS=256 -GINTERVALS=256 -GSTORE_WORDS=4096 -GSE_PIPE=4 -GPHASES=8 > "$out/large.results" &
 run_build pipe0 "1" -GSE_PIPE=0 > "$out/pipe0.results" &
-run_build pipe1 "1 2" -GSE_PIPE=1 > "$out/pipe1.results" &
+run_build pipe1 "1 2" -GSE_PIPE=1 -GPWR_LIMIT=200 > "$out/pipe1.results" &
 wait
 
 status=0

@@ -16,6 +16,7 @@ module tb_amb_seq
     parameter int unsigned STORE_WORDS = 512,
     parameter int unsigned SE_PIPE     = 2,
     parameter int unsigned PHASES      = 4,
+    parameter int unsigned PWR_LIMIT   = 255,
     parameter int unsigned SESSIONS    = 400
 );
 
@@ -131,7 +132,8 @@ module tb_amb_seq
       .INTERVALS  (INTERVALS),
       .STORE_WORDS(STORE_WORDS),
       .SE_PIPE    (SE_PIPE),
-      .PHASES     (PHASES)
+      .PHASES     (PHASES),
+      .PWR_LIMIT  (PWR_LIMIT)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_ni),
@@ -259,6 +261,7 @@ module tb_amb_seq
     if (c.launch_on_shift && int'(c.settle) > int'(SE_PIPE)) return 20;
     if (c.launch_on_shift && c.stagger) return 21;
     if (tp_table_bad(c)) return 22;
+    if (!(int'(c.pwr_units) inside {[1:PWR_LIMIT]})) return 23;
     return -1;
   endfunction
 
@@ -363,6 +366,7 @@ module tb_amb_seq
     end
     if (stream_meets_dump(c)) c.dump_enable = 1'b0;
     rand_tp_table(c);
+    c.pwr_units = PWR_UNITS_W'(rnd_between(1, PWR_LIMIT));
     return c;
   endfunction
 
@@ -447,6 +451,13 @@ module tb_amb_seq
             end
           end
         endcase
+      end
+      23: begin
+        if (PWR_LIMIT < 255 && chance(50)) begin
+          c.pwr_units = PWR_UNITS_W'(rnd_between(PWR_LIMIT + 1, 255));
+        end else begin
+          c.pwr_units = '0;
+        end
       end
       16: begin
         c.topup             = 1'b1;
@@ -744,7 +755,7 @@ module tb_amb_seq
   int       cov_halt_variant   [       3];
   int       cov_timed_abort;
   int       cov_result         [       4];
-  int       cov_config         [      23];
+  int       cov_config         [      24];
   int       cov_hs_waited;
   int       cov_abort_drain;
   int       cov_collide;
@@ -1760,14 +1771,14 @@ module tb_amb_seq
     case (kind)
       K_CONFIG: begin
         // One check in turn, sometimes with later ones broken too
-        int first = config_turn % 23;
+        int first = config_turn % 24;
         config_turn++;
         // A double pulse would hide the launch-on-shift checks behind check
         // 18, and a long settle check 21 behind check 20
         if (first > 18) c.double_pulse = 1'b0;
         if (first == 21 && SE_PIPE >= 1) c.settle = 4'(rnd_between(1, SE_PIPE));
         break_check(c, first);
-        repeat (rnd_between(0, 2)) break_check(c, rnd_between(first, 22));
+        repeat (rnd_between(0, 2)) break_check(c, rnd_between(first, 23));
         check = cfg_first_fail(c);
         if (check < 0) begin
           break_check(c, 12);
@@ -2137,8 +2148,8 @@ module tb_amb_seq
       if (cov_collide == 0) fail("no refused start in the cycle of a session error");
       // Check 19 hides 20 and 21 without scan-enable stages and can never
       // fail with them
-      for (int k = 0; k < 23; k++) begin
-        if (cov_config[k] == 0 && (k < 19 || (k == 19) == (SE_PIPE == 0))) begin
+      for (int k = 0; k < 24; k++) begin
+        if (cov_config[k] == 0 && (k < 19 || k == 23 || (k == 19) == (SE_PIPE == 0))) begin
           fail($sformatf("configuration check %0d never reported", k));
         end
       end
