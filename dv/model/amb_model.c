@@ -480,6 +480,7 @@ enum reg_index {
   R_POLY2,
   R_POLY3,
   R_TP_PHASES,
+  R_POWER,
   R_TP_START0,
   R_TP_CTRL0 = R_TP_START0 + AMB_MAX_PHASES,
   R_TP_OBS0  = R_TP_CTRL0 + 2 * AMB_MAX_PHASES,
@@ -502,6 +503,7 @@ static const struct reg_def {
     {AMB_REG_STREAM_WORDS, 0x00000FFFu}, {AMB_REG_POLY0, 0xFFFFFFFFu},
     {AMB_REG_POLY0 + 4, 0xFFFFFFFFu},  {AMB_REG_POLY0 + 8, 0xFFFFFFFFu},
     {AMB_REG_POLY0 + 12, 0xFFFFFFFFu}, {AMB_REG_TP_PHASES, 0x0000000Fu},
+    {AMB_REG_POWER, 0x000000FFu},
     {AMB_REG_TP_START0, 0x00FFFFFFu},        {AMB_REG_TP_START0 + 4, 0x00FFFFFFu},
     {AMB_REG_TP_START0 + 8, 0x00FFFFFFu},    {AMB_REG_TP_START0 + 12, 0x00FFFFFFu},
     {AMB_REG_TP_START0 + 16, 0x00FFFFFFu},   {AMB_REG_TP_START0 + 20, 0x00FFFFFFu},
@@ -537,6 +539,7 @@ typedef struct {
   int group_first[AMB_MAX_GROUPS];
   int seed_words, sig_words, mask_words;
   int tp_phases, tp_ctrl, tp_obs;
+  int pwr_limit;
 
   // fixed structure
   int      ps_taps;
@@ -651,6 +654,7 @@ static void reset_registers(model_t *m) {
   m->reg[R_TIMEOUT1] = 0x0100;
   for (int w = 0; w < 4; w++) m->reg[R_POLY0 + w] = m->reset_poly[w];
   m->reg[R_TP_PHASES] = 1;
+  m->reg[R_POWER]     = 1;
 }
 
 // Bits of one 32-bit word of a mask that holds `bits` bits
@@ -714,6 +718,7 @@ int amb_model_new(int chains, int max_len, int prpg_w, int misr_w, int groups,
   m->tp_phases   = 4;
   m->tp_ctrl     = 16;
   m->tp_obs      = 16;
+  m->pwr_limit   = 255;
   for (int g = 0; g < groups; g++) m->group_first[g] = g * chains / groups;
 
   // phase shifter, compactors, polynomials
@@ -779,6 +784,13 @@ int amb_model_set_tp_build(int handle, int phases, int tp_ctrl, int tp_obs) {
   m->tp_ctrl   = tp_ctrl;
   m->tp_obs    = tp_obs;
   for (int i = R_TP_START0; i < R_COUNT; i++) m->reg[i] &= reg_mask(m, i);
+  return 0;
+}
+
+int amb_model_set_pwr_limit(int handle, int pwr_limit) {
+  model_t *m = get(handle);
+  if (!m || pwr_limit < 1 || pwr_limit > 255) return -1;
+  m->pwr_limit = pwr_limit;
   return 0;
 }
 
@@ -941,6 +953,7 @@ int amb_model_config_check(int handle) {
     uint32_t start = m->reg[R_TP_START0 + j];
     if (start <= m->reg[R_TP_START0 + j - 1] || start >= (uint32_t)(ilength * icount)) return 22;
   }
+  if (m->reg[R_POWER] < 1 || m->reg[R_POWER] > (uint32_t)m->pwr_limit) return 23;
   return -1;
 }
 

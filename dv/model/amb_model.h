@@ -61,6 +61,7 @@ extern "C" {
 #define AMB_REG_STREAM_WORDS  0x0CC
 #define AMB_REG_POLY0         0x100
 #define AMB_REG_TP_PHASES     0x0D0
+#define AMB_REG_POWER         0x0D4
 #define AMB_REG_TP_START0     0x200
 #define AMB_REG_TP_CTRL0      0x240
 #define AMB_REG_TP_OBS0       0x280
@@ -120,6 +121,10 @@ int  amb_model_set_group_first(int handle, int group, int first_chain);
 // A new model has the block defaults 4, 16 and 16. Returns 0, or -1 when a
 // value is out of range.
 int  amb_model_set_tp_build(int handle, int phases, int tp_ctrl, int tp_obs);
+
+// Build parameter PWR_LIMIT (1 to 255), 255 in a new model. Returns 0, or -1
+// when the value is out of range.
+int  amb_model_set_pwr_limit(int handle, int pwr_limit);
 void amb_model_free(int handle);
 
 // rst_ni: registers to reset values, shaper registers cleared, session

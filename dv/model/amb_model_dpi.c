@@ -35,6 +35,8 @@ int amb_dpi_set_tp_build(int h, int phases, int tp_ctrl, int tp_obs) {
   return amb_model_set_tp_build(h, phases, tp_ctrl, tp_obs);
 }
 
+int amb_dpi_set_pwr_limit(int h, int pwr_limit) { return amb_model_set_pwr_limit(h, pwr_limit); }
+
 void amb_dpi_free(int h) { amb_model_free(h); }
 
 void amb_dpi_reset(int h) { amb_model_reset(h); }

@@ -1337,6 +1337,33 @@ static void test_phase_table(void) {
 }
 
 // ----------------------------------------------------------------------------
+// Session cost
+// ----------------------------------------------------------------------------
+
+static void test_power_units(void) {
+  int h  = amb_model_new(256, 512, 64, 64, 8, 8, 64, 64, 4096);
+  int ok = amb_model_reg_read(h, AMB_REG_POWER) == 1 && amb_model_config_check(h) == -1;
+
+  // Eight bits, then check 23 against PWR_LIMIT, after the phase table
+  amb_model_reg_write(h, AMB_REG_POWER, 0x1FFu);
+  ok = ok && amb_model_reg_read(h, AMB_REG_POWER) == 0xFFu && amb_model_config_check(h) == -1;
+  ok = ok && amb_model_set_pwr_limit(h, 0) == -1 && amb_model_set_pwr_limit(h, 256) == -1;
+  ok = ok && amb_model_set_pwr_limit(h, 37) == 0 && amb_model_config_check(h) == 23;
+  amb_model_reg_write(h, AMB_REG_POWER, 37);
+  ok = ok && amb_model_config_check(h) == -1;
+  amb_model_reg_write(h, AMB_REG_POWER, 38);
+  ok = ok && amb_model_config_check(h) == 23;
+  amb_model_reg_write(h, AMB_REG_POWER, 0);
+  ok = ok && amb_model_config_check(h) == 23;
+  amb_model_reg_write(h, AMB_REG_TP_PHASES, 0);
+  ok = ok && amb_model_config_check(h) == 22;
+  amb_model_reset(h);
+  ok = ok && amb_model_reg_read(h, AMB_REG_POWER) == 1 && amb_model_config_check(h) == -1;
+  amb_model_free(h);
+  check(ok, "session cost: POWER register, check 23 at PWR_LIMIT 255 and 37");
+}
+
+// ----------------------------------------------------------------------------
 // Separation table
 // ----------------------------------------------------------------------------
 
@@ -1398,6 +1425,7 @@ int main(int argc, char **argv) {
   test_topup();
   test_config();
   test_phase_table();
+  test_power_units();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
