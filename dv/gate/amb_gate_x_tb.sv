@@ -68,6 +68,8 @@ module amb_gate_x_tb;
   wire                test_mode;
   wire                tile_reset_req;
   wire                pwr_req;
+  wire [         7:0] pwr_units;
+  wire                pwr_active;
   wire                scan_en;
   wire [  CHAINS-1:0] scan_in;
   wire [  CHAINS-1:0] chain_shift_en;
@@ -126,6 +128,8 @@ module amb_gate_x_tb;
     .tile_reset_ack_i  (tile_reset_ack),
     .pwr_req_o         (pwr_req),
     .pwr_grant_i       (pwr_grant),
+    .pwr_units_o       (pwr_units),
+    .pwr_active_o      (pwr_active),
     .scan_en_o         (scan_en),
     .scan_in_o         (scan_in),
     .scan_out_i        (scan_out),
@@ -181,6 +185,8 @@ module amb_gate_x_tb;
     check_port("test_mode_o", test_mode, 1, when);
     check_port("tile_reset_req_o", tile_reset_req, 1, when);
     check_port("pwr_req_o", pwr_req, 1, when);
+    check_port("pwr_units_o", pwr_units, 8, when);
+    check_port("pwr_active_o", pwr_active, 1, when);
     check_port("scan_en_o", scan_en, 1, when);
     check_port("scan_in_o", scan_in, CHAINS, when);
     check_port("chain_shift_en_o", chain_shift_en, CHAINS, when);
@@ -211,10 +217,10 @@ module amb_gate_x_tb;
   initial begin
     #(PERIOD / 4);
     unknown_at_start = (^{pready, prdata, pslverr, tdo, quiesce_req, isolate, test_mode,
-                          tile_reset_req, pwr_req, scan_en, scan_in, chain_shift_en, capture_en,
-                          chan_in_req, chan_out, chan_out_valid, chan_sig, sm_busy, sm_done,
-                          sm_pass, sm_fail, sm_error, sm_fail_interval, sm_source, sm_refused,
-                          irq, ijtag_so, tp_ctrl_en, tp_obs_en}) === 1'bx;
+                          tile_reset_req, pwr_req, pwr_units, pwr_active, scan_en, scan_in,
+                          chain_shift_en, capture_en, chan_in_req, chan_out, chan_out_valid,
+                          chan_sig, sm_busy, sm_done, sm_pass, sm_fail, sm_error, sm_fail_interval,
+                          sm_source, sm_refused, irq, ijtag_so, tp_ctrl_en, tp_obs_en}) === 1'bx;
     if (!unknown_at_start) begin
       errors++;
       $display("FAIL outputs known before reset, so the flops did not start unknown");

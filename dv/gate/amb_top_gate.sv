@@ -21,7 +21,8 @@ module amb_top
   parameter int unsigned  SE_PIPE           = 2,
   parameter int unsigned  PHASES            = 4,
   parameter int unsigned  TP_CTRL           = 16,
-  parameter int unsigned  TP_OBS            = 16
+  parameter int unsigned  TP_OBS            = 16,
+  parameter int unsigned  PWR_LIMIT         = 255
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -66,9 +67,11 @@ module amb_top
   output logic tile_reset_req_o,
   input  logic tile_reset_ack_i,
 
-  // PMU
-  output logic pwr_req_o,
-  input  logic pwr_grant_i,
+  // PMU and power scheduler
+  output logic                   pwr_req_o,
+  input  logic                   pwr_grant_i,
+  output logic [PWR_UNITS_W-1:0] pwr_units_o,
+  output logic                   pwr_active_o,
 
   // Scan
   output logic              scan_en_o,
@@ -106,7 +109,7 @@ module amb_top
   if (CHAINS != 256 || MAX_LEN != 512 || PRPG_W != 64 || MISR_W != 64 || GROUPS != 8 ||
       CHANNELS != 8 || SEEDS != 64 || INTERVALS != 64 || STORE_WORDS != 512 ||
       GROUP_FIRST_CHAIN != even_group_first(CHAINS, GROUPS) || SE_PIPE != 2 || PHASES != 4 ||
-      TP_CTRL != 16 || TP_OBS != 16)
+      TP_CTRL != 16 || TP_OBS != 16 || PWR_LIMIT != 255)
   begin : g_bad_build
     $error("the netlist holds the default build only");
   end

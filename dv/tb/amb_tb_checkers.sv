@@ -17,6 +17,8 @@ module amb_tb_checkers
   input logic                tile_reset_ack_i,
   input logic                pwr_req_i,
   input logic                pwr_grant_i,
+  input logic [PWR_UNITS_W-1:0] pwr_units_i,
+  input logic                pwr_active_i,
   input logic                scan_en_i,
   input logic                se_i,
   input logic [CHAINS-1:0]   scan_in_i,
@@ -188,6 +190,128 @@ module amb_tb_checkers
   end
 
   // ==========================================================================
+  // Power cost and activity
+  // ==========================================================================
+
+  // The grant reaches the sequencer through two flops and is checked two
+  // cycles before the tick it allows, so the pause rule takes the port level
+  // of the four cycles up to that check and one cycle either side of them.
+  localparam int unsigned GRANT_HISTORY = 6;
+
+  logic [  PWR_UNITS_W-1:0] power_units_q;
+  logic                     power_req_q;
+  logic                     power_active_q;
+  logic                     power_se_q;
+  logic                     power_busy_q;
+  logic [GRANT_HISTORY-1:0] grant_history;
+  bit                       power_open;
+  bit                       grant_seen;
+  bit                       power_armed;
+  bit                       power_counting;
+  bit                       power_ended;
+  bit                       pause_due;
+  bit                       load_begun;
+  longint                   power_se_rise;
+  longint unsigned          power_ticks;
+
+  // Shift ticks of a whole session at the ports, warm-up ticks excluded
+  function automatic longint unsigned session_ticks();
+    longint unsigned loads = longint'(cfg.patterns()) + 1;
+    return loads * cfg.length + (cfg.split_loads() ? 2 * cfg.length : 0);
+  endfunction
+
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      if (pwr_units_i != '0 || pwr_active_i) tb_error("pwr_units_o or pwr_active_o not zero in reset");
+      power_units_q  = '0;
+      power_req_q    = 1'b0;
+      power_active_q = 1'b0;
+      power_se_q     = 1'b0;
+      power_busy_q   = 1'b0;
+      grant_history  = '0;
+      power_open     = 0;
+      grant_seen     = 0;
+      power_counting = 0;
+      power_ended    = 0;
+      pause_due      = 0;
+      load_begun     = 0;
+    end else begin
+      bit tick;
+      bit scan;
+      tick = |chain_shift_en_i;
+      scan = tick || (|capture_en_i);
+
+      // Session start, checked against the knobs only when the test armed it
+      if (sm_busy_i && !power_busy_q) begin
+        power_counting = power_armed;
+        power_armed    = 0;
+        power_ticks    = 0;
+        power_ended    = 0;
+        pause_due      = 0;
+      end
+
+      // Cost held from the cycle before the request until the handshake ends
+      if (pwr_units_i != power_units_q && (power_open || pwr_req_i)) begin
+        tb_error($sformatf("pwr_units_o changed from %0d to %0d while the power handshake is open",
+                           power_units_q, pwr_units_i));
+      end
+      if (pwr_req_i && !power_req_q && power_counting && pwr_units_i != cfg.pwr_units) begin
+        tb_error($sformatf("pwr_units_o %0d when pwr_req_o rose, the session costs %0d",
+                           pwr_units_i, cfg.pwr_units));
+      end
+
+      // Activity inside the granted loads only
+      if (pwr_active_i && !pwr_req_i) tb_error("pwr_active_o high while pwr_req_o is low");
+      if (pwr_active_i && !test_mode_i) tb_error("pwr_active_o high while test_mode_o is low");
+      if (scan && !pwr_active_i) tb_error("shift or capture enable high while pwr_active_o is low");
+      if (pwr_active_i && !power_active_q) begin
+        if (!grant_seen) tb_error("pwr_active_o rose before the grant of the request was seen");
+        if (power_counting && !cfg.topup && !tick) begin
+          tb_error("pwr_active_o rose outside the first tick of a load");
+        end
+        if (power_counting && cfg.topup && (!se_i || (|capture_en_i))) begin
+          tb_error("pwr_active_o rose outside a load of the top-up session");
+        end
+      end
+
+      // Low from the cycle after the last tick of the final unload
+      if (power_ended && pwr_active_i) tb_error("pwr_active_o high after the final unload");
+      if (tick && power_counting) begin
+        power_ticks++;
+        if (power_ticks == session_ticks()) power_ended = 1;
+      end
+
+      // Low through a pause: the grant was low at the check before the next
+      // load, in the cycle that the load's first tick would have taken
+      if (se_i && !power_se_q) begin
+        power_se_rise = cycle_i;
+        load_begun    = 0;
+      end
+      if (tick) begin
+        load_begun = 1;
+        pause_due  = 0;
+      end
+      if (pwr_grant_i) pause_due = 0;
+      if (power_counting && se_i && !load_begun && !tick && !pwr_grant_i && grant_history == '0 &&
+          cycle_i == power_se_rise + cfg.settle + 2) begin
+        pause_due = 1;
+      end
+      if (pause_due && pwr_active_i) tb_error("pwr_active_o high in a grant pause");
+
+      if (pwr_req_i) power_open = 1;
+      else if (!pwr_grant_i) power_open = 0;
+      if (!pwr_req_i) grant_seen = 0;
+      else if (pwr_grant_i) grant_seen = 1;
+      grant_history  = {grant_history[GRANT_HISTORY-2:0], pwr_grant_i};
+      power_units_q  = pwr_units_i;
+      power_req_q    = pwr_req_i;
+      power_active_q = pwr_active_i;
+      power_se_q     = se_i;
+      power_busy_q   = sm_busy_i;
+    end
+  end
+
+  // ==========================================================================
   // Capture window
   // ==========================================================================
 
@@ -266,6 +390,7 @@ module amb_tb_checkers
   longint      se_rise;
 
   function automatic void start_session_monitor();
+    power_armed = 1;
     overhead.delete();
     boundaries      = 0;
     windows_checked = 0;
@@ -1042,6 +1167,7 @@ module amb_tb_coverage
       bins los_settle       = {CHECK_LOS_SETTLE};
       bins los_stagger      = {CHECK_LOS_STAGGER};
       bins tp_table         = {CHECK_TP_TABLE};
+      bins pwr_units        = {CHECK_PWR_UNITS};
     }
   endgroup
 

@@ -45,6 +45,9 @@
 `ifndef AMB_TP_OBS
   `define AMB_TP_OBS 16
 `endif
+`ifndef AMB_PWR_LIMIT
+  `define AMB_PWR_LIMIT 255
+`endif
 
 // ============================================================================
 // APB bus
@@ -88,6 +91,7 @@ package amb_tb_pkg;
   localparam int unsigned PHASES      = `AMB_PHASES;
   localparam int unsigned TP_CTRL     = `AMB_TP_CTRL;
   localparam int unsigned TP_OBS      = `AMB_TP_OBS;
+  localparam int unsigned PWR_LIMIT   = `AMB_PWR_LIMIT;
 
   localparam int unsigned SW = (PRPG_W + 63) / 64;
   localparam int unsigned MW = (MISR_W + 63) / 64;
@@ -95,8 +99,8 @@ package amb_tb_pkg;
 
   localparam int unsigned CLOCK_PS = 3125;
 
-  // ID register of release 1.3
-  localparam logic [31:0] SPEC_ID = 32'h414D_4213;
+  // ID register of release 1.4
+  localparam logic [31:0] SPEC_ID = 32'h414D_4214;
 
   // Active channels a top-up session may use
   localparam int unsigned CHANNEL_LIMIT = CHANNELS < PRPG_W - 16 ? CHANNELS : PRPG_W - 16;
@@ -201,6 +205,7 @@ package amb_tb_pkg;
   import "DPI-C" function int amb_dpi_session_start(input int h);
   import "DPI-C" function int amb_dpi_set_tp_build(input int h, input int phases,
                                                    input int tp_ctrl, input int tp_obs);
+  import "DPI-C" function int amb_dpi_set_pwr_limit(input int h, input int pwr_limit);
   import "DPI-C" function int amb_dpi_tp_phase(input int h, input int pattern);
   import "DPI-C" function int unsigned amb_dpi_tp_enable(input int h, input int kind,
                                                          input int pattern, input int word);
@@ -274,6 +279,9 @@ package amb_tb_pkg;
       end
       if (amb_dpi_set_tp_build(handle, PHASES, TP_CTRL, TP_OBS) != 0) begin
         $fatal(1, "reference model refused the test-point parameters");
+      end
+      if (amb_dpi_set_pwr_limit(handle, PWR_LIMIT) != 0) begin
+        $fatal(1, "reference model refused PWR_LIMIT");
       end
     endfunction
 
@@ -498,6 +506,7 @@ package amb_tb_pkg;
     int unsigned       reseed_period;
     int unsigned       seed_count;
     int unsigned       channels;
+    int unsigned       pwr_units;
 
     // Waits
     int unsigned       pwr_timeout;
@@ -558,6 +567,7 @@ package amb_tb_pkg;
       reseed_period       = 0;
       seed_count          = 1;
       channels            = 1;
+      pwr_units           = 1;
       pwr_timeout         = 16'h0100;
       quiesce_timeout     = 16'h0100;
       reset_timeout       = 16'h0100;
@@ -607,6 +617,7 @@ package amb_tb_pkg;
       other.reseed_period       = reseed_period;
       other.seed_count          = seed_count;
       other.channels            = channels;
+      other.pwr_units           = pwr_units;
       other.pwr_timeout         = pwr_timeout;
       other.quiesce_timeout     = quiesce_timeout;
       other.reset_timeout       = reset_timeout;
@@ -1159,6 +1170,11 @@ package amb_tb_pkg;
     apb.write_ok(REG_STREAM_WORDS, 32'(cfg.stream_words));
     for (int unsigned n = 0; n < 4; n++) apb.write_ok(16'(REG_POLY0 + 4 * n), cfg.poly[32*n+:32]);
     program_tp_registers(apb, cfg);
+
+    // Left alone at its reset value, as the phase table is
+    if (apb.mirrors.size() == 0 || amb_dpi_reg_read(apb.mirrors[0].handle, REG_POWER) != cfg.pwr_units) begin
+      apb.write_ok(REG_POWER, 32'(cfg.pwr_units));
+    end
   endtask
 
   // Phase table of the build's phases (the others are unmapped). A register

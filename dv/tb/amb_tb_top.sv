@@ -87,6 +87,8 @@ module amb_tb_top;
   logic                tile_reset_ack;
   logic                pwr_req;
   logic                pwr_grant;
+  logic [PWR_UNITS_W-1:0] pwr_units;
+  logic                pwr_active;
   logic                scan_en;
   logic                se;
   logic [CHAINS-1:0]   scan_in;
@@ -126,7 +128,8 @@ module amb_tb_top;
     .SE_PIPE          (SE_PIPE),
     .PHASES           (PHASES),
     .TP_CTRL          (TP_CTRL),
-    .TP_OBS           (TP_OBS)
+    .TP_OBS           (TP_OBS),
+    .PWR_LIMIT        (PWR_LIMIT)
   ) dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
@@ -164,6 +167,8 @@ module amb_tb_top;
     .tile_reset_ack_i  (tile_reset_ack),
     .pwr_req_o         (pwr_req),
     .pwr_grant_i       (pwr_grant),
+    .pwr_units_o       (pwr_units),
+    .pwr_active_o      (pwr_active),
     .scan_en_o         (scan_en),
     .scan_in_o         (scan_in),
     .scan_out_i        (scan_out),
@@ -265,6 +270,8 @@ module amb_tb_top;
     .tile_reset_ack_i  (tile_reset_ack),
     .pwr_req_i         (pwr_req),
     .pwr_grant_i       (pwr_grant),
+    .pwr_units_i       (pwr_units),
+    .pwr_active_i      (pwr_active),
     .scan_en_i         (scan_en),
     .se_i              (se),
     .scan_in_i         (scan_in),

@@ -28,8 +28,8 @@ function automatic void map_entries(ref map_entry_t entries[$]);
   entries.push_back('{REG_BUILD1, {7'd0, 5'(CHANNELS), 4'(GROUPS), 8'(MISR_W), 8'(PRPG_W)}, 0, 0});
   entries.push_back('{REG_BUILD2, {4'($clog2(STORE_WORDS)), 3'(SE_PIPE), 9'(INTERVALS), 7'd0, 9'(SEEDS)},
                       0, 0});
-  entries.push_back('{REG_BUILD3, {9'd0, 7'(MAP_TP_OBS), 1'b0, 7'(MAP_TP_CTRL), 4'd0, 4'(MAP_PHASES)},
-                      0, 0});
+  entries.push_back('{REG_BUILD3, {8'(PWR_LIMIT), 1'b0, 7'(MAP_TP_OBS), 1'b0, 7'(MAP_TP_CTRL), 4'd0,
+                                   4'(MAP_PHASES)}, 0, 0});
   entries.push_back('{REG_CTRL, 0, 0, 1});
   entries.push_back('{REG_STATUS, 0, 0, 0});
   entries.push_back('{REG_FAIL_INTERVAL, 0, 0, 0});
@@ -55,6 +55,7 @@ function automatic void map_entries(ref map_entry_t entries[$]);
     entries.push_back('{address, 0, 32'hFFF, 1});
   end
   entries.push_back('{REG_TP_PHASES, 1, 32'hF, 1});
+  entries.push_back('{REG_POWER, 1, 32'hFF, 1});
   for (int unsigned n = 0; n < 4; n++) begin
     bit [15:0] address = 16'(REG_POLY0 + 4 * n);
     entries.push_back('{address, 0, PRPG_W > 32 * n ? low_bits(PRPG_W - 32 * n) : 0, 1});
@@ -72,7 +73,7 @@ endfunction
 
 // Addresses below the store window that no register holds
 function automatic void map_holes(ref bit [15:0] holes[$]);
-  holes = '{16'h0074, 16'h0078, 16'h007C, 16'h00AC, 16'h00D4, 16'h00FC, 16'h0110, 16'h01FC,
+  holes = '{16'h0074, 16'h0078, 16'h007C, 16'h00AC, 16'h00FC, 16'h0110, 16'h01FC,
             16'h0220, 16'h023C, 16'h02C0, 16'h02FC, 16'h0300, 16'h7FFC};
   if (MAP_PHASES < 8) begin
     holes.push_back(16'(REG_TP_START0 + 4 * MAP_PHASES));

@@ -559,6 +559,7 @@ function automatic amb_session_cfg broken_cfg(int unsigned code);
       session.stream_base       = session.dump_base + session.intervals * MW - 1;
       session.stream_words      = 2;
     end
+    CHECK_PWR_UNITS: session.pwr_units = 0;
     default: ;
   endcase
   return session;
@@ -566,14 +567,16 @@ endfunction
 
 task automatic test_config_errors();
   max_cycles = 2_000_000;
-  for (int unsigned code = 0; code <= 17; code++) begin
+  for (int unsigned code = 0; code <= CHECK_PWR_UNITS; code++) begin
     amb_session_cfg session = broken_cfg(code);
     longint         request_cycle;
     bit             posted;
     int             model_code;
     source_e        source = pick_source();
 
-    // Fields too wide for their register cannot be broken this way
+    // Fields too wide for their register cannot be broken this way, and
+    // codes 18 to 22 have tests of their own
+    if (code > 17 && code < CHECK_PWR_UNITS) continue;
     if (code == 5 && INTERVALS >= 511) continue;
     if (code == 6 && SEEDS >= 511) continue;
     if (code == 10 && STORE_WORDS - CW + 1 > 4095) continue;
@@ -781,6 +784,7 @@ task automatic test_apb_rules();
   apb.write_err(REG_LENGTH, 32'd99);
   apb.write_err(REG_POLY0, 32'h0);
   apb.write_err(REG_TP_PHASES, 32'h2);
+  apb.write_err(REG_POWER, 32'h2);
   apb.write_err(16'(REG_TP_OBS0 + 4), 32'h1);
   apb.write_ok(REG_IRQ_ENABLE, 32'hF);
   apb.read_ok(REG_LENGTH, value);
@@ -1581,7 +1585,7 @@ task automatic test_register_readback();
                               REG_SEED_BASE, REG_GOLD_BASE, REG_DUMP_BASE, REG_SMASK_BASE,
                               REG_PMASK_BASE, REG_PMASK_COUNT, REG_STREAM_BASE, REG_STREAM_WORDS,
                               16'(REG_POLY0), 16'(REG_POLY0 + 4), 16'(REG_POLY0 + 8),
-                              16'(REG_POLY0 + 12)};
+                              16'(REG_POLY0 + 12), REG_POWER};
   bit [31:0] value;
   bit [31:0] written;
   max_cycles = 200_000;

@@ -494,7 +494,6 @@ function automatic void tp_registers(output bit [15:0] mapped[$], output bit [31
   end
 
   // Gaps around the table
-  unmapped.push_back(16'h00D4);
   unmapped.push_back(16'h00FC);
   unmapped.push_back(16'h0220);
   unmapped.push_back(16'h023C);
@@ -532,7 +531,7 @@ task automatic test_tp_registers();
 
   // Build and reset values
   apb.read_ok(REG_BUILD3, value);
-  if (value != {9'd0, 7'(TP_OBS), 1'b0, 7'(TP_CTRL), 4'd0, 4'(PHASES)}) begin
+  if (value != {8'(PWR_LIMIT), 1'b0, 7'(TP_OBS), 1'b0, 7'(TP_CTRL), 4'd0, 4'(PHASES)}) begin
     tb_error($sformatf("BUILD3 %08h for PHASES %0d TP_CTRL %0d TP_OBS %0d", value, PHASES, TP_CTRL,
                        TP_OBS));
   end
