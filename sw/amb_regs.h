@@ -47,6 +47,7 @@
 #define AMB_STREAM_BASE_OFFSET     0x0C8u
 #define AMB_STREAM_WORDS_OFFSET    0x0CCu
 #define AMB_TP_PHASES_OFFSET       0x0D0u
+#define AMB_POWER_OFFSET           0x0D4u
 #define AMB_POLY0_OFFSET           0x100u
 #define AMB_TP_START0_OFFSET       0x200u
 #define AMB_TP_CTRL0_OFFSET        0x240u
@@ -80,7 +81,7 @@
  * Reset values
  * ============================================================================ */
 
-#define AMB_ID_VALUE               0x414D4213u
+#define AMB_ID_VALUE               0x414D4214u
 #define AMB_LENGTH_RESET           0x00000010u
 #define AMB_CAPTURE_RESET          0x00000112u
 #define AMB_SHAPE_RESET            0x00249249u
@@ -91,6 +92,7 @@
 #define AMB_TIMEOUT0_RESET         0x01000100u
 #define AMB_TIMEOUT1_RESET         0x00000100u
 #define AMB_TP_PHASES_RESET        0x00000001u
+#define AMB_POWER_RESET            0x00000001u
 
 /* MODE resets to GROUP_ENABLE set for every existing group, and POLY0 to
  * POLY3 to the default polynomial of the build's PRPG_W. */
@@ -135,6 +137,8 @@
 #define AMB_BUILD3_TP_CTRL_MASK        0x00007F00u
 #define AMB_BUILD3_TP_OBS_SHIFT        16u
 #define AMB_BUILD3_TP_OBS_MASK         0x007F0000u
+#define AMB_BUILD3_PWR_LIMIT_SHIFT     24u
+#define AMB_BUILD3_PWR_LIMIT_MASK      0xFF000000u
 
 /* ============================================================================
  * Control and status
@@ -261,6 +265,7 @@
 #define AMB_CHECK_LOS_SETTLE           20u
 #define AMB_CHECK_LOS_STAGGER          21u
 #define AMB_CHECK_TP_TABLE             22u
+#define AMB_CHECK_PWR_UNITS            23u
 
 /* Detail of ERR_ABORT: the abort source, codes of STATUS.source */
 #define AMB_ERR_ABORT_SOURCE_SHIFT     16u
@@ -337,6 +342,10 @@
 
 #define AMB_TP_START_SHIFT             0u
 #define AMB_TP_START_MASK              0x00FFFFFFu
+
+/* POWER: session cost in budget units, 1 to BUILD3.PWR_LIMIT */
+#define AMB_POWER_UNITS_SHIFT          0u
+#define AMB_POWER_UNITS_MASK           0x000000FFu
 
 /* Timeout units in clock cycles */
 #define AMB_TIMEOUT_UNIT_CYCLES        16u

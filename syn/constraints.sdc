@@ -30,3 +30,13 @@ set async_inputs [get_ports -quiet {pwr_grant_i quiesce_ack_i tile_reset_ack_i t
 if { [llength $async_inputs] > 0 } {
   set_false_path -from $async_inputs
 }
+
+# The power cost and activity outputs cross the die to the power scheduler,
+# which takes them through its own synchronizers, so half a period is left
+# for that route. A unit laid out alone has none of these ports.
+set sched_max     [expr {$clk_period * 0.50}]
+set sched_outputs [get_ports -quiet {pwr_units_o[*] pwr_active_o}]
+if { [llength $sched_outputs] > 0 } {
+  set_output_delay -max $sched_max -clock clk $sched_outputs
+  set_output_delay -min $io_min    -clock clk $sched_outputs
+}
