@@ -509,7 +509,40 @@ timing of section 18.3 and covered by the network tests.
      - Corrected.
      - none
 
-6 Status
+6 Power-budget scheduler review
+===============================
+
+The power-budget scheduler adds a companion block and two outputs of the
+instance, so its plan was reviewed in the same way before its design. The
+finding below is fixed in the instance. The scheduler's own findings are
+listed with its specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L9
+     - A request whose cost is above the scheduler's limit is never
+       granted. Under the instance's 4-phase rule ``pwr_req_o`` then stays
+       high after the power timeout, so every later session of that tile
+       ends with ``ERR_HANDSHAKE_BUSY`` until the tile is reset.
+     - medium
+     - The configuration check refuses a session whose cost (POWER) is zero
+       or above ``PWR_LIMIT`` with check 23, and integration sets
+       ``PWR_LIMIT`` to the scheduler's limit. Such a start raises no
+       request. The scheduler still logs an over-limit cost as the check of
+       a mismatched integration, and such a tile recovers only through its
+       reset.
+     - top-level test ``pwr_units_check`` (a zero and an over-limit cost
+       refused with check 23, nothing raised at the ports), the zero cost
+       in ``config_errors``, and check 23 in the ``amb_seq`` unit test
+
+7 Status
 ========
 
 The status of every finding is listed below. A finding is closed when its
@@ -563,3 +596,6 @@ project's test targets.
    * - J7, J9, T5
      - closed
      - settled in the specification text only, with no test of their own
+   * - L9
+     - open
+     - closed once ``pwr_units_check`` passes in the fast suite

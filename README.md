@@ -39,13 +39,15 @@ lists each review finding with the test that covers it.
    │  goldens, dumps ─────► amb_misr ───────────────────────► chan_out_o, chan_sig_o
    │                          └────────► amb_status ─────────► sm_*, irq_o
    └──────────────────────────┘       phase table ─► amb_tp ─► tp_ctrl_en_o, tp_obs_en_o
+                        POWER, amb_seq state, tick ─► amb_power ─► pwr_units_o, pwr_active_o
 ```
 
 ## Features
 
-The status of each feature is listed below. This is release 1.3, which the
+The status of each feature is listed below. This is release 1.4, which the
 ID register reports in its revision field. Release 1.2 added the test-point
-enables and release 1.3 the 1687 client.
+enables, release 1.3 the 1687 client and release 1.4 the session cost and
+activity outputs for a power scheduler.
 
 | Feature | Status |
 |---|---|
@@ -63,6 +65,7 @@ enables and release 1.3 the 1687 client.
 | Channel outputs: top-up slices and interval signature unload through a two-signature queue | built, tested, queue order proved on the unit |
 | Test-point enables per phase: up to `PHASES` (1 to 8) phases from a locked, shadowed phase table in registers, `TP_CTRL` and `TP_OBS` (1 to 64) enables switched only at the first tick of a load, phase 0 in top-up sessions, configuration check 22 | built, tested at the top level at `PHASES` 1, 3, 4 and 8 and enable counts 1 to 64, switching rule proved on the unit |
 | IEEE 1687 client: SIB, command register in the TDR's format and a status register, rising-edge segment timing, own reset, ICL (`rtl/amb_ijtag.icl`) and PDL (`rtl/amb_ijtag.pdl`) | built, tested in a network with plain segments before and after it at the TCK limits, PDL run by a retargeting script (`dv/ijtag/amb_retarget.tcl`), update and closed-segment rules proved on the unit |
+| Session cost and activity for a power scheduler shared across tiles: `pwr_units_o` from the locked, shadowed POWER register, held through the power handshake, `pwr_active_o` over the granted loads, `PWR_LIMIT` (1 to 255) in BUILD3 and configuration check 23 | built; port rules checked by the top-level checkers in every top-level test and by assertions in `amb_power`, check 23 tested in `config_errors` and the `amb_seq` unit test |
 
 ## Build and test
 
