@@ -213,6 +213,9 @@ module amb_tb_checkers
   bit                       load_begun;
   longint                   power_se_rise;
   longint unsigned          power_ticks;
+  int unsigned              costs_checked;
+  int unsigned              ends_checked;
+  int unsigned              pauses_checked;
 
   // Shift ticks of a whole session at the ports, warm-up ticks excluded
   function automatic longint unsigned session_ticks();
@@ -255,9 +258,12 @@ module amb_tb_checkers
         tb_error($sformatf("pwr_units_o changed from %0d to %0d while the power handshake is open",
                            power_units_q, pwr_units_i));
       end
-      if (pwr_req_i && !power_req_q && power_counting && pwr_units_i != cfg.pwr_units) begin
-        tb_error($sformatf("pwr_units_o %0d when pwr_req_o rose, the session costs %0d",
-                           pwr_units_i, cfg.pwr_units));
+      if (pwr_req_i && !power_req_q && power_counting) begin
+        costs_checked++;
+        if (pwr_units_i != cfg.pwr_units) begin
+          tb_error($sformatf("pwr_units_o %0d when pwr_req_o rose, the session costs %0d",
+                             pwr_units_i, cfg.pwr_units));
+        end
       end
 
       // Activity inside the granted loads only
@@ -278,7 +284,10 @@ module amb_tb_checkers
       if (power_ended && pwr_active_i) tb_error("pwr_active_o high after the final unload");
       if (tick && power_counting) begin
         power_ticks++;
-        if (power_ticks == session_ticks()) power_ended = 1;
+        if (power_ticks == session_ticks()) begin
+          power_ended = 1;
+          ends_checked++;
+        end
       end
 
       // Low through a pause: the grant was low at the check before the next
@@ -295,6 +304,7 @@ module amb_tb_checkers
       if (power_counting && se_i && !load_begun && !tick && !pwr_grant_i && grant_history == '0 &&
           cycle_i == power_se_rise + cfg.settle + 2) begin
         pause_due = 1;
+        pauses_checked++;
       end
       if (pause_due && pwr_active_i) tb_error("pwr_active_o high in a grant pause");
 
@@ -309,6 +319,11 @@ module amb_tb_checkers
       power_se_q     = se_i;
       power_busy_q   = sm_busy_i;
     end
+  end
+
+  final begin
+    $display("INFO power: %0d request costs, %0d session ends and %0d grant pauses checked",
+             costs_checked, ends_checked, pauses_checked);
   end
 
   // ==========================================================================
