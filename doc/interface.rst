@@ -364,9 +364,9 @@ the ports this gives the following rules:
 
 The sequencer checks the synchronized grant before every load (section
 3.6), two cycles before the first tick of that load would come. After a
-capture window this is the first of the two boundary cycles of the tables
-of section 4.3, and while the next load waits for a late prefetch it is
-every cycle of that wait. The cycles of ``pwr_active_o`` are listed below.
+capture window, and after the settle that precedes load 0, this is the
+first of the two boundary cycles of the tables of section 4.3. While the
+next load waits for a late prefetch it is every cycle of that wait. The cycles of ``pwr_active_o`` are listed below.
 
 .. list-table::
    :header-rows: 1
