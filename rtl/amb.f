@@ -14,7 +14,9 @@ amb_status.sv
 amb_mem_arb.sv
 amb_mem.sv
 amb_seq_check.sv
+amb_seq_cmd.sv
 amb_seq_wait.sv
+amb_bisect.sv
 amb_seq_report.sv
 amb_seq_loop.sv
 amb_seq.sv

@@ -58,6 +58,7 @@ module amb_seq
   input  logic              sig_room_i,
   input  logic              misr_idle_i,
   input  sig_report_t       sig_report_i,
+  input  replay_sig_t       replay_sig_i,
 
   // Status
   output logic                         start_accepted_o,
@@ -71,7 +72,12 @@ module amb_seq
   output logic                         paused_o,
   output seq_state_e                   state_o,
   output logic         [PATTERN_W-1:0] pattern_o,
-  output logic         [  INDEX_W-1:0] interval_o
+  output logic         [  INDEX_W-1:0] interval_o,
+
+  // Bisection run
+  output logic           bisect_run_o,
+  output bisect_result_t bisect_result_o,
+  output logic           bisect_post_o
 );
 
   `include "amb_assert.svh"
@@ -88,7 +94,7 @@ module amb_seq
 
   seq_state_e                 state_d;
   seq_state_e                 state_q;
-  source_e                    source_q;
+  source_e                    source;
   logic                       isolate_d;
   logic                       isolate_q;
   logic                       test_mode_d;
@@ -103,17 +109,13 @@ module amb_seq
   logic                       early_q;
   logic                       posted_d;
   logic                       posted_q;
-  logic                       abort_held_q;
-  source_e                    abort_held_source_q;
-  logic                       shadow_load_q;
-  logic                       start_accepted_q;
-  logic                       refused_q;
-  logic                       refused_sm_q;
   logic                       stall_d;
   logic                       stall_q;
 
   logic                       accept;
   logic                       refuse;
+  source_e                    refuse_source;
+  logic                       bisecting;
   logic                       pre_iso;
   logic                       post_iso;
   logic                       live;
@@ -142,13 +144,19 @@ module amb_seq
   logic                       check_bad;
   check_e                     check_first;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // only the number and the end flags are read here
   load_ctl_t                  load_ctl;
-  tick_t                      tick;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                       issued;
   logic                       load_close;
   logic                       slot_end;
   logic                       tick_held;
   logic                       loop_run;
+  logic                       ending;
+
+  logic        [PREFIX_W-1:0] prefix;
+  logic                       verdict;
+  logic                       complete;
 
   // ==========================================================================
   // Handshakes, wait timer and watchdog
@@ -159,6 +167,7 @@ module amb_seq
     .rst_ni           (rst_ni),
     .cfg_i            (cfg_i),
     .state_i          (state_q),
+    .restart_i        ((state_q == SEQ_ISOLATE) && test_mode_q),
     .pwr_req_o        (pwr_req_o),
     .pwr_grant_i      (pwr_grant_i),
     .quiesce_req_o    (quiesce_req_o),
@@ -194,6 +203,7 @@ module amb_seq
     .rst_ni    (rst_ni),
     .cfg_i     (cfg_i),
     .checking_i(state_q == SEQ_CHECK),
+    .bisect_i  (bisecting),
     .decided_o (check_decided),
     .bad_o     (check_bad),
     .first_o   (check_first)
@@ -203,19 +213,32 @@ module amb_seq
   // Session control
   // ==========================================================================
 
+  amb_seq_cmd u_cmd (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cmd_i           (cmd_i),
+    .idle_i          (state_q == SEQ_IDLE),
+    .checking_i      (state_q == SEQ_CHECK),
+    .accept_o        (accept),
+    .refuse_o        (refuse),
+    .refuse_source_o (refuse_source),
+    .abort_o         (abort_cmd),
+    .abort_source_o  (abort_source),
+    .run_o           (bisecting),
+    .source_o        (source),
+    .shadow_load_o   (shadow_load_o),
+    .start_accepted_o(start_accepted_o),
+    .refused_o       (refused_o),
+    .refused_sm_o    (refused_sm_o)
+  );
+
   // The drain belongs to the closing steps, in which an abort or the watchdog
-  // is ignored, so a session whose last load has ended always posts its verdict
+  // is ignored, so a session whose last load has ended always posts its
+  // verdict. Between replays it is still part of the run.
   assign pre_iso = state_q inside {SEQ_CHECK, SEQ_HS_WAIT, SEQ_PWR_WAIT, SEQ_QUIESCE};
-  assign post_iso = state_q inside {SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD, SEQ_CAPTURE, SEQ_BOUNDARY,
-                                    SEQ_PAUSE};
+  assign post_iso = (state_q inside {SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD, SEQ_CAPTURE, SEQ_BOUNDARY,
+                                     SEQ_PAUSE}) || (bisecting && state_q == SEQ_DRAIN && !complete);
   assign live = pre_iso || post_iso;
-
-  assign accept = cmd_i.start && (state_q == SEQ_IDLE);
-  assign refuse = cmd_i.start && (state_q != SEQ_IDLE);
-
-  // A start and an abort in one command abort the new session
-  assign abort_cmd = cmd_i.abort || ((state_q == SEQ_CHECK) && abort_held_q);
-  assign abort_source = cmd_i.abort ? cmd_i.abort_source : abort_held_source_q;
 
   assign grant_expire = (state_q == SEQ_PAUSE) && !pwr_acked && wait_hit;
   assign abort_start = post_iso && (abort_cmd || watchdog_hit || grant_expire);
@@ -230,6 +253,7 @@ module amb_seq
   // Loop controls straight from state, an abort in the same cycle is masked
   // at the outputs and stops the loop one cycle later
   assign begin_loop = state_q == SEQ_ISOLATE;
+  assign ending = load_ctl.final_unload || load_ctl.replay_last;
   assign run = pwr_acked && issued &&
                (((state_q == SEQ_CAPTURE) && occ_done_i) ||
                 (state_q inside {SEQ_BOUNDARY, SEQ_PAUSE}));
@@ -399,22 +423,27 @@ module amb_seq
         // cycles ahead of se, possibly before the last committed ticks
         SEQ_LOAD: begin
           if (load_close) begin
-            if (load_ctl.final_unload) begin
+            if (ending) begin
               scan_on_d = 1'b0;
             end else begin
               occ_start_d = 1'b1;
             end
           end
           if (slot_end) begin
-            state_d = load_ctl.final_unload ? SEQ_DRAIN : SEQ_CAPTURE;
+            state_d = ending ? SEQ_DRAIN : SEQ_CAPTURE;
           end
         end
 
-        // Last interval compared and dumped
+        // Last interval compared and dumped, or the replay judged. The next
+        // replay restarts the loop from the isolation step.
         SEQ_DRAIN: begin
-          if (all_reported && misr_idle_i) begin
-            state_d     = SEQ_TEST_OFF;
-            test_mode_d = 1'b0;
+          if (bisecting ? verdict : (all_reported && misr_idle_i)) begin
+            if (bisecting && !complete) begin
+              state_d = SEQ_ISOLATE;
+            end else begin
+              state_d     = SEQ_TEST_OFF;
+              test_mode_d = 1'b0;
+            end
           end
         end
 
@@ -473,28 +502,36 @@ module amb_seq
   // Result and error reports
   // ==========================================================================
 
-  assign session_err = '{
-          valid: err_valid,
-          code: err_code,
-          source: source_q,
-          detail: err_detail
-      };
+  assign session_err = '{valid: err_valid, code: err_code, source: source, detail: err_detail};
 
-  amb_seq_report u_report (
+  amb_seq_report #(
+    .MISR_W(MISR_W)
+  ) u_report (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .intervals_i    (cfg_i.intervals),
+    .cfg_i          (cfg_i),
     .sig_report_i   (sig_report_i),
     .accept_i       (accept),
     .refuse_i       (refuse),
-    .refuse_source_i(cmd_i.start_source),
-    .source_i       (source_q),
+    .refuse_source_i(refuse_source),
+    .source_i       (source),
     .post_i         (post),
     .early_i        (early_d),
     .session_err_i  (session_err),
+    .bisect_i       (bisecting),
+    .run_accept_i   (accept && !cmd_i.start),
+    .search_i       (check_decided && !check_bad && state_q == SEQ_CHECK),
+    .replay_i       (state_q == SEQ_ISOLATE),
+    .clear_i        (cmd_i.clear && state_q == SEQ_IDLE),
+    .replay_sig_i   (replay_sig_i),
     .all_reported_o (all_reported),
     .err_report_o   (err_report_o),
-    .result_post_o  (result_post_o)
+    .result_post_o  (result_post_o),
+    .prefix_o       (prefix),
+    .verdict_o      (verdict),
+    .complete_o     (complete),
+    .bisect_result_o(bisect_result_o),
+    .bisect_post_o  (bisect_post_o)
   );
 
   // ==========================================================================
@@ -503,44 +540,25 @@ module amb_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q             <= SEQ_IDLE;
-      source_q            <= SRC_NONE;
-      isolate_q           <= 1'b0;
-      test_mode_q         <= 1'b0;
-      scan_on_q           <= 1'b0;
-      occ_start_q         <= 1'b0;
-      abort_q             <= 1'b0;
-      early_q             <= 1'b0;
-      posted_q            <= 1'b0;
-      abort_held_q        <= 1'b0;
-      abort_held_source_q <= SRC_NONE;
-      shadow_load_q       <= 1'b0;
-      start_accepted_q    <= 1'b0;
-      refused_q           <= 1'b0;
-      refused_sm_q        <= 1'b0;
-      stall_q             <= 1'b0;
+      state_q     <= SEQ_IDLE;
+      isolate_q   <= 1'b0;
+      test_mode_q <= 1'b0;
+      scan_on_q   <= 1'b0;
+      occ_start_q <= 1'b0;
+      abort_q     <= 1'b0;
+      early_q     <= 1'b0;
+      posted_q    <= 1'b0;
+      stall_q     <= 1'b0;
     end else begin
-      state_q          <= state_d;
-      isolate_q        <= isolate_d;
-      test_mode_q      <= test_mode_d;
-      scan_on_q        <= scan_on_d;
-      occ_start_q      <= occ_start_d;
-      abort_q          <= abort_d;
-      early_q          <= early_d;
-      posted_q         <= posted_d;
-      shadow_load_q    <= accept;
-      start_accepted_q <= accept;
-      refused_q        <= refuse;
-      refused_sm_q     <= refuse && (cmd_i.start_source == SRC_SM);
-      stall_q          <= stall_d || (tick_held && !abort_out);
-
-      if (accept) begin
-        source_q            <= cmd_i.start_source;
-        abort_held_q        <= cmd_i.abort;
-        abort_held_source_q <= cmd_i.abort_source;
-      end else if (state_q != SEQ_CHECK) begin
-        abort_held_q <= 1'b0;
-      end
+      state_q     <= state_d;
+      isolate_q   <= isolate_d;
+      test_mode_q <= test_mode_d;
+      scan_on_q   <= scan_on_d;
+      occ_start_q <= occ_start_d;
+      abort_q     <= abort_d;
+      early_q     <= early_d;
+      posted_q    <= posted_d;
+      stall_q     <= stall_d || (tick_held && !abort_out);
     end
   end
 
@@ -560,13 +578,17 @@ module amb_seq
     .begin_i      (begin_loop),
     .run_i        (run),
     .stop_i       (abort_q),
+    .abort_i      (abort_out),
     .prpg_ready_i (prpg_ready_i),
     .xmask_ready_i(xmask_ready_i),
     .word_ready_i (word_ready_i),
     .word_count_i (word_count_i),
     .sig_room_i   (sig_room_i),
+    .replay_i     (bisecting),
+    .prefix_i     (prefix),
     .load_ctl_o   (load_ctl),
-    .tick_o       (tick),
+    .port_ctl_o   (load_ctl_o),
+    .port_tick_o  (tick_o),
     .issued_o     (issued),
     .close_o      (load_close),
     .slot_end_o   (slot_end),
@@ -577,38 +599,22 @@ module amb_seq
   // Outputs
   // ==========================================================================
 
-  // The abort reaches the datapath in its first cycle, so every pulse of the
-  // loop is masked while abort_o is high. The loop itself stops one cycle
-  // later on abort_q, which keeps the abort decode off its counter enables.
-  always_comb begin
-    load_ctl_o = load_ctl;
-    tick_o     = tick;
-    if (abort_out) begin
-      load_ctl_o.session_start = 1'b0;
-      load_ctl_o.load_start    = 1'b0;
-      tick_o                   = '0;
-    end
-  end
-
   assign isolate_o        = isolate_q;
   assign test_mode_o      = test_mode_q;
   assign test_mode_next_o = test_mode_d;
   assign busy_o           = state_q != SEQ_IDLE;
-  assign shadow_load_o    = shadow_load_q;
   assign abort_o          = abort_out;
   assign scan_on_o        = scan_on_q;
   assign loop_run_o       = loop_run;
   assign occ_start_o      = occ_start_q && !abort_out;
-  assign start_accepted_o = start_accepted_q;
-  assign start_source_o   = source_q;
-  assign refused_o        = refused_q;
-  assign refused_sm_o     = refused_sm_q;
+  assign start_source_o   = source;
   assign stall_o          = stall_q;
   assign halted_o         = state_q == SEQ_RESET_HALT;
   assign paused_o         = state_q == SEQ_PAUSE;
   assign state_o          = state_q;
   assign pattern_o        = load_ctl.pattern;
   assign interval_o       = load_ctl.interval;
+  assign bisect_run_o     = bisecting;
 
   // ==========================================================================
   // Assertions
@@ -645,7 +651,7 @@ module amb_seq
       end
       if (accept) begin
         owed_q <= 1'b1;
-      end else if (result_post_o.valid) begin
+      end else if (result_post_o.valid || bisect_post_o) begin
         owed_q <= 1'b0;
       end
       if (accept) begin
@@ -661,8 +667,8 @@ module amb_seq
   assign raised   = isolate_o || test_mode_o || scan_on_o || loop_run_o || occ_start_o ||
                     tick_o.tick || ((requests & ~requests_q) != '0);
 
-  assign window_close = load_close && !load_ctl.final_unload;
-  assign session_close = load_close && load_ctl.final_unload;
+  assign window_close = load_close && !ending;
+  assign session_close = load_close && ending;
 
   logic state_legal;
 
@@ -680,7 +686,10 @@ module amb_seq
   `AMB_ASSERT(seq_isolate_only_with_power, $rose(isolate_o) |-> (pwr_req_o && quiesce_req_o))
   `AMB_ASSERT(seq_abort_stops_ticks, abort_o |-> !tick_o.tick)
   `AMB_ASSERT(seq_abort_stops_capture, abort_o |-> !occ_start_o)
-  `AMB_ASSERT(seq_one_post_per_start, result_post_o.valid |-> owed_q)
+  `AMB_ASSERT(seq_one_post_per_start, (result_post_o.valid || bisect_post_o) |-> owed_q)
+  `AMB_ASSERT(seq_run_posts_apart, bisecting |-> !result_post_o.valid)
+  `AMB_ASSERT(seq_replay_while_searching,
+              (state_q == SEQ_ISOLATE && test_mode_q) |-> (bisecting && !complete))
   `AMB_ASSERT(seq_no_start_while_owed, accept |-> !owed_q)
   `AMB_ASSERT(seq_idle_only_when_posted, (state_q == SEQ_IDLE) |-> !owed_q)
   `AMB_ASSERT(seq_tick_only_in_load, tick_o.tick |-> (state_q == SEQ_LOAD))
@@ -709,5 +718,7 @@ module amb_seq
   `AMB_COVER(seq_halted, state_q == SEQ_RESET_HALT)
   `AMB_COVER(seq_late_load, state_q == SEQ_BOUNDARY)
   `AMB_COVER(seq_tick_held, tick_held && state_q == SEQ_LOAD)
+  `AMB_COVER(seq_replay_restart, state_q == SEQ_ISOLATE && test_mode_q)
+  `AMB_COVER(seq_abort_between_replays, abort_start && state_q == SEQ_DRAIN)
 
 endmodule

@@ -27,6 +27,7 @@ module amb_seq_check
   /* verilator lint_on UNUSEDSIGNAL */
 
   input  logic   checking_i,
+  input  logic   bisect_i,
   output logic   decided_o,
   output logic   bad_o,
   output check_e first_o
@@ -74,6 +75,8 @@ module amb_seq_check
   logic   [    REGION_W-1:0] smask_end_q;
   logic   [    REGION_W-1:0] pmask_end_q;
   logic   [    REGION_W-1:0] stream_end_q;
+  logic   [    REGION_W-1:0] table_end_q;
+  logic                      table_overlap;
   logic   [      CHECKS-1:0] check_fail_d;
   logic   [      CHECKS-1:0] check_fail_q;
   logic                      check_bad;
@@ -110,6 +113,26 @@ module amb_seq_check
     end
   end
 
+  // Bisection table against the regions a run reads or writes
+  function automatic logic overlaps(logic [REGION_W-1:0] base, logic [REGION_W-1:0] limit,
+                                    logic [REGION_W-1:0] other_base,
+                                    logic [REGION_W-1:0] other_limit);
+    return (base < other_limit) && (other_base < limit);
+  endfunction
+
+  always_comb begin
+    logic [REGION_W-1:0] table_base;
+    table_base    = REGION_W'(cfg_i.bisect_base);
+    table_overlap = overlaps(table_base, table_end_q, REGION_W'(cfg_i.seed_base), seed_end_q) ||
+                    overlaps(table_base, table_end_q, REGION_W'(cfg_i.gold_base), gold_end_q) ||
+                    (cfg_i.dump_enable &&
+                     overlaps(table_base, table_end_q, REGION_W'(cfg_i.dump_base), dump_end_q)) ||
+                    (cfg_i.static_mask_enable &&
+                     overlaps(table_base, table_end_q, REGION_W'(cfg_i.smask_base), smask_end_q)) ||
+                    (cfg_i.pattern_mask_enable && (cfg_i.pmask_count != '0) &&
+                     overlaps(table_base, table_end_q, REGION_W'(cfg_i.pmask_base), pmask_end_q));
+  end
+
   always_comb begin
     check_fail_d = '0;
     check_fail_d[CHECK_LENGTH] = (cfg_i.length < LEN_W'(16)) || (cfg_i.length > LEN_W'(MAX_LEN));
@@ -143,6 +166,11 @@ module amb_seq_check
     check_fail_d[CHECK_LOS_SETTLE] = cfg_i.launch_on_shift && (32'(cfg_i.settle) > SE_PIPE);
     check_fail_d[CHECK_LOS_STAGGER] = cfg_i.launch_on_shift && cfg_i.stagger;
     check_fail_d[CHECK_TP_TABLE] = tp_count_bad || tp_order_q || tp_range_q;
+    check_fail_d[CHECK_BISECT_TOPUP] = bisect_i && cfg_i.topup;
+    check_fail_d[CHECK_BISECT_INTERVAL] = bisect_i &&
+                                          (COUNT_W'(cfg_i.bisect_interval) >= cfg_i.intervals);
+    check_fail_d[CHECK_BISECT_REGION] = bisect_i && (table_end_q > STORE_END);
+    check_fail_d[CHECK_BISECT_OVERLAP] = bisect_i && table_overlap;
   end
 
   // Lowest failing check wins
@@ -165,6 +193,7 @@ module amb_seq_check
       pmask_end_q   <= '0;
       pmask_words_q <= '0;
       stream_end_q  <= '0;
+      table_end_q   <= '0;
       patterns_q    <= '0;
       tp_order_q    <= 1'b0;
       tp_range_q    <= 1'b0;
@@ -177,6 +206,7 @@ module amb_seq_check
       pmask_words_q <= REGION_W'(cfg_i.pmask_count) * REGION_W'(CW + 1);
       pmask_end_q   <= REGION_W'(cfg_i.pmask_base) + pmask_words_q;
       stream_end_q  <= REGION_W'(cfg_i.stream_base) + REGION_W'(cfg_i.stream_words);
+      table_end_q   <= REGION_W'(cfg_i.bisect_base) + REGION_W'(cfg_i.interval_length) * REGION_W'(MW);
       patterns_q    <= TOTAL_W'(cfg_i.interval_length) * TOTAL_W'(cfg_i.intervals);
       tp_order_q    <= tp_order_bad;
       tp_range_q    <= tp_range_bad;

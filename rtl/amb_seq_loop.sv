@@ -23,6 +23,7 @@ module amb_seq_loop
   input logic begin_i,
   input logic run_i,
   input logic stop_i,
+  input logic abort_i,
 
   // Prefetch status of the next load
   input logic prpg_ready_i,
@@ -33,8 +34,13 @@ module amb_seq_loop
   input logic [3:0] word_count_i,
   input logic       sig_room_i,
 
+  // Replay of a bisection run and its prefix m
+  input logic                replay_i,
+  input logic [PREFIX_W-1:0] prefix_i,
+
   output load_ctl_t load_ctl_o,
-  output tick_t     tick_o,
+  output load_ctl_t port_ctl_o,
+  output tick_t     port_tick_o,
   output logic      issued_o,
   output logic      close_o,
   output logic      slot_end_o,
@@ -173,6 +179,7 @@ module amb_seq_loop
   logic      [  INDEX_W-1:0] unload_int_q;
   logic      [ PERIOD_W-1:0] reseed_pos_q;
   logic      [  INDEX_W-1:0] seed_q;
+  logic      [ PREFIX_W-1:0] observe_left_q;
 
   logic                      pos_wrap;
   logic                      reseed_wrap;
@@ -180,6 +187,7 @@ module amb_seq_loop
   logic                      at_final;
   logic                      next_final;
   logic      [  INDEX_W-1:0] seed_after;
+  logic                      observed;
   load_ctl_t                 fields;
 
   assign pos_wrap    = pos_q == ilen_last_q;
@@ -189,6 +197,10 @@ module amb_seq_loop
   assign next_final  = (int_q == intervals_last_q) && pos_wrap;
   assign seed_after  = seed_wrap ? '0 : seed_q + 1'b1;
 
+  // A replay observes the loads that unload interval k, loads kI+1 to kI+m,
+  // and ends with the m-th of them
+  assign observed    = !zero_q && (unload_int_q == cfg_i.bisect_interval);
+
   always_comb begin
     fields                 = '0;
     fields.load_start      = 1'b1;
@@ -197,11 +209,14 @@ module amb_seq_loop
     fields.final_unload    = at_final;
     fields.reseed          = reseed_on_q && (reseed_pos_q == '0) && !zero_q && !at_final;
     fields.seed_index      = seed_q;
-    fields.interval_end    = !zero_q && (pos_q == '0);
+    fields.interval_end    = !replay_i && !zero_q && (pos_q == '0);
     fields.interval        = unload_int_q;
     fields.next_reseed     = reseed_on_q && reseed_wrap && !next_final && !at_final;
     fields.next_seed_index = reseed_wrap ? seed_after : seed_q;
     fields.split           = split_on_q && (zero_q || at_final);
+    fields.replay          = replay_i;
+    fields.replay_last     = replay_i && observed && (observe_left_q == PREFIX_W'(1));
+    fields.prefix          = replay_i ? prefix_i : '0;
   end
 
   // ==========================================================================
@@ -213,11 +228,14 @@ module amb_seq_loop
   logic      pending_q;
   logic      issued_q;
   logic      slot_end;
+  logic      ending;
   logic      arm;
   logic      issue;
 
-  assign arm   = slot_end && !load_ctl_q.final_unload;
-  assign issue = (pending_q || arm) && prpg_ready_i && xmask_ready_i && !stop_i;
+  // A replay ends after load E like a session after the final unload
+  assign ending = load_ctl_q.final_unload || load_ctl_q.replay_last;
+  assign arm    = slot_end && !ending;
+  assign issue  = (pending_q || arm) && prpg_ready_i && xmask_ready_i && !stop_i;
 
   always_comb begin
     load_ctl_d               = load_ctl_q;
@@ -230,6 +248,8 @@ module amb_seq_loop
       load_ctl_d.session_start   = 1'b1;
       load_ctl_d.next_reseed     = 1'b1;
       load_ctl_d.next_seed_index = '0;
+      load_ctl_d.replay          = replay_i;
+      load_ctl_d.prefix          = replay_i ? prefix_i : '0;
     end else if (issue) begin
       load_ctl_d = fields;
     end
@@ -237,16 +257,17 @@ module amb_seq_loop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_ctl_q   <= '0;
-      pending_q    <= 1'b0;
-      issued_q     <= 1'b0;
-      pattern_q    <= '0;
-      zero_q       <= 1'b1;
-      pos_q        <= '0;
-      int_q        <= '0;
-      unload_int_q <= '0;
-      reseed_pos_q <= '0;
-      seed_q       <= '0;
+      load_ctl_q     <= '0;
+      pending_q      <= 1'b0;
+      issued_q       <= 1'b0;
+      pattern_q      <= '0;
+      zero_q         <= 1'b1;
+      pos_q          <= '0;
+      int_q          <= '0;
+      unload_int_q   <= '0;
+      reseed_pos_q   <= '0;
+      seed_q         <= '0;
+      observe_left_q <= '0;
     end else begin
       load_ctl_q <= load_ctl_d;
 
@@ -264,13 +285,14 @@ module amb_seq_loop
       end
 
       if (clear_i || begin_i) begin
-        pattern_q    <= '0;
-        zero_q       <= 1'b1;
-        pos_q        <= '0;
-        int_q        <= '0;
-        unload_int_q <= '0;
-        reseed_pos_q <= '0;
-        seed_q       <= '0;
+        pattern_q      <= '0;
+        zero_q         <= 1'b1;
+        pos_q          <= '0;
+        int_q          <= '0;
+        unload_int_q   <= '0;
+        reseed_pos_q   <= '0;
+        seed_q         <= '0;
+        observe_left_q <= prefix_i;
       end else if (issue) begin
         pattern_q    <= pattern_q + 1'b1;
         zero_q       <= 1'b0;
@@ -284,6 +306,9 @@ module amb_seq_loop
         end
         if (reseed_on_q && reseed_wrap) begin
           seed_q <= seed_after;
+        end
+        if (observed) begin
+          observe_left_q <= observe_left_q - 1'b1;
         end
       end
     end
@@ -328,11 +353,11 @@ module amb_seq_loop
 
   // The final unload ends like a stuck-at load, and the rest of the last slot
   // of a launch-on-shift load is not waited for
-  assign commit      = load_ctl_q.final_unload ? commit_final_q : commit_load_q;
-  assign close_phase = load_ctl_q.final_unload ? close_final_q : close_load_q;
-  assign slot_last   = (los_q && !load_ctl_q.final_unload) ? '0 : phase_last_q;
+  assign commit      = ending ? commit_final_q : commit_load_q;
+  assign close_phase = ending ? close_final_q : close_load_q;
+  assign slot_last   = (los_q && !ending) ? '0 : phase_last_q;
 
-  assign warm_init   = load_ctl_q.final_unload ? '0 : warm_q;
+  assign warm_init   = ending ? '0 : warm_q;
   assign step        = active_q && (phase_q == phase_last_q);
   assign due         = (run_i || step) && !stop_i;
   assign warm_now    = run_i ? (warm_init != '0) : (warm_left_q != '0);
@@ -357,13 +382,14 @@ module amb_seq_loop
   always_comb begin
     tick_d = '0;
     if (fire) begin
-      tick_d.tick         = 1'b1;
-      tick_d.warmup       = warm_now;
-      tick_d.force_gate   = force_q && !warm_now;
-      tick_d.inner_pass   = !run_i && inner_q;
-      tick_d.last         = last_now;
-      tick_d.observe      = !warm_now && !load_ctl_q.first_load;
-      tick_d.interval_end = last_now && load_ctl_q.interval_end;
+      tick_d.tick = 1'b1;
+      tick_d.warmup = warm_now;
+      tick_d.force_gate = force_q && !warm_now;
+      tick_d.inner_pass = !run_i && inner_q;
+      tick_d.last = last_now;
+      tick_d.observe      = !warm_now && !load_ctl_q.first_load &&
+                            (!load_ctl_q.replay || load_ctl_q.interval == cfg_i.bisect_interval);
+      tick_d.interval_end = last_now && (load_ctl_q.interval_end || load_ctl_q.replay_last);
     end
   end
 
@@ -452,8 +478,20 @@ module amb_seq_loop
   // Outputs
   // ==========================================================================
 
+  // The abort reaches the datapath in its first cycle, so every pulse of the
+  // loop is masked while abort_i is high. The loop itself stops one cycle
+  // later on stop_i, which keeps the abort decode off its counter enables.
+  always_comb begin
+    port_ctl_o  = load_ctl_q;
+    port_tick_o = tick_q;
+    if (abort_i) begin
+      port_ctl_o.session_start = 1'b0;
+      port_ctl_o.load_start    = 1'b0;
+      port_tick_o              = '0;
+    end
+  end
+
   assign load_ctl_o = load_ctl_q;
-  assign tick_o     = tick_q;
   assign issued_o   = issued_q;
   assign close_o    = close;
   assign slot_end_o = slot_end;
@@ -480,12 +518,20 @@ module amb_seq_loop
   `AMB_ASSERT(loop_gate_has_room,
               fire && gate_now && sig_unload_q && load_ctl_q.interval_end |-> sig_room_i)
   `AMB_ASSERT(loop_word_count_covers_ready, word_ready_i |-> (word_count_i != '0))
-  `AMB_ASSERT_KNOWN(loop_tick_known, tick_o)
+  `AMB_ASSERT(
+      loop_replay_ends_at_prefix,
+      (issue && fields.replay_last) |-> (fields.pattern == PATTERN_W'(cfg_i.bisect_interval) * PATTERN_W'(cfg_i.interval_length) + PATTERN_W'(prefix_i)))
+  `AMB_ASSERT(loop_no_load_after_replay, issue |-> !load_ctl_q.replay_last)
+  `AMB_ASSERT(loop_prefix_non_zero, (begin_i && replay_i) |-> (prefix_i != '0))
+  `AMB_ASSERT(loop_replay_tag_once,
+              (tick_d.interval_end && load_ctl_q.replay) |-> load_ctl_q.replay_last)
+  `AMB_ASSERT_KNOWN(loop_tick_known, tick_q)
   `AMB_ASSERT_KNOWN(loop_load_ctl_known, load_ctl_o)
   `AMB_ASSERT_KNOWN(loop_close_known, close_o)
 
   `AMB_COVER(loop_reseed_on_interval_last, issue && fields.reseed && pos_wrap)
   `AMB_COVER(loop_split_load, issue && fields.split)
+  `AMB_COVER(loop_replay_final_unload, issue && fields.replay_last && fields.final_unload)
   `AMB_COVER(loop_warmup, tick_d.warmup)
   `AMB_COVER(loop_held_first_tick, run_i && held)
   `AMB_COVER(loop_held_warmup, held && warm_now)

@@ -4,15 +4,17 @@
 
 module amb_seq_report
   import amb_pkg::*;
-(
+#(
+  parameter int unsigned MISR_W = 64
+) (
   input logic clk_i,
   /* verilator lint_off SYNCASYNCNET */  // assertions also sample the reset in disable iff
   input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
-  input logic        [COUNT_W-1:0] intervals_i,
   /* verilator lint_off UNUSEDSIGNAL */  // the interval number is for the status unit
-  input sig_report_t               sig_report_i,
+  input cfg_t        cfg_i,
+  input sig_report_t sig_report_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Session events of this cycle
@@ -24,9 +26,22 @@ module amb_seq_report
   input logic        early_i,
   input err_report_t session_err_i,
 
-  output logic         all_reported_o,
-  output err_report_t  err_report_o,
-  output result_post_t result_post_o
+  // Bisection run events of this cycle
+  input logic        bisect_i,
+  input logic        run_accept_i,
+  input logic        search_i,
+  input logic        replay_i,
+  input logic        clear_i,
+  input replay_sig_t replay_sig_i,
+
+  output logic                          all_reported_o,
+  output err_report_t                   err_report_o,
+  output result_post_t                  result_post_o,
+  output logic           [PREFIX_W-1:0] prefix_o,
+  output logic                          verdict_o,
+  output logic                          complete_o,
+  output bisect_result_t                bisect_result_o,
+  output logic                          bisect_post_o
 );
 
   `include "amb_assert.svh"
@@ -61,12 +76,12 @@ module amb_seq_report
     result_d.early  = early_i;
     if (fail_d) begin
       result_d.result = RESULT_FAIL;
-    end else if (early_i || (reports_d != intervals_i)) begin
+    end else if (early_i || (reports_d != cfg_i.intervals)) begin
       result_d.result = RESULT_INCOMPLETE;
     end else begin
       result_d.result = RESULT_PASS;
     end
-    if (!post_i) begin
+    if (!post_i || bisect_i) begin
       result_d = '0;
     end
   end
@@ -104,6 +119,43 @@ module amb_seq_report
   end
 
   // ==========================================================================
+  // Bisection result
+  // ==========================================================================
+
+  // A run posts through amb_bisect, and its first error gives the cause
+  bisect_cause_e stop_cause;
+
+  always_comb begin
+    unique case (session_err_i.code)
+      ERR_CONFIG: stop_cause = BISECT_REFUSED;
+      ERR_ABORT:  stop_cause = BISECT_ABORTED;
+      default:    stop_cause = BISECT_TIMEOUT;
+    endcase
+  end
+
+  amb_bisect #(
+    .MISR_W(MISR_W)
+  ) u_bisect (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .length_i    (cfg_i.interval_length),
+    .interval_i  (cfg_i.bisect_interval),
+    .accept_i    (run_accept_i),
+    .search_i    (bisect_i && search_i),
+    .replay_i    (bisect_i && replay_i),
+    .stop_i      (bisect_i && session_err_i.valid),
+    .stop_cause_i(stop_cause),
+    .post_i      (bisect_i && post_i),
+    .clear_i     (clear_i),
+    .replay_sig_i(replay_sig_i),
+    .prefix_o    (prefix_o),
+    .verdict_o   (verdict_o),
+    .complete_o  (complete_o),
+    .result_o    (bisect_result_o),
+    .post_o      (bisect_post_o)
+  );
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
 
@@ -123,7 +175,7 @@ module amb_seq_report
     end
   end
 
-  assign all_reported_o = reports_q == intervals_i;
+  assign all_reported_o = reports_q == cfg_i.intervals;
   assign err_report_o   = err_q;
   assign result_post_o  = result_q;
 

@@ -14,6 +14,7 @@ module amb_seq_wait
   input cfg_t       cfg_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input seq_state_e state_i,
+  input logic       restart_i,
 
   // PMU and tile handshakes, acknowledges already synchronized
   output logic pwr_req_o,
@@ -158,7 +159,7 @@ module amb_seq_wait
       wd_units_q <= '0;
       wd_carry_q <= '0;
       wd_hit_q   <= 1'b0;
-    end else if (state_i == SEQ_IDLE) begin
+    end else if (state_i == SEQ_IDLE || restart_i) begin
       wd_pre_q   <= '0;
       wd_units_q <= '0;
       wd_carry_q <= '0;

@@ -10,7 +10,7 @@ cd "$root" || exit 2
 
 command -v verilator >/dev/null || { echo "FAIL amb_seq (verilator not found)"; exit 1; }
 
-rtl="rtl/amb_pkg.sv rtl/amb_hs4.sv rtl/amb_seq_wait.sv rtl/amb_seq_check.sv rtl/amb_seq_report.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
+rtl="rtl/amb_pkg.sv rtl/amb_hs4.sv rtl/amb_seq_cmd.sv rtl/amb_seq_wait.sv rtl/amb_seq_check.sv rtl/amb_bisect.sv rtl/amb_seq_report.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
 
 # Build name, then parameter overrides
 build() {

@@ -119,6 +119,10 @@ module tb_amb_seq
   seq_state_e                   state_o;
   logic         [PATTERN_W-1:0] pattern_o;
   logic         [  INDEX_W-1:0] interval_o;
+  replay_sig_t                  replay_sig_i;
+  logic                         bisect_run_o;
+  bisect_result_t               bisect_result_o;
+  logic                         bisect_post_o;
 
   amb_seq #(
       .CHAINS     (CHAINS),
@@ -162,6 +166,7 @@ module tb_amb_seq
       .sig_room_i      (sig_room_i),
       .misr_idle_i     (misr_idle_i),
       .sig_report_i    (sig_report_i),
+      .replay_sig_i    (replay_sig_i),
       .start_accepted_o(start_accepted_o),
       .start_source_o  (start_source_o),
       .refused_o       (refused_o),
@@ -173,7 +178,10 @@ module tb_amb_seq
       .paused_o        (paused_o),
       .state_o         (state_o),
       .pattern_o       (pattern_o),
-      .interval_o      (interval_o)
+      .interval_o      (interval_o),
+      .bisect_run_o    (bisect_run_o),
+      .bisect_result_o (bisect_result_o),
+      .bisect_post_o   (bisect_post_o)
   );
 
   // ==========================================================================
@@ -1055,6 +1063,7 @@ module tb_amb_seq
       xmask_until = NEVER;
       room_until  = NEVER;
       sig_report_i <= '0;
+      replay_sig_i <= '0;
       misr_idle_i  <= 1'b1;
       misr_queue.delete();
       misr_busy_until = NEVER;
