@@ -458,9 +458,20 @@ table, is reported as the detail of ``ERR_CONFIG``.
      - launch-on-shift only: ``STAGGER`` clear
    * - 22
      - test-point phase table (section 17.1), in both kinds of session: ``1 <= TP_PHASES <= PHASES``, ``TP_START0 = 0``, and for ``0 < j < TP_PHASES`` ``TP_START[j-1] < TP_START[j] < P``
+   * - 24
+     - bisection run only: MODE ``TOPUP`` clear
+   * - 25
+     - bisection run only: ``BISECT_INTERVAL < INTERVALS``
+   * - 26
+     - bisection run only, table inside the store: ``BISECT_BASE + I*MW <= STORE_WORDS``
+   * - 27
+     - bisection run only: the table overlaps none of the seed region, the golden region, the dump region when dumping is enabled, the static mask when enabled and the mask list when enabled (section 19.1)
 
 ``SW = ceil(PRPG_W/64)``, ``MW = ceil(MISR_W/64)`` and ``CW = ceil(CHAINS/64)``
-are the store words of a seed, a signature and a chain mask.
+are the store words of a seed, a signature and a chain mask. A session skips
+checks 24 to 27. A bisection run takes every other check as a session does and
+then checks 24 to 27, and the first failing check of the whole table is
+reported. The sums are computed without overflow.
 
 3.6 Errors, abort and timeouts
 ------------------------------
@@ -1229,8 +1240,8 @@ Byte address ``A`` selects word ``(A - 0x8000)/8``, low lane for
 between 1 and 7 wait states while neither the TDR nor the 1687 client holds
 the APB store port, and a TDR or client store access holding it delays the
 APB access by up to 7 more. A write must have ``PSTRB = 4'b1111``, else it
-ends with PSLVERR and writes nothing. A write while a session is in progress
-ends with PSLVERR and writes nothing. Reads are always allowed, and a read of
+ends with PSLVERR and writes nothing. A write while a session or a bisection
+run is in progress ends with PSLVERR and writes nothing. Reads are always allowed, and a read of
 a word that the sequencer writes in the same cycle returns the old or the
 new value.
 
@@ -1252,12 +1263,12 @@ the error log entries (bits 10:8, whose old codes are unchanged) and
 which reads 0 for a session started by the client.
 
 Programming registers (``0x080`` to ``0x2FF``) are locked from the accepted
-start until the sequencer is idle again. A write while locked ends with
+start of a session or a bisection run until the sequencer is idle again. A write while locked ends with
 PSLVERR and leaves the register unchanged. CTRL, IRQ_STATUS and IRQ_ENABLE
 stay writable.
 
 ID holds the device code ``0x414D42`` and the release as a major and a
-minor revision. This release is 1.3.
+minor revision. This release is 1.5.
 
 11.1 Map
 --------
@@ -1276,7 +1287,7 @@ The register map is listed below.
      - ID
      - RO
      - 3:0 minor revision, 7:4 major revision, 31:8 device
-     - 0x414D4213
+     - 0x414D4215
    * - 0x004
      - BUILD0
      - RO
@@ -1295,7 +1306,7 @@ The register map is listed below.
    * - 0x010
      - CTRL
      - WO
-     - 0: start, 1: abort, 2: clear (each acts when written 1, reads 0)
+     - 0: start, 1: abort, 2: clear, 3: bisect (each acts when written 1, reads 0)
      - 0
    * - 0x014
      - STATUS
@@ -1320,12 +1331,12 @@ The register map is listed below.
    * - 0x024
      - IRQ_STATUS
      - W1C
-     - 0: done, 1: fail, 2: error, 3: refused
+     - 0: done, 1: fail, 2: error, 3: refused, 4: bisect
      - 0
    * - 0x028
      - IRQ_ENABLE
      - RW
-     - 3:0 enables of the IRQ_STATUS bits
+     - 4:0 enables of the IRQ_STATUS bits
      - 0
    * - 0x02C
      - ERR_STATUS
@@ -1447,6 +1458,16 @@ The register map is listed below.
      - RW, locked
      - 3:0 phases in use
      - 1
+   * - 0x0D8
+     - BISECT
+     - RW, locked
+     - 7:0 BISECT_INTERVAL (interval ``k`` of a bisection run)
+     - 0
+   * - 0x0DC
+     - BISECT_BASE
+     - RW, locked
+     - 11:0 word address of the bisection table
+     - 0
    * - 0x100 to 0x10C
      - POLY0 to POLY3
      - RW, locked
@@ -1467,6 +1488,21 @@ The register map is listed below.
      - RW, locked
      - observe-point enable mask of phase ``j``, bits ``32*w+31`` to ``32*w`` in register ``0x280 + 8*j + 4*w``, bits at or above ``TP_OBS`` read 0
      - 0
+   * - 0x300
+     - BISECT_STATUS
+     - RO
+     - 0: busy, 1: done, 4:2 cause (section 19.5), 12:8 replays
+     - 0
+   * - 0x304
+     - BISECT_PATTERN
+     - RO
+     - 23:0 first failing pattern, 31: valid
+     - 0
+   * - 0x310 to 0x31C
+     - BISECT_SIG0 to BISECT_SIG3
+     - RO
+     - bits ``32w+31`` to ``32w`` of the signature of the first failing prefix in register ``0x310 + 4*w``, bits at or above ``MISR_W`` read 0
+     - 0
    * - 0x8000 up
      - store window
      - RW
@@ -1477,10 +1513,15 @@ The register map is listed below.
 -------------
 
 A CTRL write acts in the cycle after its last APB cycle. When one write sets
-several bits, clear acts first, then start, then abort. ``clear`` clears the
-posted result, ``sm_done_o``, the fail map, the first failing interval, the
-error log and STALLS while the sequencer is idle, and restarts the tile-reset
-wait while it is halted. Otherwise it has no effect.
+several bits, clear acts first, then start, then bisect, then abort. ``clear``
+clears the posted result, ``sm_done_o``, the fail map, the first failing
+interval, the error log, STALLS and the bisection results (BISECT_STATUS done,
+cause and replays, BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3) while the
+sequencer is idle, and restarts the tile-reset wait while it is halted.
+Otherwise it has no effect. ``bisect`` starts a bisection run (section 19.2)
+and acts in the cycle in which a start would act. A start that is accepted
+wins over a bisect request of the same cycle, which is then refused, and an
+abort in the same write as a bisect request aborts the new run.
 
 11.3 Sequencer state
 --------------------
@@ -1592,9 +1633,10 @@ completes with its response discarded.
 
 The error log holds the first eight errors since the last clear. A further
 error sets the overflow flag and is not stored. The source field of an entry
-is the start source of the session the error belongs to, and for
-ERR_START_REFUSED the source of the refused start. The source of an abort
-is given in the detail of ERR_ABORT. The codes are listed below.
+is the start source of the session or bisection run the error belongs to, and
+for ERR_START_REFUSED the source of the refused start or bisect request. The
+source of an abort is given in the detail of ERR_ABORT. The codes are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1633,13 +1675,28 @@ is given in the detail of ERR_ABORT. The codes are listed below.
      - ERR_STREAM_EMPTY
      - reserved, never logged (stream stalls count in STALLS, section 9.4)
 
+A bisection run logs its errors with the codes and details of a session. A
+run that the configuration check refuses logs ERR_CONFIG with the check
+code, and a run that ends aborted or on a timeout logs the one entry a
+session would log for that event (ERR_ABORT, ERR_WATCHDOG, ERR_GRANT_TIMEOUT,
+ERR_PWR_TIMEOUT, ERR_QUIESCE_TIMEOUT, ERR_HANDSHAKE_BUSY or
+ERR_RESET_TIMEOUT). A run that ends with the cause found or not reproduced
+logs nothing, because a failing replay is its expected outcome. A bisect
+request that is refused logs ERR_START_REFUSED with its own source. When a
+start and a bisect request are both refused in one cycle, one entry is
+logged, with the source of the start. Every logged entry sets the ``error``
+interrupt bit.
+
 13.2 Outputs
 ------------
 
-``sm_busy_o`` is high from the accepted start until the sequencer is idle.
-``sm_done_o``, ``sm_pass_o``, ``sm_fail_o``, ``sm_error_o``,
+``sm_busy_o`` is high from the accepted start of a session until the
+sequencer is idle. ``sm_done_o``, ``sm_pass_o``, ``sm_fail_o``, ``sm_error_o``,
 ``sm_fail_interval_o`` and ``sm_source_o`` show the posted result and hold
-until the next accepted start. ``sm_fail_interval_o`` is zero when no
+until the next accepted start of a session. A bisection run changes none of
+these seven outputs from its accepted start until the sequencer is idle
+again, so ``sm_busy_o`` stays low during a run. ``sm_refused_o`` still pulses
+for an ``sm_start_i`` refused while a run is in progress. ``sm_fail_interval_o`` is zero when no
 interval failed. ``irq_o`` is the OR of the IRQ_STATUS bits whose enable is
 set, registered.
 
@@ -1705,6 +1762,22 @@ resource is listed below.
      - old or new value
    * - APB write to the store or a programming register in a session
      - PSLVERR, no effect
+   * - bisect request and an accepted start in one cycle, from one port or from several
+     - the session runs, the bisect request is refused and logged with its source
+   * - bisect requests from two or three of APB, the TDR and the 1687 client in one cycle
+     - one run, source by priority APB, TDR, 1687 client, no refusal logged for the others
+   * - bisect request while not idle, a session or a run in progress
+     - refused, logged, no effect on what runs or on the bisection results
+   * - start or ``sm_start_i`` while a run is in progress
+     - refused, logged, ``sm_refused_o`` pulses for ``sm_start_i``, the run goes on
+   * - abort between two replays
+     - as an abort inside a replay, the run ends aborted (section 19.6)
+   * - abort in the same CTRL write as a bisect request
+     - the new run is aborted before ``pwr_req_o`` rises, cause aborted, replays 0
+   * - clear while a run is in progress
+     - no effect on the session results or the bisection results
+   * - APB, TDR or 1687 client write to the store or a programming register in a run
+     - PSLVERR or the command's error flag, no effect
 
 16 Unit boundaries
 ==================
@@ -1795,6 +1868,14 @@ ones are listed below.
      - logic
      - amb_seq to amb_tp
      - level of ``test_mode_o`` in the next cycle
+   * - ``replay_sig``
+     - ``replay_sig_t``
+     - amb_misr to amb_bisect
+     - one valid cycle at the end of a replay, with the MISR value of its prefix and golden ``m``
+   * - ``bisect_result``
+     - ``bisect_result_t``
+     - amb_bisect to amb_regs
+     - image of BISECT_STATUS, BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3
 
 17 Test-point enables
 =====================
@@ -1903,7 +1984,7 @@ The status image is listed below.
    * - Bits
      - Field
    * - 0
-     - busy (``sm_busy_o``)
+     - busy (``STATUS.busy``, also high in a bisection run)
    * - 1
      - done (``sm_done_o``)
    * - 2
@@ -2047,3 +2128,275 @@ taken and no command is performed, so the network reads zeros from the
 client and loses the bits shifted into it. After either reset the first
 scan of the network sees the closed segment.
 
+
+19 Bisection
+============
+
+A bisection run finds the first failing pattern of a failing interval. After
+a BIST session has failed in interval ``k``, software writes a table of
+prefix goldens for that interval and starts a run with the session's
+programming still in the registers. The run replays the session from pattern
+0 several times under one power grant, one quiesce and one isolation. Each
+replay compacts only the responses of the first ``m`` patterns of interval
+``k`` and compares the MISR with golden ``m``, and a binary search over ``m``
+finds the shortest failing prefix. Replays are needed because held chains
+carry captured responses into the next pattern, so the stimulus of a pattern
+depends on every earlier one. Load 0 shifts every chain, so each replay
+starts from the same state.
+
+The run leaves the failing session's results alone. Its own result goes to
+the registers BISECT_STATUS, BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3,
+with an interrupt bit of its own. In this section ``I`` is
+``INTERVAL_LENGTH``, ``N`` is ``INTERVALS``, ``P = I*N``, ``k`` is
+``BISECT_INTERVAL`` and ``MW = ceil(MISR_W/64)``.
+
+19.1 Programming
+----------------
+
+Every programming register keeps the value it had for the failing session.
+Two more are written, BISECT (the interval ``k``) and BISECT_BASE (the word
+address of the table). Both are programming registers, shadowed at the start
+and locked during the run like the others.
+
+The table holds ``I`` entries of ``MW`` words. Entry ``m``, for ``m`` from 1
+to ``I``, is golden ``m`` and lies at word ``BISECT_BASE + (m-1)*MW`` in the
+golden format of section 8.3 (word ``w`` holds bits ``64*w`` to ``64*w+63``,
+and bits at or above ``MISR_W`` are ignored). Golden ``m`` is the MISR value
+of section 8.3 that starts from zero and absorbs, in tick order, the slices
+of loads ``k*I+1`` to ``k*I+m`` of the session, which are the responses of
+patterns ``k*I`` to ``k*I+m-1``. Golden ``I`` therefore equals the golden
+value of interval ``k``.
+
+The configuration check refuses a run whose table does not lie inside the
+store (check 26) or overlaps another region (check 27). The regions that
+check 27 compares with the table ``[BISECT_BASE, BISECT_BASE + I*MW)`` are
+listed below. Two regions ``[a, a+x)`` and ``[b, b+y)`` overlap when
+``a < b+y`` and ``b < a+x``, so an empty region overlaps nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Words
+     - Compared
+   * - seeds
+     - ``[SEED_BASE, SEED_BASE + SEED_COUNT*SW)``
+     - always
+   * - goldens
+     - ``[GOLD_BASE, GOLD_BASE + N*MW)``
+     - always
+   * - dumps
+     - ``[DUMP_BASE, DUMP_BASE + N*MW)``
+     - when ``DUMP_ENABLE`` is set
+   * - static mask
+     - ``[SMASK_BASE, SMASK_BASE + CW)``
+     - when ``STATIC_MASK_ENABLE`` is set
+   * - mask list
+     - ``[PMASK_BASE, PMASK_BASE + PMASK_COUNT*(CW+1))``
+     - when ``PATTERN_MASK_ENABLE`` is set
+
+A top-up configuration is refused (check 24), and ``k`` must be below ``N``
+(check 25).
+
+19.2 Start
+----------
+
+A run is started by CTRL ``bisect`` written from APB, the TDR or the 1687
+client. Its source code is that of a start from the same port (2, 3 or 4).
+The safety manager has no bisection request. Requests that meet in one
+cycle give one run with the source by the priority APB, TDR, 1687 client.
+The request is accepted when the sequencer is idle and no start is accepted
+in the same cycle. Otherwise it is refused like a start (section 3.1): it is
+logged as ERR_START_REFUSED with its source, sets the ``refused`` interrupt
+bit and changes nothing else.
+
+An accepted request sets BISECT_STATUS busy and clears BISECT_STATUS done,
+cause and replays, BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3. They read
+so from the cycle after the CTRL write acts, together with STATUS.busy. From then until the sequencer is idle again,
+STATUS.busy is high, STATUS.state shows the sequencer state and PROGRESS
+shows the load and interval of the replay in progress. The programming
+registers are locked and the store refuses writes as in a session.
+
+The run then follows steps 1 to 7 of section 3.2, with the replays in place
+of step 5. At step 1 the configuration check of section 3.5 runs with checks
+24 to 27. A refused run ends at once with the cause refused, no replay and
+``ERR_CONFIG``, and nothing is asserted at the ports. Steps 3, 4, 6 and 7
+happen once per run, so ``pwr_req_o``, ``quiesce_req_o``, ``isolate_o`` and
+``test_mode_o`` stay high from the first replay to the end of the last.
+
+19.3 Replays
+------------
+
+A replay with prefix ``m`` runs the session from pattern 0 and ends after
+load ``E = k*I + m``. Each replay begins as a session does at step 4. Seed 0
+and the static mask are loaded, the CSR is filled, ``scan_en_o`` rises, and
+the first tick of load 0 forces every shaper gate. Loads 0 to ``E`` are the
+loads of the session with the same numbers, with the same seeds and reseeds,
+per-pattern masks, held chains, capture mode, groups, test-point enables and
+timing. Load ``E`` is therefore a split load when ``E = P`` and ``HOLD > 0``.
+Load ``E`` ends as the final unload of a session does (section 4.3).
+``se`` falls ``d`` cycles after its last tick and no capture follows, so the
+responses of pattern ``E`` are never captured.
+
+Only the slices of loads ``k*I+1`` to ``k*I+m`` enter the MISR, which is
+zero before the first of them. After the last slice of load ``E`` the MISR
+value is compared with golden ``m`` over ``MISR_W`` bits. The replay fails
+when they differ and passes when they match. Golden ``m`` is read once per
+replay through the store's golden client while the replay runs.
+
+A replay makes no interval compare and no dump, changes no fail map bit, sends
+no signature words on ``chan_out_o`` and holds no tick back for the signature
+queue, whatever ``DUMP_ENABLE`` and ``SIG_UNLOAD`` are. ``chan_out_valid_o``
+and ``chan_in_req_o`` stay low during the run. The test-point enables follow
+section 17.2 within each replay and keep their value between replays until
+the first tick of the next load 0.
+
+19.4 Search
+-----------
+
+Replay 1 uses ``m = I`` and confirms the failure. When it passes, the run
+ends with the cause not reproduced after exactly one replay. When it fails,
+the search starts with ``lo = 0`` and ``hi = I``. While ``hi - lo > 1``, the
+next replay uses ``m = floor((lo + hi)/2)``. A failing replay sets
+``hi = m`` and records its MISR value, and a passing one sets ``lo = m``.
+The run then ends with the cause found, the first failing pattern
+``k*I + hi - 1`` and the MISR value recorded for ``hi`` (that of replay 1
+when ``hi`` stays ``I``). A run takes at most ``1 + ceil(log2(I))`` replays,
+and one replay when ``I = 1``.
+
+The example below has ``I = 6`` and a first failing response in pattern
+``k*I + 3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Replay
+     - ``lo``, ``hi`` before
+     - ``m``
+     - Outcome
+     - ``lo``, ``hi`` after
+   * - 1
+     - 
+     - 6
+     - fail
+     - 0, 6
+   * - 2
+     - 0, 6
+     - 3
+     - pass
+     - 3, 6
+   * - 3
+     - 3, 6
+     - 4
+     - fail
+     - 3, 4
+
+The run ends after three replays with the pattern ``k*I + 3``. The reported
+prefix ``hi`` always failed, and its prefix ``hi - 1`` passed or ``hi`` is 1.
+When an error is cancelled in the MISR by a later one, failures are not
+monotonic in ``m``, and a shorter failing prefix may then exist outside the
+path of the search.
+
+19.5 Results
+------------
+
+The run posts its result in the cycle in which a session would post its
+own (step 7, at once for a refusal or a tile-reset timeout). In that cycle
+BISECT_STATUS busy falls, done rises and the ``bisect`` interrupt bit is set,
+for every cause. The causes are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+     - Meaning
+   * - 0
+     - none
+     - no result since the last reset or clear, or a run in progress
+   * - 1
+     - found
+     - replay 1 failed and the search ended
+   * - 2
+     - not reproduced
+     - replay 1 passed
+   * - 3
+     - refused
+     - the configuration check refused the run
+   * - 4
+     - aborted
+     - an abort ended the run
+   * - 5
+     - timeout
+     - the watchdog, a handshake or tile-reset timeout or a withdrawn grant ended the run
+
+The registers that each cause leaves are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - BISECT_STATUS replays
+     - BISECT_PATTERN
+     - BISECT_SIG0 to BISECT_SIG3
+   * - found
+     - replays run, 1 to ``1 + ceil(log2(I))``
+     - ``k*I + hi - 1``, valid set
+     - MISR value recorded for ``hi``
+   * - not reproduced
+     - 1
+     - 0
+     - 0
+   * - refused
+     - 0
+     - 0
+     - 0
+   * - aborted, timeout
+     - replays begun, the one cut short included
+     - 0
+     - 0
+
+A replay counts as begun from the start of its seed load. BISECT_STATUS
+replays also shows the count so far while the run is in progress. The
+results hold until the next accepted bisect request, a CTRL clear while
+idle or ``rst_ni``.
+
+19.6 Abort, timeouts and reset
+------------------------------
+
+An abort, the watchdog, the grant pause and every timeout act on a run as
+section 3.6 states for a session, in a replay and between replays alike. An
+abort or the watchdog after ``isolate_o`` drops every shift, capture and
+test-point enable and ``scan_en_o`` from the second cycle after the request,
+also between replays, and the run then completes steps 6 and 7. An abort
+reaches idle within 64 cycles under the conditions of section 3.6. An abort
+during steps 6 and 7 or in the cycle of the posting is ignored. An abort
+ends the run with the cause aborted. The watchdog, a power, quiesce or
+tile-reset timeout, ``ERR_HANDSHAKE_BUSY`` and a grant that stays withdrawn
+past the power timeout end it with the cause timeout, and the error log
+tells which (section 13.1). After a tile-reset timeout the sequencer halts
+as section 3.6 states.
+
+The watchdog counts in units of 1,024 cycles from the accepted request and
+restarts at the start of every replay's seed load, so its value bounds one replay and
+its gap, not the whole run. The power grant is checked before every load of
+every replay, load 0 included.
+
+A low ``rst_ni`` ends a run as it ends a session (section 14) and clears the
+bisection results with every other register. ``tap_reset_i`` and
+``ijtag_reset_ni`` do not affect a run. A run leaves the following
+unchanged: ``sm_busy_o``, ``sm_done_o``, ``sm_pass_o``, ``sm_fail_o``,
+``sm_error_o``, ``sm_fail_interval_o`` and ``sm_source_o``, STATUS done,
+result, error and both source fields, FAIL_INTERVAL, FAIL_MAP, STALLS, the
+``done`` and ``fail`` interrupt bits, and every word of the store.
+
+19.7 Run length
+---------------
+
+Inside a replay every load boundary has the timing of section 4.3 and the
+overhead of the session. The gap between two replays runs from the last
+tick of load ``E`` of one replay to the first tick of load 0 of the next,
+and its length is a constant of the design. A run of ``R`` replays with
+prefixes ``m1`` to ``mR`` lasts, from the first tick of load 0 of replay 1
+to the last tick of load ``E`` of replay ``R``, the sum of the replay
+lengths plus ``R - 1`` gaps, when no tick is late and the grant stays.
