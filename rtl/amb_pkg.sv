@@ -104,10 +104,10 @@ package amb_pkg;
   localparam logic [APB_AW-1:0] REG_BISECT_SIG0   = 16'h0310;
   localparam logic [APB_AW-1:0] STORE_WINDOW      = 16'h8000;
 
-  // Identifier and release, 1.3
+  // Identifier and release, 1.5
   localparam logic [23:0]       ID_DEVICE   = 24'h414D42;
   localparam logic [3:0]        ID_MAJOR    = 4'd1;
-  localparam logic [3:0]        ID_MINOR    = 4'd3;
+  localparam logic [3:0]        ID_MINOR    = 4'd5;
   localparam logic [APB_DW-1:0] ID_VALUE    = {ID_DEVICE, ID_MAJOR, ID_MINOR};
 
   // ==========================================================================
@@ -405,7 +405,8 @@ package amb_pkg;
   localparam int unsigned IRQ_FAIL    = 1;
   localparam int unsigned IRQ_ERROR   = 2;
   localparam int unsigned IRQ_REFUSED = 3;
-  localparam int unsigned IRQS        = 4;
+  localparam int unsigned IRQ_BISECT  = 4;
+  localparam int unsigned IRQS        = 5;
 
   // ==========================================================================
   // Reporting
@@ -467,7 +468,7 @@ package amb_pkg;
     logic [PATTERN_W-1:0]     pattern;
     logic [INDEX_W-1:0]       interval;
     logic [15:0]              stalls;
-    logic [3:0]               irq_status;
+    logic [IRQS-1:0]          irq_status;
     logic [3:0]               err_count;
     logic                     err_overflow;
     logic [ERR_DEPTH-1:0][APB_DW-1:0] err_log;

@@ -31,6 +31,10 @@ module amb_status
   input result_post_t                 result_post_i,
   input sig_report_t                  sig_report_i,
 
+  // Bisection run
+  input logic bisect_run_i,
+  input logic bisect_post_i,
+
   // Registers
   input  logic               clear_i,
   input  logic    [IRQS-1:0] irq_clear_i,
@@ -87,10 +91,19 @@ module amb_status
   logic    [ ERR_DEPTH-1:0][APB_DW-1:0] err_log_d;
 
   logic                                 clear_idle;
+  logic                                 session_start;
+  logic                                 session_post;
+  logic                                 session_stall;
+  logic                                 session_fail;
   logic    [    APB_DW-1:0]             err_entry;
 
-  assign clear_idle = clear_i && !busy_i;
-  assign err_entry  = {err_report_i.detail, 5'd0, err_report_i.source, err_report_i.code};
+  // A bisection run keeps the results of the session before it
+  assign clear_idle    = clear_i && !busy_i;
+  assign session_start = start_accepted_i && !bisect_run_i;
+  assign session_post  = result_post_i.valid && !bisect_run_i;
+  assign session_stall = stall_i && !bisect_run_i;
+  assign session_fail  = sig_report_i.valid && sig_report_i.fail && !bisect_run_i;
+  assign err_entry     = {err_report_i.detail, 5'd0, err_report_i.source, err_report_i.code};
 
   // ==========================================================================
   // Next state
@@ -126,7 +139,7 @@ module amb_status
     end
 
     // Accepted start
-    if (start_accepted_i) begin
+    if (session_start) begin
       result_d        = RESULT_NONE;
       done_d          = 1'b0;
       error_d         = 1'b0;
@@ -138,10 +151,10 @@ module amb_status
     end
 
     // Stall count
-    if (stall_i && stalls_d != '1) stalls_d = stalls_d + 1'b1;
+    if (session_stall && stalls_d != '1) stalls_d = stalls_d + 1'b1;
 
     // Interval compare
-    if (sig_report_i.valid && sig_report_i.fail) begin
+    if (session_fail) begin
       for (int unsigned k = 0; k < INTERVALS; k++) begin
         if (sig_report_i.interval == INDEX_W'(k)) fail_map_d[k] = 1'b1;
       end
@@ -166,7 +179,7 @@ module amb_status
     end
 
     // Posted result
-    if (result_post_i.valid) begin
+    if (session_post) begin
       result_d          = result_post_i.result;
       done_d            = 1'b1;
       error_d           = result_post_i.early;
@@ -175,6 +188,7 @@ module amb_status
     end
 
     if (refused_i) irq_set[IRQ_REFUSED] = 1'b1;
+    if (bisect_post_i) irq_set[IRQ_BISECT] = 1'b1;
 
     // A new event wins over a same-cycle clear of its bit
     irq_status_d = (irq_status_q & ~irq_clear_i) | irq_set;
@@ -222,7 +236,7 @@ module amb_status
       err_count_q     <= err_count_d;
       err_overflow_q  <= err_overflow_d;
       err_log_q       <= err_log_d;
-      sm_busy_q       <= busy_i;
+      sm_busy_q       <= busy_i && !bisect_run_i;
       sm_pass_q       <= result_d == RESULT_PASS;
       sm_fail_q       <= result_d == RESULT_FAIL;
       sm_refused_q    <= refused_sm_i;
@@ -279,10 +293,13 @@ module amb_status
   `AMB_ASSERT(report_interval_in_range,
               sig_report_i.valid |-> 32'(sig_report_i.interval) < INTERVALS)
   `AMB_ASSERT(refused_sm_is_refused, refused_sm_i |-> refused_i)
+  `AMB_ASSERT(run_only_when_busy, bisect_run_i |-> busy_i)
   `AMB_ASSERT_KNOWN(irq_known, irq_o)
   `AMB_ASSERT_KNOWN(sm_outputs_known, {sm_busy_o, sm_done_o, sm_pass_o, sm_fail_o, sm_error_o,
                                        sm_fail_interval_o, sm_source_o, sm_refused_o})
   `AMB_COVER(log_overflow, err_report_i.valid && 32'(err_count_q) == ERR_DEPTH)
   `AMB_COVER(irq_set_and_clear, |(irq_set & irq_clear_i))
+  `AMB_COVER(run_after_fail, bisect_run_i && sm_fail_o)
+  `AMB_COVER(run_posts, bisect_post_i)
 
 endmodule

@@ -47,10 +47,15 @@
 #define AMB_STREAM_BASE_OFFSET     0x0C8u
 #define AMB_STREAM_WORDS_OFFSET    0x0CCu
 #define AMB_TP_PHASES_OFFSET       0x0D0u
+#define AMB_BISECT_OFFSET          0x0D8u
+#define AMB_BISECT_BASE_OFFSET     0x0DCu
 #define AMB_POLY0_OFFSET           0x100u
 #define AMB_TP_START0_OFFSET       0x200u
 #define AMB_TP_CTRL0_OFFSET        0x240u
 #define AMB_TP_OBS0_OFFSET         0x280u
+#define AMB_BISECT_STATUS_OFFSET   0x300u
+#define AMB_BISECT_PATTERN_OFFSET  0x304u
+#define AMB_BISECT_SIG0_OFFSET     0x310u
 #define AMB_STORE_OFFSET           0x8000u
 
 #define AMB_ERR_LOGS               8u
@@ -58,10 +63,12 @@
 #define AMB_POLYS                  4u
 #define AMB_TP_PHASES_MAX          8u
 #define AMB_TP_MASK_WORDS          2u
+#define AMB_BISECT_SIGS            4u
 
 #define AMB_ERR_LOG_OFFSET(n)      (AMB_ERR_LOG0_OFFSET + 4u * (n))
 #define AMB_FAIL_MAP_OFFSET(n)     (AMB_FAIL_MAP0_OFFSET + 4u * (n))
 #define AMB_POLY_OFFSET(n)         (AMB_POLY0_OFFSET + 4u * (n))
+#define AMB_BISECT_SIG_OFFSET(n)   (AMB_BISECT_SIG0_OFFSET + 4u * (n))
 
 /* Phase j of the phase table, mask word w for points 32w to 32w+31. The
  * registers of phases at or above BUILD3.PHASES are unmapped. */
@@ -72,7 +79,7 @@
 /* Store word w, lane 0 for bits 31:0 and lane 1 for bits 63:32 */
 #define AMB_STORE_LANE_OFFSET(w, lane) (AMB_STORE_OFFSET + 8u * (w) + 4u * (lane))
 
-/* Programming registers, locked while a session runs */
+/* Programming registers, locked while a session or a bisection run is in progress */
 #define AMB_PROGRAM_FIRST_OFFSET   0x080u
 #define AMB_PROGRAM_LAST_OFFSET    0x2FFu
 
@@ -80,7 +87,7 @@
  * Reset values
  * ============================================================================ */
 
-#define AMB_ID_VALUE               0x414D4213u
+#define AMB_ID_VALUE               0x414D4215u
 #define AMB_LENGTH_RESET           0x00000010u
 #define AMB_CAPTURE_RESET          0x00000112u
 #define AMB_SHAPE_RESET            0x00249249u
@@ -143,6 +150,7 @@
 #define AMB_CTRL_START                 0x00000001u
 #define AMB_CTRL_ABORT                 0x00000002u
 #define AMB_CTRL_CLEAR                 0x00000004u
+#define AMB_CTRL_BISECT                0x00000008u
 
 #define AMB_STATUS_BUSY                0x00000001u
 #define AMB_STATUS_DONE                0x00000002u
@@ -201,6 +209,28 @@
 #define AMB_STALLS_MASK                0x0000FFFFu
 
 /* ============================================================================
+ * Bisection results
+ * ============================================================================ */
+
+#define AMB_BISECT_STATUS_BUSY         0x00000001u
+#define AMB_BISECT_STATUS_DONE         0x00000002u
+#define AMB_BISECT_STATUS_CAUSE_SHIFT  2u
+#define AMB_BISECT_STATUS_CAUSE_MASK   0x0000001Cu
+#define AMB_BISECT_STATUS_REPLAYS_SHIFT 8u
+#define AMB_BISECT_STATUS_REPLAYS_MASK 0x00001F00u
+
+#define AMB_BISECT_NONE                0u
+#define AMB_BISECT_FOUND               1u
+#define AMB_BISECT_NOT_REPRODUCED      2u
+#define AMB_BISECT_REFUSED             3u
+#define AMB_BISECT_ABORTED             4u
+#define AMB_BISECT_TIMEOUT             5u
+
+#define AMB_BISECT_PATTERN_SHIFT       0u
+#define AMB_BISECT_PATTERN_MASK        0x00FFFFFFu
+#define AMB_BISECT_PATTERN_VALID       0x80000000u
+
+/* ============================================================================
  * Interrupts
  * ============================================================================ */
 
@@ -209,7 +239,8 @@
 #define AMB_IRQ_FAIL                   0x00000002u
 #define AMB_IRQ_ERROR                  0x00000004u
 #define AMB_IRQ_REFUSED                0x00000008u
-#define AMB_IRQ_MASK                   0x0000000Fu
+#define AMB_IRQ_BISECT                 0x00000010u
+#define AMB_IRQ_MASK                   0x0000001Fu
 
 /* ============================================================================
  * Error log
@@ -261,6 +292,10 @@
 #define AMB_CHECK_LOS_SETTLE           20u
 #define AMB_CHECK_LOS_STAGGER          21u
 #define AMB_CHECK_TP_TABLE             22u
+#define AMB_CHECK_BISECT_TOPUP         24u
+#define AMB_CHECK_BISECT_INTERVAL      25u
+#define AMB_CHECK_BISECT_REGION        26u
+#define AMB_CHECK_BISECT_OVERLAP       27u
 
 /* Detail of ERR_ABORT: the abort source, codes of STATUS.source */
 #define AMB_ERR_ABORT_SOURCE_SHIFT     16u
@@ -337,6 +372,11 @@
 
 #define AMB_TP_START_SHIFT             0u
 #define AMB_TP_START_MASK              0x00FFFFFFu
+
+#define AMB_BISECT_INTERVAL_SHIFT      0u
+#define AMB_BISECT_INTERVAL_MASK       0x000000FFu
+
+/* BISECT_BASE is a store word address, AMB_WORD_ADDR_MASK */
 
 /* Timeout units in clock cycles */
 #define AMB_TIMEOUT_UNIT_CYCLES        16u

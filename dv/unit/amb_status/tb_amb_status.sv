@@ -31,6 +31,8 @@ module tb_amb_status;
   err_report_t          err_report;
   result_post_t         result_post;
   sig_report_t          sig_report;
+  logic                 bisect_run;
+  logic                 bisect_post;
   logic                 clear;
   logic [     IRQS-1:0] irq_clear;
   logic [     IRQS-1:0] irq_enable;
@@ -64,6 +66,8 @@ module tb_amb_status;
     .err_report_i      (err_report),
     .result_post_i     (result_post),
     .sig_report_i      (sig_report),
+    .bisect_run_i      (bisect_run),
+    .bisect_post_i     (bisect_post),
     .clear_i           (clear),
     .irq_clear_i       (irq_clear),
     .irq_enable_i      (irq_enable),
@@ -134,7 +138,7 @@ module tb_amb_status;
     model_t      n = m;
     bit [IRQS-1:0] set = '0;
 
-    n.busy       = busy;
+    n.busy       = busy && !bisect_run;
     n.refused_sm = refused_sm;
     n.irq        = |(m.irq_status & irq_enable);
 
@@ -151,7 +155,8 @@ module tb_amb_status;
       n.err_log       = '0;
     end
 
-    if (start_accepted) begin
+    // A bisection run leaves the session results alone
+    if (start_accepted && !bisect_run) begin
       n.result        = RESULT_NONE;
       n.done          = 1'b0;
       n.error         = 1'b0;
@@ -163,9 +168,9 @@ module tb_amb_status;
     end
 
     // STALLS saturates at 16 bits
-    if (stall && n.stalls < 'hFFFF) n.stalls++;
+    if (stall && !bisect_run && n.stalls < 'hFFFF) n.stalls++;
 
-    if (sig_report.valid && sig_report.fail) begin
+    if (sig_report.valid && sig_report.fail && !bisect_run) begin
       n.fail_map[sig_report.interval] = 1'b1;
       if (!n.fail_valid) begin
         n.fail_valid    = 1'b1;
@@ -187,7 +192,7 @@ module tb_amb_status;
       set[IRQ_ERROR] = 1'b1;
     end
 
-    if (result_post.valid) begin
+    if (result_post.valid && !bisect_run) begin
       n.result      = result_post.result;
       n.done        = 1'b1;
       n.error       = result_post.early;
@@ -196,6 +201,7 @@ module tb_amb_status;
     end
 
     if (refused) set[IRQ_REFUSED] = 1'b1;
+    if (bisect_post) set[IRQ_BISECT] = 1'b1;
 
     // A new event wins over a same-cycle clear of its bit
     n.irq_status = (m.irq_status & ~irq_clear) | set;
@@ -255,11 +261,39 @@ module tb_amb_status;
 
   int clear_rate;
   int event_rate;
+  bit run_level;
+  bit run_arm;
+
+  // Safety outputs of the previous cycle, which a run must not change
+  logic [INDEX_W+SOURCE_W+4:0] sm_before;
+  bit                          run_before;
+  int                          run_cycles;
+  int                          run_posts;
+
+  task automatic check_run_keeps_outputs();
+    logic [INDEX_W+SOURCE_W+4:0] sm_now;
+    sm_now = {sm_busy, sm_done, sm_pass, sm_fail, sm_error, sm_fail_interval, sm_source};
+    if (run_before && bisect_run) begin
+      run_cycles++;
+      expect_equal("safety outputs in a run", 64'(sm_now), 64'(sm_before));
+    end
+    sm_before  = sm_now;
+    run_before = bisect_run;
+  endtask
 
   task automatic drive_random();
     start_accepted = chance(event_rate / 2);
     start_source   = source_e'(rnd_between(1, 4));
-    busy           = chance(60);
+    // A run starts from an idle cycle
+    if (run_level) begin
+      if (chance(2)) run_level = 1'b0;
+    end else if (run_arm) begin
+      run_level = 1'b1;
+      run_arm   = 1'b0;
+    end else if (chance(2)) begin
+      run_arm = 1'b1;
+    end
+    busy           = run_level || (!run_arm && chance(60));
     halted         = chance(5);
     paused         = chance(5);
     state          = seq_state_e'(rnd(32));
@@ -268,6 +302,8 @@ module tb_amb_status;
     stall          = chance(30);
     refused        = chance(event_rate / 2);
     refused_sm     = refused && chance(50);
+    bisect_run  = run_level;
+    bisect_post = bisect_run && chance(event_rate / 2);
 
     sig_report.valid    = chance(event_rate);
     sig_report.fail     = chance(50);
@@ -296,6 +332,7 @@ module tb_amb_status;
     sig_report.valid   = 1'b0;
     err_report.valid   = 1'b0;
     result_post.valid  = 1'b0;
+    bisect_post        = 1'b0;
     clear              = 1'b0;
     irq_clear          = '0;
   endtask
@@ -306,6 +343,8 @@ module tb_amb_status;
     else drive_random();
     @(negedge clk);
     check_outputs();
+    check_run_keeps_outputs();
+    if (bisect_post) run_posts++;
     @(posedge clk);
     model = model_step(model);
     #1;
@@ -315,6 +354,7 @@ module tb_amb_status;
   task automatic reset_pulse(int cycles);
     #2 rst_n = 1'b0;
     model = model_reset();
+    run_before = 1'b0;
     repeat (cycles) @(posedge clk);
     #1;
     check_outputs();
@@ -330,6 +370,10 @@ module tb_amb_status;
   initial begin
     rnd_seed(64'h94D0_49BB_1331_11EB ^ 64'(SEED));
     irq_enable = '0;
+    run_level  = 1'b0;
+    run_arm    = 1'b0;
+    bisect_run = 1'b0;
+    run_before = 1'b0;
     drive_quiet();
     drive_random();
     rst_n = 1'b0;
@@ -363,6 +407,7 @@ module tb_amb_status;
 
     // Saturate STALLS with no start or clear in between
     drive_quiet();
+    bisect_run = 1'b0;
     for (int k = 0; k < 'h10010; k++) begin
       stall = 1'b1;
       busy  = 1'b1;
@@ -375,11 +420,12 @@ module tb_amb_status;
     check_outputs();
     if (model.stalls == 'hFFFF) saturations++;
 
-    if (resets == 0 || overflows == 0 || saturations == 0 || client_entries == 0) begin
+    if (resets == 0 || overflows == 0 || saturations == 0 || client_entries == 0 ||
+        run_cycles < 100 || run_posts == 0) begin
       errors++;
-      $display(
-          "ERROR coverage: %0d resets, %0d overflow cycles, %0d saturated cycles, %0d client entries",
-          resets, overflows, saturations, client_entries);
+      $display({"ERROR coverage: %0d resets, %0d overflow cycles, %0d saturated cycles, ",
+                "%0d client entries, %0d run cycles, %0d run posts"}, resets, overflows,
+               saturations, client_entries, run_cycles, run_posts);
     end
     if (errors == 0) begin
       $display("PASS amb_status_i%0d (%0d checks, %0d resets)", INTERVALS, checks, resets);
