@@ -42,15 +42,16 @@ module amb_regfile
   output logic [PORTS-1:0][  APB_DW-1:0] rdata_o,
 
   // Session control
-  input  logic               sm_start_i,
-  input  logic               sm_abort_i,
-  input  logic               busy_i,
-  input  logic               shadow_load_i,
-  input  status_t            status_i,
-  output cfg_t               cfg_o,
-  output cmd_t               cmd_o,
-  output logic    [IRQS-1:0] irq_clear_o,
-  output logic    [IRQS-1:0] irq_enable_o
+  input  logic                      sm_start_i,
+  input  logic                      sm_abort_i,
+  input  logic                      busy_i,
+  input  logic                      shadow_load_i,
+  input  status_t                   status_i,
+  input  bisect_result_t            bisect_result_i,
+  output cfg_t                      cfg_o,
+  output cmd_t                      cmd_o,
+  output logic           [IRQS-1:0] irq_clear_o,
+  output logic           [IRQS-1:0] irq_enable_o
 );
 
   if (SE_PIPE > MAX_SE_PIPE) begin : g_bad_se_pipe
@@ -77,11 +78,13 @@ module amb_regfile
 
   localparam logic [MAX_PRPG_W-1:0] POLY_MASK = {MAX_PRPG_W{1'b1}} >> (MAX_PRPG_W - PRPG_W);
   localparam logic [MAX_GROUPS-1:0] GROUP_MASK = {MAX_GROUPS{1'b1}} >> (MAX_GROUPS - GROUPS);
+  localparam logic [MAX_MISR_W-1:0] MISR_MASK = {MAX_MISR_W{1'b1}} >> (MAX_MISR_W - MISR_W);
 
   // Register offsets past the last entry of each block
   localparam logic [APB_AW-1:0] ERR_LOG_END = REG_ERR_LOG0 + APB_AW'(4 * ERR_DEPTH);
   localparam logic [APB_AW-1:0] FAIL_MAP_END = REG_FAIL_MAP0 + APB_AW'(MAX_INTERVALS / 8);
   localparam logic [APB_AW-1:0] POLY_END = REG_POLY0 + APB_AW'(MAX_PRPG_W / 8);
+  localparam logic [APB_AW-1:0] BISECT_SIG_END = REG_BISECT_SIG0 + APB_AW'(MAX_MISR_W / 8);
 
   // ==========================================================================
   // Register kinds
@@ -104,6 +107,9 @@ module amb_regfile
     KIND_ERR_STATUS,
     KIND_ERR_LOG,
     KIND_FAIL_MAP,
+    KIND_BISECT_STATUS,
+    KIND_BISECT_PATTERN,
+    KIND_BISECT_SIG,
     KIND_MODE,
     KIND_LENGTH,
     KIND_CAPTURE,
@@ -123,6 +129,8 @@ module amb_regfile
     KIND_PMASK_COUNT,
     KIND_STREAM_BASE,
     KIND_STREAM_WORDS,
+    KIND_BISECT,
+    KIND_BISECT_BASE,
     KIND_POLY,
     KIND_TP
   } kind_e;
@@ -131,13 +139,17 @@ module amb_regfile
   localparam int unsigned CTRL_START = 0;
   localparam int unsigned CTRL_ABORT = 1;
   localparam int unsigned CTRL_CLEAR = 2;
-  localparam int unsigned CTRL_BITS = 3;
+  localparam int unsigned CTRL_BISECT = 3;
+  localparam int unsigned CTRL_BITS = 4;
 
   function automatic kind_e decode(logic [APB_AW-1:2] index);
     logic [APB_AW-1:0] word = {index, 2'b00};
     if (word >= REG_ERR_LOG0 && word < ERR_LOG_END) return KIND_ERR_LOG;
     if (word >= REG_FAIL_MAP0 && word < FAIL_MAP_END) return KIND_FAIL_MAP;
     if (word >= REG_POLY0 && word < POLY_END) return KIND_POLY;
+    if (word >= REG_BISECT_SIG0 && word < BISECT_SIG_END) return KIND_BISECT_SIG;
+    if (word == REG_BISECT_STATUS) return KIND_BISECT_STATUS;
+    if (word == REG_BISECT_PATTERN) return KIND_BISECT_PATTERN;
     case (word)
       REG_ID:            return KIND_ID;
       REG_BUILD0:        return KIND_BUILD0;
@@ -171,6 +183,8 @@ module amb_regfile
       REG_PMASK_COUNT:   return KIND_PMASK_COUNT;
       REG_STREAM_BASE:   return KIND_STREAM_BASE;
       REG_STREAM_WORDS:  return KIND_STREAM_WORDS;
+      REG_BISECT:        return KIND_BISECT;
+      REG_BISECT_BASE:   return KIND_BISECT_BASE;
       default:           return KIND_UNMAPPED;
     endcase
   endfunction
@@ -178,7 +192,8 @@ module amb_regfile
   function automatic logic is_read_only(kind_e kind);
     case (kind)
       KIND_ID, KIND_BUILD0, KIND_BUILD1, KIND_BUILD2, KIND_STATUS, KIND_FAIL_INTERVAL,
-      KIND_PROGRESS, KIND_STALLS, KIND_ERR_STATUS, KIND_ERR_LOG, KIND_FAIL_MAP, KIND_BUILD3:
+      KIND_PROGRESS, KIND_STALLS, KIND_ERR_STATUS, KIND_ERR_LOG, KIND_FAIL_MAP, KIND_BUILD3,
+      KIND_BISECT_STATUS, KIND_BISECT_PATTERN, KIND_BISECT_SIG:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -269,6 +284,8 @@ module amb_regfile
       KIND_PMASK_COUNT:  image[STORE_AW-1:0] = settings.pmask_count;
       KIND_STREAM_BASE:  image[STORE_AW-1:0] = settings.stream_base;
       KIND_STREAM_WORDS: image[STORE_AW-1:0] = settings.stream_words;
+      KIND_BISECT:       image[INDEX_W-1:0] = settings.bisect_interval;
+      KIND_BISECT_BASE:  image[STORE_AW-1:0] = settings.bisect_base;
       KIND_POLY:         image = settings.poly[APB_DW*index+:APB_DW];
       default:           image = '0;
     endcase
@@ -336,6 +353,8 @@ module amb_regfile
       KIND_PMASK_COUNT:  value.pmask_count = image[STORE_AW-1:0];
       KIND_STREAM_BASE:  value.stream_base = image[STORE_AW-1:0];
       KIND_STREAM_WORDS: value.stream_words = image[STORE_AW-1:0];
+      KIND_BISECT:       value.bisect_interval = image[INDEX_W-1:0];
+      KIND_BISECT_BASE:  value.bisect_base = image[STORE_AW-1:0];
       KIND_POLY: begin
         value.poly[APB_DW*index+:APB_DW] = image & POLY_MASK[APB_DW*index+:APB_DW];
       end
@@ -361,12 +380,17 @@ module amb_regfile
   // ==========================================================================
 
   // Status images shared by the read ports
-  logic [APB_DW-1:0] status_word;
-  logic [APB_DW-1:0] fail_interval_word;
-  logic [APB_DW-1:0] progress_word;
-  logic [APB_DW-1:0] stalls_word;
-  logic [APB_DW-1:0] irq_status_word;
-  logic [APB_DW-1:0] err_status_word;
+  logic [    APB_DW-1:0] status_word;
+  logic [    APB_DW-1:0] fail_interval_word;
+  logic [    APB_DW-1:0] progress_word;
+  logic [    APB_DW-1:0] stalls_word;
+  logic [    APB_DW-1:0] irq_status_word;
+  logic [    APB_DW-1:0] err_status_word;
+
+  // Results of the last bisection run
+  logic [    APB_DW-1:0] bisect_status_word;
+  logic [    APB_DW-1:0] bisect_pattern_word;
+  logic [MAX_MISR_W-1:0] bisect_signature;
 
   always_comb begin
     status_word      = '0;
@@ -388,28 +412,45 @@ module amb_regfile
   assign irq_status_word    = APB_DW'(status_i.irq_status);
   assign err_status_word    = APB_DW'({status_i.err_overflow, status_i.err_count});
 
+  always_comb begin
+    bisect_status_word       = '0;
+    bisect_status_word[0]    = bisect_result_i.busy;
+    bisect_status_word[1]    = bisect_result_i.done;
+    bisect_status_word[4:2]  = bisect_result_i.cause;
+    bisect_status_word[12:8] = bisect_result_i.replays;
+  end
+
+  assign bisect_pattern_word = {
+    bisect_result_i.cause == BISECT_FOUND, 7'd0, bisect_result_i.pattern
+  };
+  assign bisect_signature = bisect_result_i.signature & MISR_MASK;
+
   // The offset is address bits 4:2, which index the log, the fail map and POLY
   function automatic logic [APB_DW-1:0] read_image(kind_e kind, logic [2:0] offset, cfg_t settings,
                                                    logic [IRQS-1:0] irq_enable);
     logic [APB_DW-1:0] image;
     logic [       2:0] entry = offset - REG_ERR_LOG0[4:2];
     logic [       2:0] map_word = offset - REG_FAIL_MAP0[4:2];
+    logic [       1:0] sig_word = offset[1:0] - REG_BISECT_SIG0[3:2];
     case (kind)
-      KIND_ID:            image = ID_VALUE;
-      KIND_BUILD0:        image = BUILD0_VALUE;
-      KIND_BUILD1:        image = BUILD1_VALUE;
-      KIND_BUILD2:        image = BUILD2_VALUE;
-      KIND_BUILD3:        image = BUILD3_VALUE;
-      KIND_STATUS:        image = status_word;
-      KIND_FAIL_INTERVAL: image = fail_interval_word;
-      KIND_PROGRESS:      image = progress_word;
-      KIND_STALLS:        image = stalls_word;
-      KIND_IRQ_STATUS:    image = irq_status_word;
-      KIND_IRQ_ENABLE:    image = APB_DW'(irq_enable);
-      KIND_ERR_STATUS:    image = err_status_word;
-      KIND_ERR_LOG:       image = status_i.err_log[entry];
-      KIND_FAIL_MAP:      image = status_i.fail_map[APB_DW*map_word+:APB_DW];
-      default:            image = program_image(settings, kind, offset[1:0]);
+      KIND_ID:             image = ID_VALUE;
+      KIND_BUILD0:         image = BUILD0_VALUE;
+      KIND_BUILD1:         image = BUILD1_VALUE;
+      KIND_BUILD2:         image = BUILD2_VALUE;
+      KIND_BUILD3:         image = BUILD3_VALUE;
+      KIND_STATUS:         image = status_word;
+      KIND_FAIL_INTERVAL:  image = fail_interval_word;
+      KIND_PROGRESS:       image = progress_word;
+      KIND_STALLS:         image = stalls_word;
+      KIND_IRQ_STATUS:     image = irq_status_word;
+      KIND_IRQ_ENABLE:     image = APB_DW'(irq_enable);
+      KIND_ERR_STATUS:     image = err_status_word;
+      KIND_ERR_LOG:        image = status_i.err_log[entry];
+      KIND_FAIL_MAP:       image = status_i.fail_map[APB_DW*map_word+:APB_DW];
+      KIND_BISECT_STATUS:  image = bisect_status_word;
+      KIND_BISECT_PATTERN: image = bisect_pattern_word;
+      KIND_BISECT_SIG:     image = bisect_signature[APB_DW*sig_word+:APB_DW];
+      default:             image = program_image(settings, kind, offset[1:0]);
     endcase
     return image;
   endfunction
@@ -558,6 +599,7 @@ module amb_regfile
   logic [PORTS-1:0] port_start;
   logic [PORTS-1:0] port_abort;
   logic [PORTS-1:0] port_clear;
+  logic [PORTS-1:0] port_bisect;
   cmd_t             cmd_q;
   cmd_t             cmd_d;
 
@@ -566,9 +608,10 @@ module amb_regfile
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      port_start[p] = ctrl_q[p][CTRL_START];
-      port_abort[p] = ctrl_q[p][CTRL_ABORT];
-      port_clear[p] = ctrl_q[p][CTRL_CLEAR];
+      port_start[p]  = ctrl_q[p][CTRL_START];
+      port_abort[p]  = ctrl_q[p][CTRL_ABORT];
+      port_clear[p]  = ctrl_q[p][CTRL_CLEAR];
+      port_bisect[p] = ctrl_q[p][CTRL_BISECT];
     end
   end
 
@@ -587,6 +630,11 @@ module amb_regfile
     else if (port_abort[PORT_APB]) cmd_d.abort_source = SRC_APB;
     else if (port_abort[PORT_TDR]) cmd_d.abort_source = SRC_TDR;
     else if (port_abort[PORT_IJTAG]) cmd_d.abort_source = SRC_IJTAG;
+
+    cmd_d.bisect = port_bisect != '0;
+    if (port_bisect[PORT_APB]) cmd_d.bisect_source = SRC_APB;
+    else if (port_bisect[PORT_TDR]) cmd_d.bisect_source = SRC_TDR;
+    else if (port_bisect[PORT_IJTAG]) cmd_d.bisect_source = SRC_IJTAG;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -611,6 +659,8 @@ module amb_regfile
 
   `AMB_ASSERT(start_has_source, cmd_o.start == (cmd_o.start_source != SRC_NONE))
   `AMB_ASSERT(abort_has_source, cmd_o.abort == (cmd_o.abort_source != SRC_NONE))
+  `AMB_ASSERT(bisect_has_source, cmd_o.bisect == (cmd_o.bisect_source != SRC_NONE))
+  `AMB_ASSERT(bisect_not_from_sm, cmd_o.bisect_source != SRC_SM)
   `AMB_ASSERT(locked_program_stable, $past(busy_i) |-> program_q == $past(program_q))
   `AMB_ASSERT(shadow_stable, $past(shadow_load_i) || $stable(cfg_q))
   `AMB_ASSERT(poly_high_zero, (program_seen[PORTS].poly & ~POLY_MASK) == '0)
@@ -621,5 +671,7 @@ module amb_regfile
   `AMB_COVER(three_ports_same_cycle, accept == '1)
   `AMB_COVER(start_merge, sm_start_edge && port_start != '0)
   `AMB_COVER(start_from_four, sm_start_edge && port_start == '1)
+  `AMB_COVER(bisect_merge, $countones(port_bisect) >= 2)
+  `AMB_COVER(bisect_with_start, port_bisect != '0 && cmd_d.start)
 
 endmodule

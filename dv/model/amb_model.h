@@ -61,6 +61,8 @@ extern "C" {
 #define AMB_REG_STREAM_WORDS  0x0CC
 #define AMB_REG_POLY0         0x100
 #define AMB_REG_TP_PHASES     0x0D0
+#define AMB_REG_BISECT        0x0D8
+#define AMB_REG_BISECT_BASE   0x0DC
 #define AMB_REG_TP_START0     0x200
 #define AMB_REG_TP_CTRL0      0x240
 #define AMB_REG_TP_OBS0       0x280

@@ -350,13 +350,14 @@ task automatic test_ijtag_registers();
 
   readable = '{REG_ID, REG_BUILD0, REG_BUILD1, REG_BUILD2, REG_BUILD3, REG_CTRL, REG_STATUS,
                REG_FAIL_INTERVAL, REG_PROGRESS, REG_STALLS, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-               REG_ERR_STATUS};
+               REG_ERR_STATUS, REG_BISECT_STATUS, REG_BISECT_PATTERN};
   for (int unsigned i = 0; i < ERR_DEPTH; i++) readable.push_back(16'(REG_ERR_LOG0 + 4 * i));
+  for (int unsigned i = 0; i < 4; i++) readable.push_back(16'(REG_BISECT_SIG0 + 4 * i));
   for (int unsigned i = 0; i < 8; i++) readable.push_back(16'(REG_FAIL_MAP0 + 4 * i));
   writable = '{REG_IRQ_ENABLE, REG_MODE, REG_LENGTH, REG_CAPTURE, REG_SHAPE, REG_HOLD, REG_PATTERNS,
                REG_RESEED, REG_TOPUP, REG_TIMEOUT0, REG_TIMEOUT1, REG_WATCHDOG, REG_SEED_BASE,
                REG_GOLD_BASE, REG_DUMP_BASE, REG_SMASK_BASE, REG_PMASK_BASE, REG_PMASK_COUNT,
-               REG_STREAM_BASE, REG_STREAM_WORDS, REG_TP_PHASES};
+               REG_STREAM_BASE, REG_STREAM_WORDS, REG_TP_PHASES, REG_BISECT, REG_BISECT_BASE};
   for (int unsigned n = 0; n < 4; n++) writable.push_back(16'(REG_POLY0 + 4 * n));
 
   // Test-point registers of the build's phases, from BUILD3
@@ -371,7 +372,7 @@ task automatic test_ijtag_registers();
   foreach (readable[i]) ijtag_read_apb(readable[i]);
   foreach (writable[i]) begin
     written = 32'(rng.next());
-    if (writable[i] == REG_IRQ_ENABLE) written[3:0] = 4'h0;
+    if (writable[i] == REG_IRQ_ENABLE) written[IRQS-1:0] = '0;
     ijtag_write(writable[i], written);
     ijtag_read_apb(writable[i]);
     tdr_read(writable[i], tdr_value, tdr_error);
@@ -416,7 +417,7 @@ task automatic test_ijtag_locked();
   longint            update_cycle;
   max_cycles = 2_000_000;
   ijtag_begin();
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do("iCall client.read_register 0x0 0x414d4215");
   prepare_session(session);
   start_session(SRC_APB, request_cycle);
   wait_load(1);
@@ -536,11 +537,11 @@ task automatic test_ijtag_orders();
       string order = orders[i];
       if (order == "short") order = $sformatf("-shift %0d", length - 1);
       if (order == "long") order = $sformatf("-shift %0d", length + 2);
-      ijtag_do(open ? "iCall client.read_register 0x0 0x414d4213" : "iCall client.close_segment");
+      ijtag_do(open ? "iCall client.read_register 0x0 0x414d4215" : "iCall client.close_segment");
       ijtag_do({"iApply ", order});
     end
   end
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do("iCall client.read_register 0x0 0x414d4215");
 
   // An update acts only on a capture and a shift since the last update, so a
   // scan without a capture or without a shift performs nothing
@@ -636,7 +637,7 @@ task automatic test_ijtag_resets();
       tb_error($sformatf("IRQ_ENABLE %0h, a client write cut by ijtag_reset_ni %0d cycles after its update must complete",
                          value, delay));
     end
-    ijtag_do("iCall client.read_register 0x0 0x414d4213");
+    ijtag_do("iCall client.read_register 0x0 0x414d4215");
     if (!sm_busy) tb_error("the session ended beside ijtag_reset_ni");
   end
   apb.write_ok(REG_IRQ_ENABLE, 32'h0);
@@ -646,11 +647,11 @@ task automatic test_ijtag_resets();
   // Either reset just after an update with the SIB open and closed
   foreach (kinds[k]) begin
     ijtag_reset_delay = 2;
-    ijtag_do({"iCall client.read_register 0x0 0x414d4213\n",
+    ijtag_do({"iCall client.read_register 0x0 0x414d4215\n",
               "iWrite cmd_address 0x0\niWrite cmd_write 0\niApply -reset ", kinds[k], " -from -1\n",
-              "iCall client.read_register 0x0 0x414d4213\niCall client.close_segment\n",
+              "iCall client.read_register 0x0 0x414d4215\niCall client.close_segment\n",
               "iApply -reset ", kinds[k], " -from -1\n",
-              "iCall client.read_register 0x0 0x414d4213"});
+              "iCall client.read_register 0x0 0x414d4215"});
   end
 
   // Resets between scans with the SIB open and closed, each followed at once by an access
@@ -735,7 +736,7 @@ task automatic test_ijtag_meet();
   ijtag_net.high_cycles = 4;
   ijtag_net.low_cycles  = 4;
   ijtag_begin();
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do("iCall client.read_register 0x0 0x414d4215");
   addresses[0] = REG_WATCHDOG;
   addresses[1] = 16'(STORE_WINDOW + 8 * rng.below(STORE_WORDS));
   foreach (addresses[a]) begin
@@ -807,7 +808,7 @@ task automatic test_ijtag_starts();
   ijtag_net.high_cycles = 4;
   ijtag_net.low_cycles  = 4;
   ijtag_begin();
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do("iCall client.read_register 0x0 0x414d4215");
   for (int with_sm = 0; with_sm < 2; with_sm++) begin
     for (int offset = -2; offset <= 8; offset += 2) begin
       amb_session_cfg session = base_cfg(1, 2);
@@ -1045,7 +1046,7 @@ task automatic test_ijtag_commands();
   int unsigned open_length = IJTAG_BEFORE + IJTAG_OPEN + IJTAG_AFTER;
   max_cycles = 4_000_000;
   ijtag_begin();
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do("iCall client.read_register 0x0 0x414d4215");
 
   // The scan that closes the SIB performs the command shifted in with it
   ijtag_do({"iWrite sib 0\niWrite cmd_address 0x84\niWrite cmd_write 1\niWrite cmd_data 36\n",
@@ -1100,14 +1101,14 @@ task automatic test_ijtag_commands();
     string kind = k == 0 ? "ijtag" : "rst";
     ijtag_do("iCall client.close_segment");
     ijtag_do({"iWrite sib 1\n", $sformatf("iApply -reset %s -from 1 -to 3\n", kind),
-              "iCall client.read_register 0x0 0x414d4213"});
+              "iCall client.read_register 0x0 0x414d4215"});
   end
 
   // Store writes back to back while APB keeps the store port busy. A write
   // still in progress at the next capture shows the error flag, and the
   // write updated while it runs is recorded with the error flag and not
   // performed. Three Run-Test/Idle cycles let the second write finish.
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do("iCall client.read_register 0x0 0x414d4215");
   for (int unsigned n = 0; n < 4; n++) begin
     int unsigned index = rng.below(STORE_WORDS);
     bit [15:0]   address = 16'(STORE_WINDOW + 8 * index);

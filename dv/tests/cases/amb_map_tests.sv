@@ -36,7 +36,7 @@ function automatic void map_entries(ref map_entry_t entries[$]);
   entries.push_back('{REG_PROGRESS, 0, 0, 0});
   entries.push_back('{REG_STALLS, 0, 0, 0});
   entries.push_back('{REG_IRQ_STATUS, 0, 0, 1});
-  entries.push_back('{REG_IRQ_ENABLE, 0, 32'hF, 1});
+  entries.push_back('{REG_IRQ_ENABLE, 0, 32'h1F, 1});
   entries.push_back('{REG_ERR_STATUS, 0, 0, 0});
   for (int unsigned i = 0; i < ERR_DEPTH; i++) entries.push_back('{16'(REG_ERR_LOG0 + 4 * i), 0, 0, 0});
   for (int unsigned i = 0; i < 8; i++) entries.push_back('{16'(REG_FAIL_MAP0 + 4 * i), 0, 0, 0});
@@ -55,6 +55,11 @@ function automatic void map_entries(ref map_entry_t entries[$]);
     entries.push_back('{address, 0, 32'hFFF, 1});
   end
   entries.push_back('{REG_TP_PHASES, 1, 32'hF, 1});
+  entries.push_back('{REG_BISECT, 0, 32'hFF, 1});
+  entries.push_back('{REG_BISECT_BASE, 0, 32'hFFF, 1});
+  entries.push_back('{REG_BISECT_STATUS, 0, 0, 0});
+  entries.push_back('{REG_BISECT_PATTERN, 0, 0, 0});
+  for (int unsigned i = 0; i < 4; i++) entries.push_back('{16'(REG_BISECT_SIG0 + 4 * i), 0, 0, 0});
   for (int unsigned n = 0; n < 4; n++) begin
     bit [15:0] address = 16'(REG_POLY0 + 4 * n);
     entries.push_back('{address, 0, PRPG_W > 32 * n ? low_bits(PRPG_W - 32 * n) : 0, 1});
@@ -72,8 +77,8 @@ endfunction
 
 // Addresses below the store window that no register holds
 function automatic void map_holes(ref bit [15:0] holes[$]);
-  holes = '{16'h0074, 16'h0078, 16'h007C, 16'h00AC, 16'h00D4, 16'h00FC, 16'h0110, 16'h01FC,
-            16'h0220, 16'h023C, 16'h02C0, 16'h02FC, 16'h0300, 16'h7FFC};
+  holes = '{16'h0074, 16'h0078, 16'h007C, 16'h00AC, 16'h00D4, 16'h00E0, 16'h00FC, 16'h0110, 16'h01FC,
+            16'h0220, 16'h023C, 16'h02C0, 16'h02FC, 16'h0308, 16'h030C, 16'h0320, 16'h7FFC};
   if (MAP_PHASES < 8) begin
     holes.push_back(16'(REG_TP_START0 + 4 * MAP_PHASES));
     holes.push_back(16'(REG_TP_CTRL0 + 8 * MAP_PHASES));

@@ -763,6 +763,9 @@ task automatic test_apb_rules();
   apb.write_err(REG_ID, 32'h1);
   apb.write_err(REG_STATUS, 32'h1);
   apb.write_err(REG_BUILD3, 32'h1);
+  apb.write_err(REG_BISECT_STATUS, 32'h1);
+  apb.write_err(REG_BISECT_PATTERN, 32'h1);
+  apb.write_err(16'(REG_BISECT_SIG0 + 12), 32'h1);
   apb.read(16'h0074, value, slverr);
   if (!slverr) tb_error("read of an unmapped address completed");
   apb.read_ok(REG_BUILD0, value);
@@ -782,6 +785,8 @@ task automatic test_apb_rules();
   apb.write_err(REG_POLY0, 32'h0);
   apb.write_err(REG_TP_PHASES, 32'h2);
   apb.write_err(16'(REG_TP_OBS0 + 4), 32'h1);
+  apb.write_err(REG_BISECT, 32'h1);
+  apb.write_err(REG_BISECT_BASE, 32'h1);
   apb.write_ok(REG_IRQ_ENABLE, 32'hF);
   apb.read_ok(REG_LENGTH, value);
   if (value != session.length) tb_error($sformatf("LENGTH %0d after a locked write", value));
@@ -1580,8 +1585,8 @@ task automatic test_register_readback();
                               REG_RESEED, REG_TOPUP, REG_TIMEOUT0, REG_TIMEOUT1, REG_WATCHDOG,
                               REG_SEED_BASE, REG_GOLD_BASE, REG_DUMP_BASE, REG_SMASK_BASE,
                               REG_PMASK_BASE, REG_PMASK_COUNT, REG_STREAM_BASE, REG_STREAM_WORDS,
-                              16'(REG_POLY0), 16'(REG_POLY0 + 4), 16'(REG_POLY0 + 8),
-                              16'(REG_POLY0 + 12)};
+                              REG_BISECT, REG_BISECT_BASE, 16'(REG_POLY0), 16'(REG_POLY0 + 4),
+                              16'(REG_POLY0 + 8), 16'(REG_POLY0 + 12)};
   bit [31:0] value;
   bit [31:0] written;
   max_cycles = 200_000;

@@ -65,6 +65,7 @@ module tb_amb_regs;
   logic                          busy;
   logic                          shadow_load;
   status_t                       status;
+  bisect_result_t                bisect_result;
   cfg_t                          cfg;
   cmd_t                          cmd;
   logic           [    IRQS-1:0] irq_clear;
@@ -108,6 +109,7 @@ module tb_amb_regs;
     .busy_i         (busy),
     .shadow_load_i  (shadow_load),
     .status_i       (status),
+    .bisect_result_i(bisect_result),
     .cfg_o          (cfg),
     .cmd_o          (cmd),
     .irq_clear_o    (irq_clear),
@@ -135,7 +137,7 @@ module tb_amb_regs;
     ACC_PROGRAM
   } access_e;
 
-  localparam int unsigned MODEL_WORDS = 192;
+  localparam int unsigned MODEL_WORDS = 200;
 
   access_e            reg_access    [MODEL_WORDS];
   logic        [31:0] reg_mask      [MODEL_WORDS];
@@ -170,13 +172,13 @@ module tb_amb_regs;
     define_reg('h004, ACC_RO, '0, '0);
     define_reg('h008, ACC_RO, '0, '0);
     define_reg('h00C, ACC_RO, '0, '0);
-    define_reg('h010, ACC_WO, 32'h7, '0);
+    define_reg('h010, ACC_WO, 32'hF, '0);
     define_reg('h014, ACC_RO, '0, '0);
     define_reg('h018, ACC_RO, '0, '0);
     define_reg('h01C, ACC_RO, '0, '0);
     define_reg('h020, ACC_RO, '0, '0);
-    define_reg('h024, ACC_W1C, 32'hF, '0);
-    define_reg('h028, ACC_RW, 32'hF, '0);
+    define_reg('h024, ACC_W1C, 32'h1F, '0);
+    define_reg('h028, ACC_RW, 32'h1F, '0);
     define_reg('h02C, ACC_RO, '0, '0);
     for (int unsigned n = 0; n < 8; n++) define_reg('h030 + 4 * n, ACC_RO, '0, '0);
     for (int unsigned n = 0; n < 8; n++) define_reg('h050 + 4 * n, ACC_RO, '0, '0);
@@ -199,6 +201,11 @@ module tb_amb_regs;
     end
     define_reg('h070, ACC_RO, '0, '0);
     define_reg('h0D0, ACC_PROGRAM, 32'h0000_000F, 32'h0000_0001);
+    define_reg('h0D8, ACC_PROGRAM, 32'h0000_00FF, '0);
+    define_reg('h0DC, ACC_PROGRAM, 32'h0000_0FFF, '0);
+    define_reg('h300, ACC_RO, '0, '0);
+    define_reg('h304, ACC_RO, '0, '0);
+    for (int unsigned n = 0; n < 4; n++) define_reg('h310 + 4 * n, ACC_RO, '0, '0);
     for (int unsigned j = 0; j < PHASES; j++) begin
       define_reg('h200 + 4 * j, ACC_PROGRAM, 32'h00FF_FFFF, '0);
       for (int unsigned w = 0; w < 2; w++) begin
@@ -240,7 +247,7 @@ module tb_amb_regs;
   function automatic logic [31:0] read_only_value(int unsigned offset);
     logic [31:0] value = '0;
     case (offset)
-      'h000: value = 32'h414D_4213;
+      'h000: value = 32'h414D_4215;
       'h004: value = (32'(MAX_LEN) << 16) | 32'(CHAINS);
       'h008: value = (32'(CHANNELS) << 20) | (32'(GROUPS) << 16) | (32'(MISR_W) << 8) | 32'(PRPG_W);
       'h00C: begin
@@ -263,7 +270,20 @@ module tb_amb_regs;
       'h020: value = {16'd0, status.stalls};
       'h070: value = (32'(TP_OBS) << 16) | (32'(TP_CTRL) << 8) | 32'(PHASES);
       'h02C: value = {27'd0, status.err_overflow, status.err_count};
+      'h300: begin
+        value[0]    = bisect_result.busy;
+        value[1]    = bisect_result.done;
+        value[4:2]  = bisect_result.cause;
+        value[12:8] = bisect_result.replays;
+      end
+      'h304: value = {bisect_result.cause == BISECT_FOUND, 7'd0, bisect_result.pattern};
       default: begin
+        if (offset >= 'h310 && offset < 'h320) begin
+          for (int unsigned b = 0; b < 32; b++) begin
+            int unsigned bit_index = 32 * ((offset - 'h310) / 4) + b;
+            value[b] = bit_index < MISR_W && bisect_result.signature[bit_index];
+          end
+        end
         if (offset >= 'h030 && offset < 'h050) value = status.err_log[(offset-'h030)/4];
         if (offset >= 'h050 && offset < 'h070) value = status.fail_map[32*((offset-'h050)/4)+:32];
       end
@@ -348,6 +368,8 @@ module tb_amb_regs;
     value.stream_words    = reg_value['h0CC/4][11:0];
     for (int unsigned n = 0; n < 4; n++) value.poly[32*n+:32] = reg_value[('h100/4)+n];
     value.tp.phases = reg_value['h0D0/4][3:0];
+    value.bisect_interval = reg_value['h0D8/4][7:0];
+    value.bisect_base     = reg_value['h0DC/4][11:0];
     for (int unsigned j = 0; j < PHASES; j++) begin
       value.tp.start[j] = reg_value[('h200/4)+j][23:0];
       value.tp.ctrl[j]  = {reg_value[('h244/4)+2*j], reg_value[('h240/4)+2*j]};
@@ -422,6 +444,12 @@ module tb_amb_regs;
     COV_TP_UNMAPPED_PHASE,
     COV_TP_LOCKED,
     COV_TP_SHADOW,
+    COV_BISECT_MERGE,
+    COV_BISECT_WITH_START,
+    COV_CLIENT_BISECT,
+    COV_BISECT_SHADOW,
+    COV_BISECT_LOCKED,
+    COV_BISECT_SIG_READ,
     COV_COUNT
   } cover_e;
 
@@ -491,14 +519,15 @@ module tb_amb_regs;
   bit                 sm_abort_prev;
 
   cfg_t               shadow;
-  logic        [ 3:0] irq_enable_model;
+  logic        [IRQS-1:0] irq_enable_model;
 
   // Commands by cycle, one bit per source
   localparam int unsigned SLOTS = 8;
   logic [SOURCES-1:0] start_slot[SLOTS];
   logic [SOURCES-1:0] abort_slot[SLOTS];
   logic [SOURCES-1:0] clear_slot[SLOTS];
-  logic [3:0] irq_clear_slot[SLOTS];
+  logic [SOURCES-1:0] bisect_slot[SLOTS];
+  logic [IRQS-1:0] irq_clear_slot[SLOTS];
 
   // Lane memory behind the store port
   logic [31:0] store_lanes[int];
@@ -516,6 +545,7 @@ module tb_amb_regs;
       start_slot[s]     = '0;
       abort_slot[s]     = '0;
       clear_slot[s]     = '0;
+      bisect_slot[s]    = '0;
       irq_clear_slot[s] = '0;
     end
   endtask
@@ -539,6 +569,8 @@ module tb_amb_regs;
     if (tp_offset(offset) && op.write && error && access_of(op.addr) == ACC_PROGRAM) begin
       covered[COV_TP_LOCKED]++;
     end
+    if ((offset == 'h0D8 || offset == 'h0DC) && op.write && error) covered[COV_BISECT_LOCKED]++;
+    if (offset >= 'h310 && offset < 'h320 && !op.write) covered[COV_BISECT_SIG_READ]++;
     if (error || !op.write) return error;
     mask = strobe_mask(op.strb);
     case (access_of(
@@ -559,7 +591,7 @@ module tb_amb_regs;
       ACC_RW: begin
         mask &= reg_mask[offset/4];
         reg_value[offset/4] = (reg_value[offset/4] & ~mask) | (op.wdata & mask);
-        irq_enable_model = reg_value[offset/4][3:0];
+        irq_enable_model = reg_value[offset/4][IRQS-1:0];
       end
       ACC_WO: begin
         if (op.strb[0]) begin
@@ -567,12 +599,13 @@ module tb_amb_regs;
           if (op.wdata[0]) start_slot[slot][source] = 1'b1;
           if (op.wdata[1]) abort_slot[slot][source] = 1'b1;
           if (op.wdata[2]) clear_slot[slot][source] = 1'b1;
+          if (op.wdata[3]) bisect_slot[slot][source] = 1'b1;
           if (op.wdata[2:0] == 3'b111) covered[COV_CTRL_ALL_BITS]++;
         end
       end
       ACC_W1C: begin
         if (op.strb[0]) begin
-          irq_clear_slot[(cycle+1)%SLOTS] |= op.wdata[3:0];
+          irq_clear_slot[(cycle+1)%SLOTS] |= op.wdata[IRQS-1:0];
           covered[COV_W1C]++;
         end
       end
@@ -666,6 +699,8 @@ module tb_amb_regs;
     expect_cmd.abort        = abort_slot[slot] != '0;
     expect_cmd.abort_source = first_source(abort_slot[slot]);
     expect_cmd.clear        = clear_slot[slot] != '0;
+    expect_cmd.bisect        = bisect_slot[slot] != '0;
+    expect_cmd.bisect_source = first_source(bisect_slot[slot]);
     if (cmd != expect_cmd) fail($sformatf("cmd_o %p, expected %p", cmd, expect_cmd));
     if ($countones(start_slot[slot]) >= 2) covered[COV_START_MERGE_2]++;
     if ($countones(start_slot[slot]) >= 3) covered[COV_START_MERGE_3]++;
@@ -673,6 +708,10 @@ module tb_amb_regs;
     if ($countones(abort_slot[slot]) >= 2) covered[COV_ABORT_MERGE]++;
     if (expect_cmd.start_source == SRC_IJTAG) covered[COV_CLIENT_START]++;
     if (expect_cmd.abort_source == SRC_IJTAG) covered[COV_CLIENT_ABORT]++;
+    if ($countones(bisect_slot[slot]) >= 2) covered[COV_BISECT_MERGE]++;
+    if (expect_cmd.bisect && expect_cmd.start) covered[COV_BISECT_WITH_START]++;
+    if (expect_cmd.bisect_source == SRC_IJTAG) covered[COV_CLIENT_BISECT]++;
+    bisect_slot[slot] = '0;
     start_slot[slot] = '0;
     abort_slot[slot] = '0;
     clear_slot[slot] = '0;
@@ -856,6 +895,7 @@ module tb_amb_regs;
       if (next != shadow) covered[COV_SHADOW_LOAD]++;
       if (next.launch_on_shift) covered[COV_LOS_SHADOW]++;
       if (next.tp != shadow.tp) covered[COV_TP_SHADOW]++;
+      if (next.bisect_interval != shadow.bisect_interval) covered[COV_BISECT_SHADOW]++;
       shadow = next;
     end
 
@@ -947,7 +987,7 @@ module tb_amb_regs;
         4: addr = 16'h7FFC;
         5: addr = 16'h0200 + 16'(4 * rnd(16));
         6: addr = 16'h0240 + 16'(4 * rnd(32));
-        7: addr = 16'h02C0 + 16'(4 * rnd(16));
+        7: addr = 16'h02C0 + 16'(4 * rnd(24));
         default: addr = 16'(4 * rnd('h2000));
       endcase
     end else if (r < 92 || STORE_WORDS == 4096) begin
@@ -962,8 +1002,8 @@ module tb_amb_regs;
   function automatic logic [31:0] pick_data(logic [15:0] addr);
     logic [31:0] data = 32'(rnd64());
     if (addr[15:2] == 14'h0004) begin
-      // CTRL: mostly single commands, sometimes all three
-      data = chance(70) ? (32'(1) << rnd(3)) : (chance(50) ? 32'h7 : 32'(rnd64()));
+      // CTRL: mostly single commands, sometimes all four
+      data = chance(70) ? (32'(1) << rnd(4)) : (chance(50) ? 32'hF : 32'(rnd64()));
     end
     return data;
   endfunction
@@ -1118,6 +1158,14 @@ module tb_amb_regs;
       value = status_t'(bits);
       status <= value;
     end
+    if (chance(30)) begin
+      bisect_result_t value;
+      logic [$bits(bisect_result_t)-1:0] bits;
+      for (int unsigned i = 0; i < $bits(bisect_result_t); i += 32) bits[i+:32] = 32'(rnd64());
+      value = bisect_result_t'(bits);
+      if (chance(30)) value.cause = BISECT_FOUND;
+      bisect_result <= value;
+    end
   endtask
 
   // Reset is asserted and released half a cycle away from the clock edge
@@ -1199,6 +1247,7 @@ module tb_amb_regs;
     busy_run      = 10;
     shadow_load   = 1'b0;
     status        = '0;
+    bisect_result = '0;
     store_rsp     = '0;
     master        = MASTER_IDLE;
     reset_cycles  = 3;
