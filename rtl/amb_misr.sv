@@ -36,6 +36,7 @@ module amb_misr
   input  bank_rsp_t                  dump_rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output sig_report_t                sig_report_o,
+  output replay_sig_t                replay_sig_o,
   output logic                       sig_room_o,
   output logic        [CHANNELS-1:0] chan_out_o,
   output logic                       chan_out_valid_o,
@@ -72,6 +73,24 @@ module amb_misr
 
   localparam logic [MAX_PRPG_W-1:0] POLY_TABLE = default_poly(MISR_W);
   localparam logic [MISR_W-1:0] POLY = POLY_TABLE[MISR_W-1:0];
+
+  // ==========================================================================
+  // Replay mode
+  // ==========================================================================
+
+  // Latched at every load start, because the loop may clear its broadcast
+  // while the last slices of a replay are still in the observe pipeline
+  logic replay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_q <= 1'b0;
+    end else if (load_ctl_i.session_start) begin
+      replay_q <= 1'b0;
+    end else if (load_ctl_i.load_start) begin
+      replay_q <= load_ctl_i.replay;
+    end
+  end
 
   // ==========================================================================
   // MISR
@@ -128,7 +147,7 @@ module amb_misr
       sig_q          <= misr_next;
       sig_valid_q    <= 1'b1;
       sig_interval_q <= sig_count_q;
-      sig_count_q    <= sig_count_q + INDEX_W'(1);
+      if (!replay_q) sig_count_q <= sig_count_q + INDEX_W'(1);
     end else if (compare) begin
       sig_valid_q <= 1'b0;
     end
@@ -139,31 +158,53 @@ module amb_misr
   // ==========================================================================
 
   sig_report_t report_q;
+  replay_sig_t replay_sig_q;
+  logic        stopped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_q <= '0;
     end else begin
-      report_q.valid <= compare;
-      if (compare) begin
+      report_q.valid <= compare && !replay_q;
+      if (compare && !replay_q) begin
         report_q.interval <= sig_interval_q;
         report_q.fail     <= sig_q != gold_q;
       end
     end
   end
 
+  // A replay cut short by an abort delivers nothing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_sig_q <= '0;
+    end else begin
+      replay_sig_q.valid <= compare && replay_q && !stopped;
+      if (compare && replay_q) begin
+        replay_sig_q.signature <= MAX_MISR_W'(sig_q);
+        replay_sig_q.golden    <= MAX_MISR_W'(gold_q);
+      end
+    end
+  end
+
   assign sig_report_o = report_q;
+  assign replay_sig_o = replay_sig_q;
 
   // ==========================================================================
   // Golden fetch
   // ==========================================================================
 
   // A golden request waits in want_q while the previous golden is still held
-  // for its compare, which ends within a few cycles of that signature.
+  // for its compare, which ends within a few cycles of that signature. A
+  // replay asks for golden m at its load 0, long before its last slice.
   logic                             want_q;
   logic [ INDEX_W-1:0]              want_interval_q;
+  logic [STORE_AW-1:0]              want_word_q;
+  logic                             interval_request;
+  logic                             replay_request;
   logic                             launch;
   logic [STORE_AW-1:0]              gold_word;
+  logic [STORE_AW-1:0]              interval_word;
+  logic [STORE_AW-1:0]              prefix_word;
 
   logic [   BANKS-1:0]              gold_pend_q;
   logic [   BANKS-1:0][BANK_AW-1:0] gold_addr_q;
@@ -175,23 +216,35 @@ module amb_misr
   logic [   BANKS-1:0][    LAT-1:0] tag_q;
   logic                             gold_busy;
 
-  assign gold_busy = (gold_pend_q != '0) || ((inflight_q & keep_q) != '0);
-  assign launch    = want_q && !gold_busy && gold_have_q == '0 && !load_ctl_i.session_start;
-  assign gold_word = cfg_i.gold_base + (STORE_AW'(want_interval_q) << WORD_SHIFT);
+  assign gold_busy        = (gold_pend_q != '0) || ((inflight_q & keep_q) != '0);
+  assign launch           = want_q && !gold_busy && gold_have_q == '0 && !load_ctl_i.session_start;
+  assign gold_word        = want_word_q;
+
+  // Golden m of a replay sits at BISECT_BASE + (m-1)*MW
+  assign interval_request = load_ctl_i.load_start && load_ctl_i.interval_end && !load_ctl_i.replay;
+  assign replay_request   = load_ctl_i.load_start && load_ctl_i.first_load && load_ctl_i.replay;
+  assign interval_word    = cfg_i.gold_base + (STORE_AW'(load_ctl_i.interval) << WORD_SHIFT);
+  assign prefix_word      = cfg_i.bisect_base + (STORE_AW'(load_ctl_i.prefix - 1'b1) << WORD_SHIFT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       want_q          <= 1'b0;
       want_interval_q <= '0;
+      want_word_q     <= '0;
       gold_interval_q <= '0;
     end else begin
       if (launch) begin
         want_q          <= 1'b0;
         gold_interval_q <= want_interval_q;
       end
-      if (load_ctl_i.load_start && load_ctl_i.interval_end) begin
+      if (interval_request) begin
         want_q          <= 1'b1;
         want_interval_q <= load_ctl_i.interval;
+        want_word_q     <= interval_word;
+      end
+      if (replay_request) begin
+        want_q      <= 1'b1;
+        want_word_q <= prefix_word;
       end
       if (load_ctl_i.session_start) want_q <= 1'b0;
     end
@@ -300,7 +353,7 @@ module amb_misr
         dump_offset_q[b] <= 1'b0;
       end else begin
         if (dump_pend_q[b] && dump_rsp_i[b].gnt) dump_pend_q[b] <= 1'b0;
-        if (capture && cfg_i.dump_enable && used) begin
+        if (capture && cfg_i.dump_enable && !replay_q && used) begin
           dump_pend_q[b]   <= 1'b1;
           dump_offset_q[b] <= word_offset;
           dump_addr_q[b]   <= dump_word[STORE_AW-1:1] + BANK_AW'(dump_word[0] && b == 0);
@@ -317,7 +370,6 @@ module amb_misr
   // because signatures still in the observe pipeline are compared and dumped
   // but must not reach the channels.
   logic                                  stop_q;
-  logic                                  stopped;
   logic                                  flush;
   logic                                  counting;
   logic                                  tick_end;
@@ -344,7 +396,7 @@ module amb_misr
 
   assign stopped       = abort_i || stop_q;
   assign flush         = abort_i || load_ctl_i.session_start;
-  assign counting      = cfg_i.sig_unload && !stopped && !load_ctl_i.session_start;
+  assign counting      = cfg_i.sig_unload && !replay_q && !stopped && !load_ctl_i.session_start;
   assign tick_end      = counting && tick_i.tick && tick_i.interval_end;
   assign take          = counting && capture;
 
@@ -475,13 +527,20 @@ module amb_misr
   end
 
   `AMB_ASSERT(signature_not_overwritten, capture |-> (!sig_valid_q && dump_pend_q == '0))
-  `AMB_ASSERT(
-      golden_request_not_overwritten,
-      (load_ctl_i.load_start && load_ctl_i.interval_end && !load_ctl_i.session_start) |-> !want_q)
-  `AMB_ASSERT(golden_matches_signature, compare |-> (gold_interval_q == sig_interval_q))
+  `AMB_ASSERT(golden_request_not_overwritten,
+              ((interval_request || replay_request) && !load_ctl_i.session_start) |-> !want_q)
+  `AMB_ASSERT(golden_matches_signature,
+              (compare && !replay_q) |-> (gold_interval_q == sig_interval_q))
   `AMB_ASSERT(interval_in_range, capture |-> (32'(sig_count_q) < INTERVALS))
   `AMB_ASSERT_KNOWN(report_valid_known, sig_report_o.valid)
   `AMB_ASSERT_KNOWN(idle_known, idle_o)
+
+  // Replays
+  `AMB_ASSERT(replay_sig_one_cycle, replay_sig_o.valid |=> !replay_sig_o.valid)
+  `AMB_ASSERT(replay_makes_no_dump, replay_q |-> dump_pend_q == '0)
+  `AMB_ASSERT(replay_makes_no_report, sig_report_o.valid |-> !$past(replay_q))
+  `AMB_ASSERT(replay_queue_empty, replay_q |-> (entry_valid_q == '0 && pending_q == '0))
+  `AMB_ASSERT_KNOWN(replay_sig_valid_known, replay_sig_o.valid)
 
   // Signature queue and channel output
   `AMB_ASSERT(queue_not_written_when_full, take |-> !entry_valid_q[write_ptr_q])
@@ -510,5 +569,9 @@ module amb_misr
   `AMB_COVER(room_low_at_interval_end, !room_q && cfg_i.sig_unload)
   `AMB_COVER(word_waits_for_slice, head_valid && slice)
   `AMB_COVER(abort_with_queue, abort_i && entry_valid_q != '0)
+  `AMB_COVER(replay_pass, replay_sig_o.valid && replay_sig_o.signature == replay_sig_o.golden)
+  `AMB_COVER(replay_fail, replay_sig_o.valid && replay_sig_o.signature != replay_sig_o.golden)
+  `AMB_COVER(replay_golden_late, compare && replay_q && !$past(gold_ready))
+  `AMB_COVER(replay_cut_short, capture && replay_q && stopped)
 
 endmodule

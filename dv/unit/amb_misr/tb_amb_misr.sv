@@ -39,6 +39,7 @@ module tb_amb_misr;
   bank_req_t   dump_req;
   bank_rsp_t   dump_rsp;
   sig_report_t report;
+  replay_sig_t replay_sig;
   logic        sig_room;
   word_t       chan_out;
   logic        chan_out_valid;
@@ -66,6 +67,7 @@ module tb_amb_misr;
       .dump_req_o         (dump_req),
       .dump_rsp_i         (dump_rsp),
       .sig_report_o       (report),
+      .replay_sig_o       (replay_sig),
       .sig_room_o         (sig_room),
       .chan_out_o         (chan_out),
       .chan_out_valid_o   (chan_out_valid),
@@ -222,9 +224,13 @@ module tb_amb_misr;
   // Session plan
   // ==========================================================================
 
+  // A load's interval_end is the broadcast flag, end_tag the tag of its last
+  // tick. They differ only in a replay, where only load E is tagged.
   typedef struct {
     int                 length;
     bit                 interval_end;
+    bit                 end_tag;
+    bit                 observe;
     logic [INDEX_W-1:0] interval;
     int                 lead;
     int                 slack;
@@ -241,13 +247,15 @@ module tb_amb_misr;
     CUT_CYCLE,
     CUT_AFTER_GOLD,
     CUT_MID_UNLOAD,
-    CUT_ABORT
+    CUT_ABORT,
+    CUT_ABORT_AT
   } cut_e;
 
   typedef enum int {
     SESSION_RANDOM,
     SESSION_BURST_BIST,
-    SESSION_BURST_TOPUP
+    SESSION_BURST_TOPUP,
+    SESSION_REPLAY
   } session_e;
 
   load_t loads          [$];
@@ -257,6 +265,9 @@ module tb_amb_misr;
   sig_t  signature      [$];
   bit    will_fail      [$];
   int    plan_intervals;
+  bit    replay_mode;
+  int    replay_prefix;
+  sig_t  replay_golden;
   int    divider;
   int    misr_latency;
   int    chan_latency;
@@ -291,6 +302,8 @@ module tb_amb_misr;
       l.length = $urandom_range(16, length_limit);
       if (p == 0 || p == patterns) l.length = l.length * $urandom_range(1, 2);
       l.interval_end = (p > 0) && (p % interval_length == 0 || p == patterns);
+      l.end_tag = l.interval_end;
+      l.observe = p > 0;
       l.interval = INDEX_W'((p > 0) ? (p - 1) / interval_length : 0);
       l.lead = $urandom_range(1, 3);
       l.slack = tight ? 0 : $urandom_range(0, 10);
@@ -312,6 +325,48 @@ module tb_amb_misr;
       end
     end
     if (signature.size() != intervals) $fatal(1, "plan made %0d signatures", signature.size());
+  endtask
+
+  // Loads 0 to E = kI + m of a replay. Only loads kI+1 to E are observed,
+  // only the last tick of load E is tagged, and the one signature is the
+  // MISR from zero over those slices.
+  task automatic plan_replay(int intervals, int interval_length, int k, int m, int length_limit);
+    int   patterns = intervals * interval_length;
+    int   last_load = k * interval_length + m;
+    sig_t misr = '0;
+
+    loads.delete();
+    slice_data.delete();
+    chan_data.delete();
+    slice_last.delete();
+    signature.delete();
+    will_fail.delete();
+    plan_intervals = 0;
+
+    for (int p = 0; p <= last_load; p++) begin
+      load_t l;
+      l.length = $urandom_range(16, length_limit);
+      if (p == 0 || p == patterns) l.length = l.length * $urandom_range(1, 2);
+      l.interval_end = (p > 0) && (p % interval_length == 0 || p == patterns);
+      l.end_tag = p == last_load;
+      l.observe = p > k * interval_length;
+      l.interval = INDEX_W'((p > 0) ? (p - 1) / interval_length : 0);
+      l.lead = $urandom_range(1, 3);
+      l.slack = $urandom_range(0, 3);
+      l.first_slice = slice_data.size();
+      loads.push_back(l);
+      if (!l.observe) continue;
+
+      for (int t = 0; t < l.length; t++) begin
+        sig_t data = random_sig();
+        bit   last = l.end_tag && t == l.length - 1;
+        slice_data.push_back(data);
+        chan_data.push_back(random_word());
+        slice_last.push_back(last);
+        misr = misr_step(misr, data);
+        if (last) signature.push_back(misr);
+      end
+    end
   endtask
 
   // ==========================================================================
@@ -368,6 +423,11 @@ module tb_amb_misr;
 
   int reports_seen;
   int captured;
+  int replay_captured;
+  int replay_seen;
+  int replays_done;
+  int replays_failing;
+  int replays_cut;
   int failures_seen;
   int late_goldens;
   int sessions_done;
@@ -444,7 +504,7 @@ module tb_amb_misr;
       aborted = 0;
       clear_unload();
     end
-    counting = cfg.sig_unload && !aborted && !load_ctl.session_start;
+    counting = cfg.sig_unload && !aborted && !load_ctl.session_start && !replay_mode;
     if (counting && tick.tick && tick.interval_end) pending_ends++;
     if (counting && comp_valid && comp_end) begin
       if (pending_ends == 0 || captured >= signature.size()) begin
@@ -461,6 +521,27 @@ module tb_amb_misr;
   endtask
 
   task automatic check_outputs();
+    if (replay_sig.valid) begin
+      if (!replay_mode || aborted || replay_seen != 0 || replay_captured == 0) begin
+        $error("cycle %0d: replay signature with none due (replay %0d aborted %0d seen %0d)",
+               cycle, replay_mode, aborted, replay_seen);
+        errors++;
+      end else if (replay_sig.signature !== MAX_MISR_W'(signature[0]) ||
+                   replay_sig.golden !== MAX_MISR_W'(replay_golden)) begin
+        $error("cycle %0d: replay signature %h golden %h, expected %h and %h", cycle,
+               replay_sig.signature, replay_sig.golden, signature[0], replay_golden);
+        errors++;
+      end
+      replay_seen++;
+    end
+    if (idle && replay_mode && replay_captured != 0 && replay_seen == 0 && !aborted) begin
+      $error("cycle %0d: idle with the replay signature not delivered", cycle);
+      errors++;
+    end
+    if (report.valid && replay_mode) begin
+      $error("cycle %0d: interval report in a replay", cycle);
+      errors++;
+    end
     if (report.valid) begin
       if (reports_seen >= captured || reports_seen >= plan_intervals) begin
         $error("cycle %0d: report of interval %0d without a signature", cycle, report.interval);
@@ -510,6 +591,11 @@ module tb_amb_misr;
   endtask
 
   task automatic note_capture();
+    if (replay_mode) begin
+      replay_captured++;
+      if (u_dut.gold_have_q != '1) late_goldens++;
+      return;
+    end
     if (cfg.dump_enable) begin
       logic [SIG_WORDS*64-1:0] word = '0;
       word[MISR_W-1:0] = signature[captured];
@@ -555,11 +641,12 @@ module tb_amb_misr;
           CUT_MID_UNLOAD:
           cut_now = unload_sig.size() != 0 && (unload_word != 0 || UNLOAD_WORDS == 1);
           CUT_ABORT: cut_now = now >= cut_at && unload_sig.size() != 0;
+          CUT_ABORT_AT: cut_now = now == cut_at;
           default: cut_now = 0;
         endcase
         if (cut_now) begin
           cut_hit = 1;
-          if (cut != CUT_ABORT) begin
+          if (cut != CUT_ABORT && cut != CUT_ABORT_AT) begin
             settle_and_check();
             steal_percent = 70;
             gold_blackout = 0;
@@ -583,6 +670,8 @@ module tb_amb_misr;
           load_ctl.interval_end = l.interval_end;
           load_ctl.interval     = l.interval;
           load_ctl.first_load   = p == 0;
+          load_ctl.replay       = replay_mode;
+          load_ctl.prefix       = PREFIX_W'(replay_mode ? replay_prefix : 0);
           // A congested store delays this golden to around its signature
           if (l.interval_end && slow && gold_blackout == 0 && captured == reports_seen &&
               !gold_req[0].valid && !gold_req[1].valid) begin
@@ -595,15 +684,15 @@ module tb_amb_misr;
           tick_at     = now + l.lead;
           slice_index = l.first_slice;
         end else if (in_load && now >= tick_at) begin
-          bit end_tick = l.interval_end && t == l.length - 1;
+          bit end_tick = l.end_tag && t == l.length - 1;
           if (end_tick && !sig_room) begin
             holds++;
           end else begin
             tick.tick         = 1'b1;
             tick.last         = t == l.length - 1;
-            tick.observe      = p > 0;
+            tick.observe      = l.observe;
             tick.interval_end = end_tick;
-            if (p > 0) begin
+            if (l.observe) begin
               misr_line[now+misr_latency] = '{
                   data: slice_data[slice_index],
                   last: slice_last[slice_index]
@@ -769,6 +858,94 @@ module tb_amb_misr;
   endtask
 
   // ==========================================================================
+  // Replay
+  // ==========================================================================
+
+  // One replay of a bisection run: golden m read from the table, no report,
+  // dump or signature word, and exactly one replay signature unless an
+  // abort cut it short
+  task automatic run_replay(bit cut_by_abort, bit fail, output bit cut_hit);
+    int unsigned table_base;
+    int          intervals = $urandom_range(1, (INTERVALS < 8) ? INTERVALS : 8);
+    int          interval_length = $urandom_range(1, 6);
+    int          k = $urandom_range(0, intervals - 1);
+    int          m = $urandom_range(1, interval_length);
+    int          span;
+
+    if (!after_reset) step();
+    drive_quiet();
+    load_ctl = '0;
+    load_ctl.session_start = !after_reset || $urandom_range(1) == 0;
+    replay_mode = 1'b1;
+    settle_and_check();
+    after_reset = 0;
+
+    divider      = ($urandom_range(2) == 0) ? 1 : 1 << $urandom_range(1, 3);
+    misr_latency = $urandom_range(3, 4);
+    chan_latency = misr_latency + $urandom_range(0, 1);
+    plan_replay(intervals, interval_length, k, m, 20);
+
+    // Table of interval_length entries, golden m right or off by one bit
+    table_base = $urandom_range(0, STORE_SIZE - interval_length * SIG_WORDS);
+    for (int e = 1; e <= interval_length; e++) begin
+      logic [SIG_WORDS*64-1:0] word;
+      for (int w = 0; w < SIG_WORDS; w++) word[64*w+:64] = {$urandom(), $urandom()};
+      if (e == m) begin
+        replay_golden = signature[0];
+        if (fail) replay_golden ^= sig_t'(1) << $urandom_range(MISR_W - 1);
+        word[MISR_W-1:0] = replay_golden;
+      end
+      for (int w = 0; w < SIG_WORDS; w++) mem[table_base+(e-1)*SIG_WORDS+w] = word[64*w+:64];
+    end
+
+    // Interval goldens elsewhere must not be read, dumps and unload stay off
+    cfg = '0;
+    cfg.gold_base = STORE_AW'($urandom_range(0, STORE_SIZE - 1));
+    cfg.dump_base = STORE_AW'($urandom_range(0, STORE_SIZE - 1));
+    cfg.bisect_base = STORE_AW'(table_base);
+    cfg.dump_enable = 1'($urandom_range(1));
+    cfg.sig_unload = 1'($urandom_range(1));
+    gold_lo.push_back(table_base + (m - 1) * SIG_WORDS);
+    gold_hi.push_back(table_base + m * SIG_WORDS);
+    replay_prefix   = m;
+    steal_percent   = $urandom_range(0, 60);
+    steal_limit     = 3;
+    reports_seen    = 0;
+    captured        = 0;
+    replay_captured = 0;
+    replay_seen     = 0;
+    session_sent    = 0;
+
+    // An abort anywhere in the replay, its last slices included
+    span = 0;
+    foreach (loads[p]) span += loads[p].lead + loads[p].length * divider + loads[p].slack;
+    run_loads(cut_by_abort ? CUT_ABORT_AT : CUT_NONE, $urandom_range(2, span + misr_latency), 0,
+              1'b0, cut_hit);
+
+    // Drain
+    step();
+    drive_quiet();
+    settle_and_check();
+    for (int i = 0; i < IDLE_LIMIT && !(idle && (replay_seen != 0 || aborted)); i++) begin
+      step();
+      settle_and_check();
+    end
+    if (!aborted && replay_seen != 1) begin
+      $error("cycle %0d: %0d replay signatures for one replay", cycle, replay_seen);
+      errors++;
+    end
+    if (session_sent != 0 || reports_seen != 0 || dump_expect.size() != 0) begin
+      $error("cycle %0d: a replay sent %0d signatures, reported %0d intervals", cycle,
+             session_sent, reports_seen);
+      errors++;
+    end
+    if (cut_hit) replays_cut++;
+    else if (fail) replays_failing++;
+    replays_done++;
+    replay_mode = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -789,6 +966,7 @@ module tb_amb_misr;
     #1 rst_n = 1'b1;
     captured     = 0;
     reports_seen = 0;
+    replay_mode  = 1'b0;
     resets++;
     after_reset = 1;
   endtask
@@ -814,6 +992,7 @@ module tb_amb_misr;
     steal_percent   = 0;
     steal_limit     = 3;
     gold_blackout   = 0;
+    replay_mode     = 1'b0;
     clear_channel_model();
 
     repeat (3) @(posedge clk);
@@ -839,6 +1018,13 @@ module tb_amb_misr;
                     hit);
         if (unload && hit) unload_resets++;
         apply_reset();
+      end else if (s < 7) begin
+        // A passing, a failing and an aborted replay
+        run_replay(s == 6, s == 5, hit);
+      end else if (kind >= 7) begin
+        // Replays, some cut short by an abort, some followed by a reset
+        run_replay($urandom_range(3) == 0, $urandom_range(1) == 0, hit);
+        if ($urandom_range(5) == 0) apply_reset();
       end else if (kind < 4) begin
         // Abort, or a cut that the next session start cleans up, with work
         // possibly in flight
@@ -865,9 +1051,14 @@ module tb_amb_misr;
         slices_checked, words_checked, signatures_sent, holds, room_low_cycles, queue_full_cycles);
     $display("aborts with a queued signature %0d, resets in mid-unload %0d", aborts_with_queue,
              unload_resets);
+    $display("replays %0d, failing %0d, cut short %0d", replays_done, replays_failing, replays_cut);
 
     if (sessions_done < 5 || failures_seen == 0 || dump_writes == 0 || gold_reads == 0) errors++;
     if (resets == 0 || aborts == 0 || late_goldens == 0) errors++;
+    if (replays_done < 3 || replays_failing == 0 || replays_cut == 0 ||
+        replays_done - replays_cut - replays_failing == 0) begin
+      errors++;
+    end
     if (slices_checked == 0 || words_checked == 0 || aborts_with_queue == 0 || unload_resets == 0) begin
       errors++;
     end
