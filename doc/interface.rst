@@ -2301,9 +2301,9 @@ path of the search.
 ------------
 
 The run posts its result in the cycle in which a session would post its
-own (step 7, at once for a refusal or a tile-reset timeout). In that cycle
-BISECT_STATUS busy falls, done rises and the ``bisect`` interrupt bit is set,
-for every cause. The causes are listed below.
+own (step 7, at once for a refusal or a tile-reset timeout). BISECT_STATUS
+busy falls and done rises in one cycle, and the ``bisect`` interrupt bit is
+set in the next, for every cause. The causes are listed below.
 
 .. list-table::
    :header-rows: 1
