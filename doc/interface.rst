@@ -1870,12 +1870,16 @@ ones are listed below.
      - level of ``test_mode_o`` in the next cycle
    * - ``replay_sig``
      - ``replay_sig_t``
-     - amb_misr to amb_bisect
+     - amb_misr to amb_bisect (inside amb_seq)
      - one valid cycle at the end of a replay, with the MISR value of its prefix and golden ``m``
    * - ``bisect_result``
      - ``bisect_result_t``
      - amb_bisect to amb_regs
      - image of BISECT_STATUS, BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3
+   * - ``bisect_run``, ``bisect_post``
+     - logic
+     - amb_seq to amb_status
+     - a bisection run holds the sequencer, and a run posts its result
 
 17 Test-point enables
 =====================
