@@ -153,6 +153,7 @@ module amb_seq
   logic                       tick_held;
   logic                       loop_run;
   logic                       ending;
+  logic                       rest;
 
   logic        [PREFIX_W-1:0] prefix;
   logic                       verdict;
@@ -362,9 +363,10 @@ module amb_seq
           test_mode_d = 1'b1;
         end
 
-        // Scan enable rises once load 0 is issued
+        // Scan enable rises once load 0 is issued, in a later replay also
+        // once the gap has run
         SEQ_INIT: begin
-          if (issued) begin
+          if (issued && !rest) begin
             state_d   = SEQ_CAPTURE;
             scan_on_d = 1'b1;
           end
@@ -592,7 +594,8 @@ module amb_seq
     .issued_o     (issued),
     .close_o      (load_close),
     .slot_end_o   (slot_end),
-    .held_o       (tick_held)
+    .held_o       (tick_held),
+    .rest_o       (rest)
   );
 
   // ==========================================================================

@@ -44,7 +44,8 @@ module amb_seq_loop
   output logic      issued_o,
   output logic      close_o,
   output logic      slot_end_o,
-  output logic      held_o
+  output logic      held_o,
+  output logic      rest_o
 );
 
   `include "amb_assert.svh"
@@ -60,6 +61,13 @@ module amb_seq_loop
   localparam int unsigned PERIOD_W = $bits(cfg_i.reseed_period);
 
   localparam warmup_table_t WARMUP = warmup_table(PRPG_W, CHAINS);
+
+  // Cycles from the last tick of one replay to the first tick of the next.
+  // The first tick of load 0 comes 2 + SETTLE + SE_PIPE cycles after the
+  // cycle that raises scan_on.
+  localparam int unsigned REPLAY_GAP = 96;
+  localparam int unsigned GAP_W = 7;
+  localparam logic [GAP_W-1:0] GAP_RISE = GAP_W'(REPLAY_GAP - 2 - SE_PIPE);
 
   // ==========================================================================
   // Session constants
@@ -475,6 +483,34 @@ module amb_seq_loop
   end
 
   // ==========================================================================
+  // Replay gap
+  // ==========================================================================
+
+  // The next replay raises scan_on at a fixed count from the last tick of
+  // load E, so its start does not depend on the divider or on how long the
+  // verdict and the store reads of the restart take.
+  logic             resting_q;
+  logic [GAP_W-1:0] gap_q;
+  logic [GAP_W-1:0] gap_rise;
+
+  assign gap_rise = GAP_RISE - GAP_W'(cfg_i.settle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resting_q <= 1'b0;
+      gap_q     <= '0;
+    end else if (stop_i || clear_i) begin
+      resting_q <= 1'b0;
+    end else if (fire && last_now && load_ctl_q.replay_last) begin
+      resting_q <= 1'b1;
+      gap_q     <= GAP_W'(1);
+    end else if (resting_q) begin
+      resting_q <= gap_q < gap_rise;
+      gap_q     <= gap_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
 
@@ -496,6 +532,7 @@ module amb_seq_loop
   assign close_o    = close;
   assign slot_end_o = slot_end;
   assign held_o     = held;
+  assign rest_o     = resting_q && (gap_q < gap_rise);
 
   // ==========================================================================
   // Assertions
@@ -522,6 +559,7 @@ module amb_seq_loop
       loop_replay_ends_at_prefix,
       (issue && fields.replay_last) |-> (fields.pattern == PATTERN_W'(cfg_i.bisect_interval) * PATTERN_W'(cfg_i.interval_length) + PATTERN_W'(prefix_i)))
   `AMB_ASSERT(loop_no_load_after_replay, issue |-> !load_ctl_q.replay_last)
+  `AMB_ASSERT(loop_rest_between_replays, rest_o |-> !active_q)
   `AMB_ASSERT(loop_prefix_non_zero, (begin_i && replay_i) |-> (prefix_i != '0))
   `AMB_ASSERT(loop_replay_tag_once,
               (tick_d.interval_end && load_ctl_q.replay) |-> load_ctl_q.replay_last)
