@@ -55,6 +55,9 @@ The builds used are listed below.
      - ``CHAINS = 8``, ``MAX_LEN = 16``, ``PRPG_W = 24``, ``MISR_W = 16``,
        ``GROUPS = 2``, ``CHANNELS = 2``, ``SEEDS = 1``, ``INTERVALS = 1``,
        ``STORE_WORDS = 512``, ``SE_PIPE = 2``
+   * - amb_bisect
+     - ``MISR_W = 16``, with ``INTERVAL_LENGTH`` of 1 to 12 and
+       ``BISECT_INTERVAL`` of 0 to 255 in the harness
    * - amb_tp
      - ``PHASES = 3``, or as named by the suffix of the task (``_p1``,
        ``_p4``), ``TP_CTRL = 2``, ``TP_OBS = 3``
@@ -96,7 +99,9 @@ twelve amb_occ proofs alone, one at a time (54 s), the new amb_seq
 proofs as section 4.7 states, the amb_tp rows in a run of the five
 amb_tp proofs alone, two at a time, and the amb_ijtag rows in a run of its
 three proofs alone, one at a time (4 s). ``make formal-ci`` leaves out the
-two amb_tp proofs at four phases.
+two amb_tp proofs at four phases. The amb_seq and amb_bisect rows were timed after
+bisection runs joined the sequencer, in runs of those proofs alone, one or
+two at a time, on a machine with a load average of about 18.
 
 .. list-table::
    :header-rows: 1
@@ -310,35 +315,63 @@ two amb_tp proofs at four phases.
      - abc pdr
      - inductive invariant
      - proved
-     - 3 s
+     - 23 s
    * - amb_seq
      - ``abort_to_idle``
      - none (top-level abort checker)
      - smtbmc yices
      - k-induction, k = 8
      - proved
-     - 1 s
+     - 16 s
    * - amb_seq
      - ``no_hold_after_close``
      - ``loop_no_hold_after_close``, ``loop_committed_never_held``
      - abc pdr
      - inductive invariant
      - proved
-     - 71 s
+     - 243 s
    * - amb_seq
      - ``refusal_quiet``
      - ``seq_refusal_raises_nothing``
      - abc pdr
      - inductive invariant
      - proved
-     - 3 s
+     - 25 s
    * - amb_seq
      - ``no_shift_before_load``
      - ``seq_no_shift_before_load``
      - abc pdr
      - inductive invariant
      - proved
-     - 8 s
+     - 44 s
+   * - amb_bisect
+     - ``replay_limit``
+     - ``bisect_replay_limit``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 60 s
+   * - amb_bisect
+     - ``answer_in_interval``
+     - ``bisect_answer_in_interval``
+     - smtbmc yices
+     - k-induction, k = 10
+     - proved
+     - 35 s
+   * - amb_bisect
+     - ``answer_edge``
+     - ``bisect_answer_fails_before_passes``
+     - smtbmc yices
+     - k-induction, k = 6
+     - proved
+     - 3 s
+   * - amb_bisect
+     - ``bounds_narrow``
+     - ``bisect_bounds_narrow``, ``bisect_prefix_inside``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 17 s
    * - amb_tp
      - ``enables_follow_table``
      - ``tp_phase_of_pattern``, ``tp_topup_phase_zero``
@@ -552,15 +585,21 @@ request falls only after its acknowledge has been seen high since it rose.
 The amb_seq proof uses a fixed legal configuration (16 ticks, one interval of
 one pattern, one seed, one test-point phase, power and quiesce timeouts of
 one unit, watchdog off) with TOPUP and the tile-reset timeout free. The proof includes the
-submodules of the sequencer (amb_seq_wait with the three amb_hs4 instances,
-amb_seq_check, amb_seq_report and amb_seq_loop).
+submodules of the sequencer (amb_seq_cmd, amb_seq_wait with the three
+amb_hs4 instances, amb_seq_check, amb_seq_report with amb_bisect and
+amb_seq_loop). Bisect requests and the replay signatures are free as well,
+with BISECT_BASE at word 16 so that check 27 passes, except in
+``no_hold_after_close``, which took about four times as long with them. A
+bisection run then has one-pattern replays (``k = 0``, ``m = 1``), whose load
+``E`` is the final unload.
 The commands, ``occ_done_i``, the ready inputs, ``misr_idle_i`` and the
 signature reports are free. The three acknowledges follow the four-phase
 protocol, and the tile acknowledges a reset request within 18 cycles (16 at
 the pins plus the two synchronizer cycles). ``abort_to_idle`` asserts that
 an abort command that finds a session running, in any state from the
 configuration check up to the end of the final unload, is followed by idle
-within 63 cycles. The command reaches the sequencer one cycle after the
+within 63 cycles, and in a bisection run also one that finds the drain of a
+replay after which another follows. The command reaches the sequencer one cycle after the
 request at the pins, so this is the 64-cycle limit of section 3.6. The power
 and quiesce acknowledges do not delay the abort path, so the proof does not
 need them high. Its step assertions tie the abort age to the sequencer state
@@ -670,6 +709,39 @@ which it acts on the edge, and a client reset between the two edges ends the
 check. A lost or a borrowed bit fails it. The proof works in whole
 ``clk_i`` cycles, so the sampling window of section 18.3 is covered by the
 unit test, which delays each TCK edge at the client by up to 200 ps.
+
+4.10 amb_bisect
+---------------
+
+The harness drives the unit as the sequencer does. A run is accepted only
+while no run is busy, its search starts once, and its replays come one at a
+time, each answered at most once and only after the verdict of the one
+before has settled. The answers are free pass and fail bits, so the proofs
+hold for any sequence of answers, monotonic or not. A stop with a cause of
+refused, aborted or timeout may come at any point of a run, and the post
+comes after the stop or once the search is complete. ``I`` is free from 1
+to 12 and ``k`` from 0 to 255, both stable, and a replay is answered no
+earlier than eight cycles after the search, because every replay shifts at
+least one load of 16 ticks.
+
+``replay_limit`` counts the replays begun since the search and asserts that
+there are never more than ``1 + ceil(log2 I)``, a limit that the harness
+computes on its own. ``answer_in_interval`` asserts that a posted found
+result holds the pattern ``k*I + hi - 1`` with ``1 <= hi <= I``, the harness
+computing ``k*I`` by multiplication. Its step assertions keep the
+shift-and-add product ready eight cycles after the search and the bounds in
+order. ``answer_edge`` records every answer by prefix and asserts that the
+``hi`` of a found result was answered fail and ``hi - 1`` pass (or ``hi`` is
+1), and that prefix ``I`` was answered pass when the cause is not
+reproduced. The two proofs together give the rule of section 19.4 on the
+result registers. ``bounds_narrow`` asserts that the distance between the
+bounds shrinks with every verdict.
+
+The signature recorded for ``hi``, the replay count, the clear and the
+cause of a stop are not in these proofs. The unit test
+``dv/unit/amb_bisect`` checks them, and the pattern again at the full
+widths, against a search of its own with random answers at ``MISR_W`` of 16,
+64 and 128.
 
 5 Fault injection
 =================

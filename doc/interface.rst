@@ -2395,12 +2395,34 @@ result, error and both source fields, FAIL_INTERVAL, FAIL_MAP, STALLS, the
 ``done`` and ``fail`` interrupt bits, and every word of the store.
 
 19.7 Run length
----------------
+----------------
 
-Inside a replay every load boundary has the timing of section 4.3 and the
-overhead of the session. The gap between two replays runs from the last
-tick of load ``E`` of one replay to the first tick of load 0 of the next,
-and its length is a constant of the design. A run of ``R`` replays with
-prefixes ``m1`` to ``mR`` lasts, from the first tick of load 0 of replay 1
-to the last tick of load ``E`` of replay ``R``, the sum of the replay
-lengths plus ``R - 1`` gaps, when no tick is late and the grant stays.
+Inside a replay every load boundary has the timing and the overhead of a
+session (section 4.3). The gap between two replays runs from the last tick
+of load ``E`` of one replay to the first tick of load 0 of the next. It is
+96 cycles at every divider, SETTLE, ``SE_PIPE`` and build, because the
+sequencer raises ``scan_en_o`` for the next replay at a fixed count from
+that last tick. The gap is longer only when the grant is withdrawn before
+load 0, or when the verdict of the replay or a store read of the restart
+(seed 0, the static mask, the first mask-list entry, golden ``m``) is late
+because an APB, TDR or 1687 client access meets it.
+
+The length of a replay with prefix ``m``, from the first tick of load 0 to
+the last tick of load ``E = k*I + m``, is given below. ``T`` is the
+pattern period of section 4.3 for a load of one pass, from its first tick
+to the first tick of the next load, with the overhead of 2 cycles.
+
+``len(m) = E*T + H*L*d + (n-1)*d``
+
+``H`` is 1 when load 0 is a split load (``HOLD > 0``) and 0 otherwise, and
+``n`` is the tick count of load ``E``: ``2*L`` when it is a split load
+(``E = P`` and ``HOLD > 0``) and ``L`` otherwise. A run of ``R`` replays
+with prefixes ``m1`` to ``mR`` lasts
+
+``len(m1) + len(m2) + ... + len(mR) + 96*(R-1)``
+
+cycles from the first tick of load 0 of replay 1 to the last tick of load
+``E`` of replay ``R``, when no tick is late and the grant stays. Before
+replay 1 the run takes the steps of a session (section 3.2), and after
+replay ``R`` ``se`` falls ``d`` cycles after the last tick, as after a final
+unload.

@@ -60,6 +60,7 @@ CI_PROOFS = {"dv/mutants/miter_prpg.sby", "dv/mutants/miter_occ.sby",
 # ============================================================================
 
 CONTROL = ["amb_seq", "amb_seq_loop", "amb_seq_check", "amb_seq_wait", "amb_seq_report",
+           "amb_seq_cmd", "amb_bisect",
            "amb_hs4", "amb_occ", "amb_hold", "amb_regs", "amb_regfile", "amb_status", "amb_mem",
            "amb_mem_arb", "amb_mask_fetch", "amb_decomp", "amb_tdr", "amb_sync", "amb_top",
            "amb_tp", "amb_ijtag", "amb_bus_port", "amb_regfile_tp"]
@@ -97,6 +98,8 @@ TESTS = {
     "amb_seq_check": SEQ,
     "amb_seq_wait": SEQ,
     "amb_seq_report": SEQ,
+    "amb_seq_cmd": SEQ,
+    "amb_bisect": f"{UNIT} amb_bisect -GMISR_W=16 -GSEED=2",
     "amb_hs4": SEQ,
     "amb_occ": f"{UNIT} amb_occ -GGROUPS=3 -GSEED=23",
     "amb_hold": f"{UNIT} amb_hold -GCHAINS=13 -GSEED=17 -GSESSIONS=60",

@@ -6,7 +6,7 @@ bounds_narrow
 
 [options]
 mode prove
-answer_in_interval: depth 6
+answer_in_interval: depth 10
 answer_edge: depth 6
 
 [engines]

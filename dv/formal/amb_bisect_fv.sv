@@ -7,7 +7,7 @@ module amb_bisect_fv
 #(
   parameter int unsigned MISR_W       = 16,
   parameter int unsigned LENGTH_LIMIT = 12,
-  parameter int unsigned K_LIMIT      = 3
+  parameter int unsigned K_LIMIT      = 255
 ) (
   input logic                clk_i,
   input logic [PREFIX_W-1:0] length_i,
@@ -222,7 +222,7 @@ module amb_bisect_fv
   // search, and the bounds stay ordered within I + 1
   step_base :
   assert property (@(posedge clk_i)
-      !(rst_n && searched_q && age_q >= AGE_W'(2)) ||
+      !(rst_n && searched_q && age_q >= AGE_W'(BASE_STEPS)) ||
       (u_bisect.multiplier_q == '0 && 32'(u_bisect.base_q) == first));
   step_bounds :
   assert property (@(posedge clk_i)
@@ -241,7 +241,7 @@ module amb_bisect_fv
                  (!stopped_q || u_bisect.stop_cause_q inside {BISECT_REFUSED, BISECT_ABORTED,
                                                               BISECT_TIMEOUT})));
   step_age :
-  assert property (@(posedge clk_i) !(rst_n && u_bisect.complete_q) || age_q >= AGE_W'(2));
+  assert property (@(posedge clk_i) !(rst_n && u_bisect.complete_q) || age_q >= AGE_W'(BASE_STEPS));
 `endif
 
 `ifdef CHECK_ANSWER_EDGE

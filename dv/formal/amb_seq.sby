@@ -18,7 +18,7 @@ no_shift_before_load: abc pdr
 
 [script]
 --pycode-begin--
-output("read_slang -DSYNTHESIS -DCHECK_%s amb_pkg.sv amb_hs4.sv amb_seq_wait.sv amb_seq_check.sv amb_seq_report.sv amb_seq_loop.sv amb_seq.sv amb_seq_fv.sv --top amb_seq_fv" % task.upper())
+output("read_slang -DSYNTHESIS -DCHECK_%s amb_pkg.sv amb_hs4.sv amb_seq_cmd.sv amb_seq_wait.sv amb_seq_check.sv amb_bisect.sv amb_seq_report.sv amb_seq_loop.sv amb_seq.sv amb_seq_fv.sv --top amb_seq_fv" % task.upper())
 --pycode-end--
 prep -top amb_seq_fv
 
@@ -27,6 +27,8 @@ prep -top amb_seq_fv
 ../../rtl/amb_pkg.sv
 ../../rtl/amb_poly_table.svh
 ../../rtl/amb_hs4.sv
+../../rtl/amb_seq_cmd.sv
+../../rtl/amb_bisect.sv
 ../../rtl/amb_seq_wait.sv
 ../../rtl/amb_seq_check.sv
 ../../rtl/amb_seq_report.sv

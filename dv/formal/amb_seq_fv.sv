@@ -27,6 +27,7 @@ module amb_seq_fv
   input logic [TIMEOUT_W-1:0] reset_timeout_i,
   input logic [          1:0] interval_length_i,
   input logic                 start_i,
+  input logic                 bisect_i,
   input logic                 abort_i,
   input logic                 clear_i,
   input logic                 pwr_grant_i,
@@ -40,7 +41,9 @@ module amb_seq_fv
   input logic                 sig_room_i,
   input logic                 misr_idle_i,
   input logic                 report_i,
-  input logic                 report_fail_i
+  input logic                 report_fail_i,
+  input logic                 replay_i,
+  input logic                 replay_fail_i
 );
 
   // The tile acknowledges a reset within 16 cycles at the pins, plus two
@@ -95,6 +98,7 @@ module amb_seq_fv
     cfg.reset_timeout   = reset_timeout_i;
     cfg.poly[PRPG_W-1]  = 1'b1;
     cfg.tp.phases       = TP_PHASE_W'(1);
+    cfg.bisect_base     = STORE_AW'(16);
     if (!init_q) assume (topup_i == topup_q && reset_timeout_i == reset_timeout_q);
     if (!init_q) begin
       assume ({divider_i, los_i, sig_unload_i, double_pulse_i, stagger_i} == capture_q);
@@ -131,6 +135,11 @@ module amb_seq_fv
     cmd.abort        = abort_i;
     cmd.abort_source = abort_i ? SRC_APB : SRC_NONE;
     cmd.clear        = clear_i;
+    cmd.bisect        = bisect_i;
+    cmd.bisect_source = bisect_i ? SRC_APB : SRC_NONE;
+`ifdef CHECK_NO_HOLD_AFTER_CLOSE
+    assume (!bisect_i);
+`endif
   end
 
   // The channel word buffer as amb_decomp counts it
@@ -140,6 +149,14 @@ module amb_seq_fv
   end
 
   sig_report_t sig_report;
+  replay_sig_t replay_sig;
+
+  // The MISR of a replay answers pass or fail in any cycle
+  always_comb begin
+    replay_sig              = '0;
+    replay_sig.valid        = replay_i;
+    replay_sig.signature[0] = replay_fail_i;
+  end
 
   always_comb begin
     sig_report       = '0;
@@ -177,6 +194,9 @@ module amb_seq_fv
   seq_state_e                   state;
   logic         [PATTERN_W-1:0] pattern;
   logic         [  INDEX_W-1:0] interval;
+  logic                         bisect_run;
+  bisect_result_t               bisect_result;
+  logic                         bisect_post;
 
   amb_seq #(
     .CHAINS     (CHAINS),
@@ -219,6 +239,7 @@ module amb_seq_fv
     .sig_room_i      (sig_room_i),
     .misr_idle_i     (misr_idle_i),
     .sig_report_i    (sig_report),
+    .replay_sig_i    (replay_sig),
     .start_accepted_o(start_accepted),
     .start_source_o  (start_source),
     .refused_o       (refused),
@@ -230,7 +251,10 @@ module amb_seq_fv
     .paused_o        (paused),
     .state_o         (state),
     .pattern_o       (pattern),
-    .interval_o      (interval)
+    .interval_o      (interval),
+    .bisect_run_o    (bisect_run),
+    .bisect_result_o (bisect_result),
+    .bisect_post_o   (bisect_post)
   );
 
   // ==========================================================================
@@ -290,15 +314,17 @@ module amb_seq_fv
   // Abort bound
   // ==========================================================================
 
-  // Cycles since an abort command that found a session running. An abort in
-  // the drain belongs to the closing steps and is ignored.
+  // Cycles since an abort command that found a session or a run going. An
+  // abort in the drain of a session or of a run's last replay belongs to the
+  // closing steps and is ignored, and between replays it is taken.
   logic               session_live;
   logic               aborting_q;
   logic [BOUND_W-1:0] abort_age_q;
 
   assign session_live = state inside {SEQ_CHECK, SEQ_HS_WAIT, SEQ_PWR_WAIT, SEQ_QUIESCE,
                                       SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD, SEQ_CAPTURE,
-                                      SEQ_BOUNDARY, SEQ_PAUSE};
+                                      SEQ_BOUNDARY, SEQ_PAUSE} ||
+                        (bisect_run && state == SEQ_DRAIN && !u_seq.complete);
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin

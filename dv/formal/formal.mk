@@ -39,6 +39,10 @@ FORMAL_PROOFS := \
   amb_seq:no_hold_after_close \
   amb_seq:refusal_quiet \
   amb_seq:no_shift_before_load \
+  amb_bisect:replay_limit \
+  amb_bisect:answer_in_interval \
+  amb_bisect:answer_edge \
+  amb_bisect:bounds_narrow \
   amb_tp:enables_follow_table \
   amb_tp:enables_follow_table_p1 \
   amb_tp:enables_follow_table_p4 \

@@ -14,11 +14,14 @@ module miter_seq_loop
   input logic begin_i,
   input logic run_i,
   input logic stop_i,
+  input logic abort_i,
   input logic prpg_ready_i,
   input logic xmask_ready_i,
   input logic       word_ready_i,
   input logic [3:0] word_count_i,
-  input logic       sig_room_i
+  input logic       sig_room_i,
+  input logic                replay_i,
+  input logic [PREFIX_W-1:0] prefix_i
 );
 
   localparam int unsigned CHAINS = 8;
@@ -26,11 +29,13 @@ module miter_seq_loop
   localparam int unsigned SE_PIPE = 2;
 
   load_ctl_t load_ctl [2];
+  load_ctl_t port_ctl [2];
   tick_t     tick     [2];
   logic      issued   [2];
   logic      close    [2];
   logic      slot_end [2];
   logic      held     [2];
+  logic      rest     [2];
 
   amb_seq_loop #(
     .CHAINS (CHAINS),
@@ -44,17 +49,22 @@ module miter_seq_loop
     .begin_i      (begin_i),
     .run_i        (run_i),
     .stop_i       (stop_i),
+    .abort_i      (abort_i),
     .prpg_ready_i (prpg_ready_i),
     .xmask_ready_i(xmask_ready_i),
     .word_ready_i (word_ready_i),
     .word_count_i (word_count_i),
     .sig_room_i   (sig_room_i),
+    .replay_i     (replay_i),
+    .prefix_i     (prefix_i),
     .load_ctl_o   (load_ctl[0]),
-    .tick_o       (tick[0]),
+    .port_ctl_o   (port_ctl[0]),
+    .port_tick_o  (tick[0]),
     .issued_o     (issued[0]),
     .close_o      (close[0]),
     .slot_end_o   (slot_end[0]),
-    .held_o       (held[0])
+    .held_o       (held[0]),
+    .rest_o       (rest[0])
   );
 
   amb_seq_loop_mutant #(
@@ -69,17 +79,22 @@ module miter_seq_loop
     .begin_i      (begin_i),
     .run_i        (run_i),
     .stop_i       (stop_i),
+    .abort_i      (abort_i),
     .prpg_ready_i (prpg_ready_i),
     .xmask_ready_i(xmask_ready_i),
     .word_ready_i (word_ready_i),
     .word_count_i (word_count_i),
     .sig_room_i   (sig_room_i),
+    .replay_i     (replay_i),
+    .prefix_i     (prefix_i),
     .load_ctl_o   (load_ctl[1]),
-    .tick_o       (tick[1]),
+    .port_ctl_o   (port_ctl[1]),
+    .port_tick_o  (tick[1]),
     .issued_o     (issued[1]),
     .close_o      (close[1]),
     .slot_end_o   (slot_end[1]),
-    .held_o       (held[1])
+    .held_o       (held[1]),
+    .rest_o       (rest[1])
   );
 
   // ==========================================================================
@@ -95,11 +110,13 @@ module miter_seq_loop
   always_comb begin
     if (reset_seen) begin
       assert (load_ctl[0] == load_ctl[1]);
+      assert (port_ctl[0] == port_ctl[1]);
       assert (tick[0] == tick[1]);
       assert (issued[0] == issued[1]);
       assert (close[0] == close[1]);
       assert (slot_end[0] == slot_end[1]);
       assert (held[0] == held[1]);
+      assert (rest[0] == rest[1]);
     end
   end
 

@@ -23,6 +23,7 @@ flags=(--binary --timing --assert -Wno-fatal -fno-inline)
 nanoseconds=(--timescale 1ns/1ps)
 case $unit in
   amb_decomp) sources="rtl/amb_decomp.sv"; flags+=("${nanoseconds[@]}") ;;
+  amb_bisect) sources="rtl/amb_bisect.sv" ;;
   amb_hold)   sources="rtl/amb_hold.sv" ;;
   amb_occ)    sources="rtl/amb_occ.sv" ;;
   amb_misr)   sources="rtl/amb_misr.sv"; flags+=("${nanoseconds[@]}") ;;
@@ -43,7 +44,7 @@ case $unit in
     ;;
   amb_regs)   sources="rtl/amb_regfile_tp.sv rtl/amb_regfile.sv rtl/amb_bus_port.sv rtl/amb_regs.sv" ;;
   amb_seq)
-    sources="rtl/amb_hs4.sv rtl/amb_seq_wait.sv rtl/amb_seq_check.sv rtl/amb_seq_report.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
+    sources="rtl/amb_hs4.sv rtl/amb_seq_cmd.sv rtl/amb_seq_wait.sv rtl/amb_seq_check.sv rtl/amb_bisect.sv rtl/amb_seq_report.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
     ;;
   amb_tdr)
     sources="rtl/amb_sync.sv rtl/amb_tdr.sv"
