@@ -129,8 +129,8 @@ module amb_bisect
   // First pattern of interval k
   // ==========================================================================
 
-  // k*I by shift and add, one bit of k per cycle. The check and the
-  // handshakes take longer than the eight steps before the first replay.
+  // k*I by shift and add, one bit of k per cycle. It is read only at the
+  // post, and every replay takes longer than the eight steps.
   logic [  INDEX_W-1:0] multiplier_q;
   logic [PATTERN_W-1:0] addend_q;
   logic [PATTERN_W-1:0] base_q;

@@ -218,7 +218,8 @@ module amb_bisect_fv
       !(rst_n && post && result.cause == BISECT_FOUND) ||
       (32'(result.pattern) == first + answer - 1 && answer >= 1 && answer <= 32'(length_i)));
 
-  // Steps of the induction: the product is ready two cycles after the
+`ifndef FORMAL_NO_STEPS
+  // Steps of the induction: the product is ready eight cycles after the
   // search, and the bounds stay ordered within I + 1
   step_base :
   assert property (@(posedge clk_i)
@@ -243,6 +244,7 @@ module amb_bisect_fv
   step_age :
   assert property (@(posedge clk_i) !(rst_n && u_bisect.complete_q) || age_q >= AGE_W'(BASE_STEPS));
 `endif
+`endif
 
 `ifdef CHECK_ANSWER_EDGE
   logic lo_passed;
@@ -252,6 +254,7 @@ module amb_bisect_fv
   assign hi_failed = 32'(u_bisect.hi_q) == 32'(length_i) + 1 ||
                      (32'(u_bisect.hi_q) < SLOTS && failed_q[u_bisect.hi_q]);
 
+`ifndef FORMAL_NO_STEPS
   // Steps of the induction: lo has passed and hi has failed, and the end
   // leaves them adjacent
   step_edge :
@@ -271,6 +274,8 @@ module amb_bisect_fv
                 u_bisect.stopped_q == stopped_q && result.busy == busy_q &&
                 (!stopped_q || u_bisect.stop_cause_q inside {BISECT_REFUSED, BISECT_ABORTED,
                                                              BISECT_TIMEOUT}));
+
+`endif
 
   answer_edge :
   assert property (@(posedge clk_i)
