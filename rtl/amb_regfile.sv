@@ -47,7 +47,7 @@ module amb_regfile
   input  logic                      busy_i,
   input  logic                      shadow_load_i,
   input  status_t                   status_i,
-  input  bisect_result_t            bisect_result_i,
+  input  bisect_result_t            bisect_i,
   output cfg_t                      cfg_o,
   output cmd_t                      cmd_o,
   output logic           [IRQS-1:0] irq_clear_o,
@@ -414,16 +414,14 @@ module amb_regfile
 
   always_comb begin
     bisect_status_word       = '0;
-    bisect_status_word[0]    = bisect_result_i.busy;
-    bisect_status_word[1]    = bisect_result_i.done;
-    bisect_status_word[4:2]  = bisect_result_i.cause;
-    bisect_status_word[12:8] = bisect_result_i.replays;
+    bisect_status_word[0]    = bisect_i.busy;
+    bisect_status_word[1]    = bisect_i.done;
+    bisect_status_word[4:2]  = bisect_i.cause;
+    bisect_status_word[12:8] = bisect_i.replays;
   end
 
-  assign bisect_pattern_word = {
-    bisect_result_i.cause == BISECT_FOUND, 7'd0, bisect_result_i.pattern
-  };
-  assign bisect_signature = bisect_result_i.signature & MISR_MASK;
+  assign bisect_pattern_word = {bisect_i.cause == BISECT_FOUND, 7'd0, bisect_i.pattern};
+  assign bisect_signature    = bisect_i.signature & MISR_MASK;
 
   // The offset is address bits 4:2, which index the log, the fail map and POLY
   function automatic logic [APB_DW-1:0] read_image(kind_e kind, logic [2:0] offset, cfg_t settings,

@@ -2,6 +2,8 @@
 // amb_top.sv : Amble-LBIST controller top level
 // ============================================================================
 
+`include "amb_assert.svh"
+
 module amb_top
   import amb_pkg::*;
 #(
@@ -21,7 +23,10 @@ module amb_top
   parameter int unsigned  TP_OBS            = 16
 ) (
   input logic clk_i,
+  // Reset also gates the assertions, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
   input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
   // APB4 slave
   input  logic                psel_i,
@@ -198,6 +203,10 @@ module amb_top
   logic                           chan_comp_valid;
 
   sig_report_t                    sig_report;
+  replay_sig_t                    replay_sig;
+  logic                           bisect_run;
+  bisect_result_t                 bisect_result;
+  logic                           bisect_post;
   err_report_t                    err_report;
   result_post_t                   result_post;
   logic                           start_accepted;
@@ -264,6 +273,7 @@ module amb_top
     .busy_i         (busy),
     .shadow_load_i  (shadow_load),
     .status_i       (status),
+    .bisect_result_i(bisect_result),
     .cfg_o          (cfg),
     .cmd_o          (cmd),
     .irq_clear_o    (irq_clear),
@@ -337,6 +347,7 @@ module amb_top
     .sig_room_i      (sig_room),
     .misr_idle_i     (misr_idle),
     .sig_report_i    (sig_report),
+    .replay_sig_i    (replay_sig),
     .start_accepted_o(start_accepted),
     .start_source_o  (start_source),
     .refused_o       (refused),
@@ -348,7 +359,10 @@ module amb_top
     .paused_o        (paused),
     .state_o         (seq_state),
     .pattern_o       (pattern),
-    .interval_o      (interval)
+    .interval_o      (interval),
+    .bisect_run_o    (bisect_run),
+    .bisect_result_o (bisect_result),
+    .bisect_post_o   (bisect_post)
   );
 
   // ==========================================================================
@@ -504,6 +518,7 @@ module amb_top
     .dump_req_o         (client_req[CLIENT_DUMP]),
     .dump_rsp_i         (client_rsp[CLIENT_DUMP]),
     .sig_report_o       (sig_report),
+    .replay_sig_o       (replay_sig),
     .sig_room_o         (sig_room),
     .chan_out_o         (chan_out_o),
     .chan_out_valid_o   (chan_out_valid_o),
@@ -549,6 +564,8 @@ module amb_top
     .err_report_i      (err_report),
     .result_post_i     (result_post),
     .sig_report_i      (sig_report),
+    .bisect_run_i      (bisect_run),
+    .bisect_post_i     (bisect_post),
     .clear_i           (cmd.clear),
     .irq_clear_i       (irq_clear),
     .irq_enable_i      (irq_enable),
@@ -584,5 +601,16 @@ module amb_top
     .bus_rsp_i   (ijtag_rsp)
   );
 
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  // A bisection run leaves the failing session's verdict on the safety outputs
+  `AMB_ASSERT(run_keeps_safety_outputs, bisect_run && $past(bisect_run) |-> $stable
+                                        ({sm_busy_o, sm_done_o, sm_pass_o, sm_fail_o, sm_error_o,
+                                          sm_fail_interval_o, sm_source_o}))
+  `AMB_ASSERT(run_keeps_busy_low, bisect_run |-> !sm_busy_o)
+  `AMB_COVER(run_after_failing_session, bisect_run && sm_fail_o)
+  `AMB_COVER(run_posts_result, bisect_post)
 
 endmodule
