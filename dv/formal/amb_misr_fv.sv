@@ -117,6 +117,7 @@ module amb_misr_fv
     .dump_req_o         (dump_req),
     .dump_rsp_i         ('0),
     .sig_report_o       (sig_report),
+    .replay_sig_o       (),
     .sig_room_o         (room),
     .chan_out_o         (chan_out),
     .chan_out_valid_o   (chan_out_valid),
