@@ -872,6 +872,8 @@ module tb_amb_misr;
     int          m = $urandom_range(1, interval_length);
     int          span;
 
+    replay_captured = 0;
+    replay_seen     = 0;
     if (!after_reset) step();
     drive_quiet();
     load_ctl = '0;
@@ -912,8 +914,6 @@ module tb_amb_misr;
     steal_limit     = 3;
     reports_seen    = 0;
     captured        = 0;
-    replay_captured = 0;
-    replay_seen     = 0;
     session_sent    = 0;
 
     // An abort anywhere in the replay, its last slices included
@@ -1021,7 +1021,7 @@ module tb_amb_misr;
       end else if (s < 7) begin
         // A passing, a failing and an aborted replay
         run_replay(s == 6, s == 5, hit);
-      end else if (kind >= 7) begin
+      end else if (kind >= 8) begin
         // Replays, some cut short by an abort, some followed by a reset
         run_replay($urandom_range(3) == 0, $urandom_range(1) == 0, hit);
         if ($urandom_range(5) == 0) apply_reset();
