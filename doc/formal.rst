@@ -985,9 +985,9 @@ RTL before the fix of section 6 and failed there.
      - fails ``refusal_quiet``
    * - amb_seq
      - ``no_shift_before_load``
-     - amb_seq.sv
-     - ``tick_o                   = '0;``
-     - ``tick_o                   = tick;``
+     - amb_seq_loop.sv
+     - ``port_tick_o              = '0;``
+     - ``port_tick_o              = tick_q;``
      - -
      - fails ``no_shift_before_load``
    * - amb_seq
@@ -997,6 +997,41 @@ RTL before the fix of section 6 and failed there.
      - ``if (clear_i) begin``
      - -
      - fails ``no_shift_before_load``
+   * - amb_seq
+     - ``abort_to_idle``
+     - amb_seq.sv
+     - ``(bisecting && state_q == SEQ_DRAIN && !complete)``
+     - ``(1'b0 && state_q == SEQ_DRAIN && !complete)``
+     - 130
+     - fails ``abort_to_idle``
+   * - amb_bisect
+     - ``replay_limit``
+     - amb_bisect.sv
+     - ``assign mid      = PREFIX_W'((lo_d + hi_d) >> 1);``
+     - ``assign mid      = PREFIX_W'(lo_d + 1'b1);``
+     - -
+     - fails ``replay_limit``
+   * - amb_bisect
+     - ``answer_in_interval``
+     - amb_bisect.sv
+     - ``result_q.pattern   <= base_q + PATTERN_W'(hi_q) - PATTERN_W'(1);``
+     - ``result_q.pattern   <= base_q + PATTERN_W'(hi_q);``
+     - 24
+     - fails ``answer_in_interval``
+   * - amb_bisect
+     - ``answer_edge``
+     - amb_bisect.sv
+     - ``if (judge && fail) begin``
+     - ``if (judge && !fail) begin``
+     - 24
+     - fails ``answer_edge``
+   * - amb_bisect
+     - ``bounds_narrow``
+     - amb_bisect.sv
+     - ``assign mid      = PREFIX_W'((lo_d + hi_d) >> 1);``
+     - ``assign mid      = PREFIX_W'(hi_d);``
+     - -
+     - fails ``bounds_narrow``
    * - amb_tp
      - ``enables_follow_table``
      - amb_tp.sv
