@@ -1000,8 +1000,8 @@ RTL before the fix of section 6 and failed there.
    * - amb_seq
      - ``abort_to_idle``
      - amb_seq.sv
-     - ``(bisecting && state_q == SEQ_DRAIN && !complete)``
-     - ``(1'b0 && state_q == SEQ_DRAIN && !complete)``
+     - ``assign between = bisecting && (state_q == SEQ_DRAIN) && !complete;``
+     - ``assign between = 1'b0;``
      - 130
      - fails ``abort_to_idle``
    * - amb_bisect

@@ -240,6 +240,8 @@ module amb_bisect
   logic        [  BOUND_W-1:0] most_pass_q;
   logic        [PATTERN_W-1:0] answer;
   logic        [PATTERN_W-1:0] first;
+  logic        [PATTERN_W-1:0] beyond;
+  logic                        found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,19 +260,18 @@ module amb_bisect
   end
 
   assign width_q = hi_q - lo_q;
+  assign found   = post_o && result_o.cause == BISECT_FOUND;
   assign first   = PATTERN_W'(interval_i) * PATTERN_W'(length_i);
+  assign beyond  = first + PATTERN_W'(length_i);
   assign answer  = result_q.pattern;
 
   `AMB_ASSERT(bisect_replay_limit, searching_q |-> (verdicts_q < replay_limit(length_i)))
   `AMB_ASSERT(bisect_prefix_inside,
               searching_q |-> (lo_q < BOUND_W'(prefix_q) && BOUND_W'(prefix_q) < hi_q))
   `AMB_ASSERT(bisect_bounds_narrow, judge |=> (width_q < $past(width_q)))
-  `AMB_ASSERT(
-      bisect_answer_in_interval,
-      (post_o && result_o.cause == BISECT_FOUND) |-> (answer >= first && answer < first + PATTERN_W'(length_i)))
-  `AMB_ASSERT(
-      bisect_answer_fails_before_passes,
-      (post_o && result_o.cause == BISECT_FOUND) |-> (hi_q == least_fail_q && most_pass_q + BOUND_W'(1) == hi_q))
+  `AMB_ASSERT(bisect_answer_in_interval, found |-> (answer >= first && answer < beyond))
+  `AMB_ASSERT(bisect_answer_fails_before_passes,
+              found |-> (hi_q == least_fail_q && most_pass_q + BOUND_W'(1) == hi_q))
   `AMB_ASSERT(bisect_base_ready, judge |-> (multiplier_q == '0))
   `AMB_ASSERT(bisect_one_post, post_o |-> !$past(post_o))
   `AMB_ASSERT_KNOWN(bisect_result_known, {result_o, post_o, verdict_o, complete_o})

@@ -118,6 +118,7 @@ module amb_seq
   logic                       bisecting;
   logic                       pre_iso;
   logic                       post_iso;
+  logic                       between;
   logic                       live;
   logic                       abort_cmd;
   source_e                    abort_source;
@@ -237,8 +238,9 @@ module amb_seq
   // is ignored, so a session whose last load has ended always posts its
   // verdict. Between replays it is still part of the run.
   assign pre_iso = state_q inside {SEQ_CHECK, SEQ_HS_WAIT, SEQ_PWR_WAIT, SEQ_QUIESCE};
-  assign post_iso = (state_q inside {SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD, SEQ_CAPTURE, SEQ_BOUNDARY,
-                                     SEQ_PAUSE}) || (bisecting && state_q == SEQ_DRAIN && !complete);
+  assign between = bisecting && (state_q == SEQ_DRAIN) && !complete;
+  assign post_iso = between || (state_q inside {SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD, SEQ_CAPTURE,
+                                                SEQ_BOUNDARY, SEQ_PAUSE});
   assign live = pre_iso || post_iso;
 
   assign grant_expire = (state_q == SEQ_PAUSE) && !pwr_acked && wait_hit;

@@ -42,6 +42,7 @@ module amb_seq_check
   localparam int unsigned SW = words_of(PRPG_W);
   localparam int unsigned MW = words_of(MISR_W);
   localparam int unsigned CW = words_of(CHAINS);
+  localparam int unsigned MW_SHIFT = (MW > 1) ? 1 : 0;
   localparam int unsigned CHAN_LIMIT = (CHANNELS < PRPG_W - 16) ? CHANNELS : PRPG_W - 16;
 
   // Codes run from 0 to the last one declared
@@ -77,6 +78,7 @@ module amb_seq_check
   logic   [    REGION_W-1:0] stream_end_q;
   logic   [    REGION_W-1:0] table_end_q;
   logic                      table_overlap;
+  logic   [    REGION_W-1:0] table_words;
   logic   [      CHECKS-1:0] check_fail_d;
   logic   [      CHECKS-1:0] check_fail_q;
   logic                      check_bad;
@@ -119,6 +121,8 @@ module amb_seq_check
                                     logic [REGION_W-1:0] other_limit);
     return (base < other_limit) && (other_base < limit);
   endfunction
+
+  assign table_words = REGION_W'(cfg_i.interval_length) << MW_SHIFT;
 
   always_comb begin
     logic [REGION_W-1:0] table_base;
@@ -206,7 +210,7 @@ module amb_seq_check
       pmask_words_q <= REGION_W'(cfg_i.pmask_count) * REGION_W'(CW + 1);
       pmask_end_q   <= REGION_W'(cfg_i.pmask_base) + pmask_words_q;
       stream_end_q  <= REGION_W'(cfg_i.stream_base) + REGION_W'(cfg_i.stream_words);
-      table_end_q   <= REGION_W'(cfg_i.bisect_base) + REGION_W'(cfg_i.interval_length) * REGION_W'(MW);
+      table_end_q   <= REGION_W'(cfg_i.bisect_base) + table_words;
       patterns_q    <= TOTAL_W'(cfg_i.interval_length) * TOTAL_W'(cfg_i.intervals);
       tp_order_q    <= tp_order_bad;
       tp_range_q    <= tp_range_bad;

@@ -538,6 +538,14 @@ module amb_seq_loop
   // Assertions
   // ==========================================================================
 
+`ifndef SYNTHESIS
+  // Load E = kI + m, by multiplication in simulation only
+  logic [PATTERN_W-1:0] end_load;
+
+  assign end_load = PATTERN_W'(cfg_i.bisect_interval) * PATTERN_W'(cfg_i.interval_length) +
+                    PATTERN_W'(prefix_i);
+`endif
+
   `AMB_ASSERT(loop_run_needs_issue, run_i |-> (issued_q && !active_q && !done_q))
   `AMB_ASSERT(loop_no_issue_in_load, issue |-> !active_q)
   `AMB_ASSERT(loop_one_load_ahead, issue |-> !issued_q)
@@ -555,9 +563,8 @@ module amb_seq_loop
   `AMB_ASSERT(loop_gate_has_room,
               fire && gate_now && sig_unload_q && load_ctl_q.interval_end |-> sig_room_i)
   `AMB_ASSERT(loop_word_count_covers_ready, word_ready_i |-> (word_count_i != '0))
-  `AMB_ASSERT(
-      loop_replay_ends_at_prefix,
-      (issue && fields.replay_last) |-> (fields.pattern == PATTERN_W'(cfg_i.bisect_interval) * PATTERN_W'(cfg_i.interval_length) + PATTERN_W'(prefix_i)))
+  `AMB_ASSERT(loop_replay_ends_at_prefix,
+              (issue && fields.replay_last) |-> (fields.pattern == end_load))
   `AMB_ASSERT(loop_no_load_after_replay, issue |-> !load_ctl_q.replay_last)
   `AMB_ASSERT(loop_rest_between_replays, rest_o |-> !active_q)
   `AMB_ASSERT(loop_prefix_non_zero, (begin_i && replay_i) |-> (prefix_i != '0))
