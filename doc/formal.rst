@@ -101,7 +101,8 @@ amb_tp proofs alone, two at a time, and the amb_ijtag rows in a run of its
 three proofs alone, one at a time (4 s). ``make formal-ci`` leaves out the
 two amb_tp proofs at four phases. The amb_seq and amb_bisect rows were timed after
 bisection runs joined the sequencer, in runs of those proofs alone, one or
-two at a time, on a machine with a load average of about 18.
+two at a time, on a machine with a load average of about 18, and
+``replay_limit`` took between 60 s and 229 s in two such runs.
 
 .. list-table::
    :header-rows: 1
