@@ -753,7 +753,9 @@ are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
 ``make formal-mutants`` (1 min 11 s before the launch-on-shift rows were
 added, 35 s for the twelve amb_occ rows alone, 8 s for the three amb_tp
 rows alone, 11 s for the four amb_ijtag rows alone and 26 s for the two
-``no_shift_before_load`` rows alone).
+``no_shift_before_load`` rows alone). A copy that ignores an abort in the
+drain between replays fails ``abort_to_idle`` only after about 120 cycles,
+and its BMC reached step 96 of 130 in the 900 s limit, so it has no row.
 ``zero_hold_any_stride`` has no row, because it was first run against the
 RTL before the fix of section 6 and failed there.
 
@@ -1000,10 +1002,10 @@ RTL before the fix of section 6 and failed there.
      - fails ``no_shift_before_load``
    * - amb_seq
      - ``abort_to_idle``
-     - amb_seq.sv
-     - ``assign between = bisecting && (state_q == SEQ_DRAIN) && !complete;``
-     - ``assign between = 1'b0;``
-     - 130
+     - amb_seq_cmd.sv
+     - ``assign abort_o         = cmd_i.abort || (checking_i && abort_held_q);``
+     - ``assign abort_o         = checking_i && abort_held_q;``
+     - 80
      - fails ``abort_to_idle``
    * - amb_bisect
      - ``replay_limit``
