@@ -15,7 +15,7 @@ module amb_power
   input logic       [PWR_UNITS_W-1:0] units_i,
   input logic                         pwr_req_i,
   input logic                         pwr_grant_i,
-  /* verilator lint_off UNUSEDSIGNAL */  // only the tick and last flags are read here
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tick and load-end flags are read here
   input tick_t                        tick_i,
   input load_ctl_t                    load_ctl_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -58,7 +58,7 @@ module amb_power
   logic final_tick;
   logic ending_q;
 
-  assign final_tick = tick_i.tick && tick_i.last && load_ctl_i.final_unload;
+  assign final_tick = tick_i.tick && tick_i.last && (load_ctl_i.final_unload || load_ctl_i.replay_last);
 
   always_comb begin
     active_d = active_q;

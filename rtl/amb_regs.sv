@@ -53,15 +53,16 @@ module amb_regs
   output bus_rsp_t ijtag_rsp_o,
 
   // Session control
-  input  logic               sm_start_i,
-  input  logic               sm_abort_i,
-  input  logic               busy_i,
-  input  logic               shadow_load_i,
-  input  status_t            status_i,
-  output cfg_t               cfg_o,
-  output cmd_t               cmd_o,
-  output logic    [IRQS-1:0] irq_clear_o,
-  output logic    [IRQS-1:0] irq_enable_o,
+  input  logic                      sm_start_i,
+  input  logic                      sm_abort_i,
+  input  logic                      busy_i,
+  input  logic                      shadow_load_i,
+  input  status_t                   status_i,
+  input  bisect_result_t            bisect_result_i,
+  output cfg_t                      cfg_o,
+  output cmd_t                      cmd_o,
+  output logic           [IRQS-1:0] irq_clear_o,
+  output logic           [IRQS-1:0] irq_enable_o,
 
   // Store window
   output apb_store_req_t apb_store_req_o,
@@ -152,6 +153,7 @@ module amb_regs
     .busy_i       (busy_i),
     .shadow_load_i(shadow_load_i),
     .status_i     (status_i),
+    .bisect_i     (bisect_result_i),
     .cfg_o        (cfg_o),
     .cmd_o        (cmd_o),
     .irq_clear_o  (irq_clear_o),
