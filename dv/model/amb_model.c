@@ -480,6 +480,8 @@ enum reg_index {
   R_POLY2,
   R_POLY3,
   R_TP_PHASES,
+  R_BISECT,
+  R_BISECT_BASE,
   R_TP_START0,
   R_TP_CTRL0 = R_TP_START0 + AMB_MAX_PHASES,
   R_TP_OBS0  = R_TP_CTRL0 + 2 * AMB_MAX_PHASES,
@@ -502,6 +504,7 @@ static const struct reg_def {
     {AMB_REG_STREAM_WORDS, 0x00000FFFu}, {AMB_REG_POLY0, 0xFFFFFFFFu},
     {AMB_REG_POLY0 + 4, 0xFFFFFFFFu},  {AMB_REG_POLY0 + 8, 0xFFFFFFFFu},
     {AMB_REG_POLY0 + 12, 0xFFFFFFFFu}, {AMB_REG_TP_PHASES, 0x0000000Fu},
+    {AMB_REG_BISECT, 0x000000FFu},     {AMB_REG_BISECT_BASE, 0x00000FFFu},
     {AMB_REG_TP_START0, 0x00FFFFFFu},        {AMB_REG_TP_START0 + 4, 0x00FFFFFFu},
     {AMB_REG_TP_START0 + 8, 0x00FFFFFFu},    {AMB_REG_TP_START0 + 12, 0x00FFFFFFu},
     {AMB_REG_TP_START0 + 16, 0x00FFFFFFu},   {AMB_REG_TP_START0 + 20, 0x00FFFFFFu},
@@ -572,7 +575,8 @@ typedef struct {
   int      tp_start[AMB_MAX_PHASES];
   uint32_t tp_mask[2][AMB_MAX_PHASES][2];
 
-  // session position
+  // session position, last_load is P in a session and kI+m in a replay
+  int     last_load, observe_first;
   int     load, pass, tick, passes;
   int     load_begun, warm_done, force;
   int     seed_loaded;
@@ -590,6 +594,19 @@ typedef struct {
   int      info[AMB_INFO_FIELDS];
   int      pending_observe;
   uint32_t slice[AMB_CHAIN_WORDS];
+
+  // MISR after the last slice of every load of the last session
+  uint32_t (*prefix)[AMB_WIDE_WORDS];
+  int      prefix_size, prefix_count;
+
+  // bisection run
+  int      bisect, replay;
+  int      bisect_interval, bisect_base, bisect_length;
+  int      lo, hi, bisect_m, replays, cause, result_pattern;
+  int      verdict, verdict_m;
+  uint32_t verdict_sig[AMB_WIDE_WORDS];
+  uint32_t hi_sig[AMB_WIDE_WORDS];
+  uint32_t result_sig[AMB_WIDE_WORDS];
 
   // intervals
   int      done_intervals;
@@ -789,6 +806,7 @@ void amb_model_free(int handle) {
   free(m->cube);
   free(m->cube_words);
   free(m->kept);
+  free(m->prefix);
   free(m);
   models[handle] = NULL;
 }
@@ -799,6 +817,13 @@ void amb_model_reset(int handle) {
   reset_registers(m);
   memset(m->si, 0, sizeof(m->si));
   m->active          = 0;
+  m->bisect          = 0;
+  m->replay          = 0;
+  m->cause           = AMB_CAUSE_NONE;
+  m->replays         = 0;
+  m->result_pattern  = -1;
+  m->verdict         = -1;
+  vclear(m->result_sig, AMB_MAX_MISR_W);
   m->pending_observe = 0;
   m->queue_count     = 0;
   m->queue_head      = 0;
@@ -1019,11 +1044,9 @@ static void injection(const model_t *m, uint32_t word, uint32_t *inject) {
 // Session
 // ----------------------------------------------------------------------------
 
-int amb_model_session_start(int handle) {
-  model_t *m = get(handle);
-  if (!m) return -1;
-  if (amb_model_config_check(handle) >= 0) return -1;
-
+// Shadow of the programming registers and the position of pattern 0, for a
+// session and for every replay alike
+static void begin_session(model_t *m) {
   uint32_t mode = m->reg[R_MODE];
   m->topup           = (mode & AMB_MODE_TOPUP) != 0;
   m->plain           = (mode & AMB_MODE_PLAIN) != 0;
@@ -1064,6 +1087,8 @@ int amb_model_session_start(int handle) {
   for (int c = 0; c < m->chains; c++)
     m->static_mask[c] = (uint8_t)(m->static_enable && vget(bits, c));
 
+  m->last_load       = m->patterns;
+  m->observe_first   = 1;
   m->load            = 0;
   m->pass            = 0;
   m->tick            = 0;
@@ -1085,7 +1110,231 @@ int amb_model_session_start(int handle) {
   vclear(m->slice, m->chains);
   for (int f = 0; f < AMB_INFO_FIELDS; f++) m->info[f] = 0;
   m->active = 1;
+}
+
+int amb_model_session_start(int handle) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+  if (amb_model_config_check(handle) >= 0) return -1;
+  begin_session(m);
+  m->bisect = 0;
+  m->replay = 0;
+
+  // prefix record, left out for sessions too long to keep
+  m->prefix_count = 0;
+  if (m->patterns <= (1 << 20) && m->prefix_size < m->patterns) {
+    free(m->prefix);
+    m->prefix      = (uint32_t(*)[AMB_WIDE_WORDS])calloc((size_t)m->patterns, sizeof(*m->prefix));
+    m->prefix_size = m->prefix ? m->patterns : 0;
+  }
   return 0;
+}
+
+// ----------------------------------------------------------------------------
+// Bisection runs
+// ----------------------------------------------------------------------------
+
+static int overlaps(int base, int words, int other, int other_words) {
+  return words > 0 && other_words > 0 && base < other + other_words && other < base + words;
+}
+
+int amb_model_bisect_check(int handle) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+  int code = amb_model_config_check(handle);
+  if (code >= 0) return code;
+
+  uint32_t mode    = m->reg[R_MODE];
+  int      ilength = (int)field(m->reg[R_PATTERNS], 15, 0);
+  int      icount  = (int)field(m->reg[R_PATTERNS], 24, 16);
+  int      seeds   = (int)field(m->reg[R_RESEED], 24, 16);
+  int      k       = (int)m->reg[R_BISECT];
+  int      base    = (int)m->reg[R_BISECT_BASE];
+  int      words   = ilength * m->sig_words;
+  int      dump    = (mode & AMB_MODE_DUMP) ? icount * m->sig_words : 0;
+  int      smask   = (mode & AMB_MODE_STATIC_MASK) ? m->mask_words : 0;
+  int      pmask   = (mode & AMB_MODE_PATTERN_MASK)
+                         ? (int)m->reg[R_PMASK_COUNT] * (m->mask_words + 1)
+                         : 0;
+
+  if (mode & AMB_MODE_TOPUP) return 24;
+  if (k >= icount) return 25;
+  if (base + words > m->store_words) return 26;
+  if (overlaps(base, words, (int)m->reg[R_SEED_BASE], seeds * m->seed_words) ||
+      overlaps(base, words, (int)m->reg[R_GOLD_BASE], icount * m->sig_words) ||
+      overlaps(base, words, (int)m->reg[R_DUMP_BASE], dump) ||
+      overlaps(base, words, (int)m->reg[R_SMASK_BASE], smask) ||
+      overlaps(base, words, (int)m->reg[R_PMASK_BASE], pmask))
+    return 27;
+  return -1;
+}
+
+// Bounds after the verdict of a replay. Returns m of the next replay, or 0
+// when the run ends with *cause set.
+static int search_after(int *lo, int *hi, int replay_number, int prefix, int fail, int *cause) {
+  if (replay_number == 1 && !fail) {
+    *cause = AMB_CAUSE_NOT_REPRODUCED;
+    return 0;
+  }
+  if (fail)
+    *hi = prefix;
+  else
+    *lo = prefix;
+  if (*hi - *lo > 1) return (*lo + *hi) >> 1;
+  *cause = AMB_CAUSE_FOUND;
+  return 0;
+}
+
+static void bisect_golden(const model_t *m, int base, int prefix, uint32_t *golden) {
+  store_bits(m, base + (prefix - 1) * m->sig_words, m->misr_w, golden);
+}
+
+static void start_replay(model_t *m) {
+  begin_session(m);
+  m->replay        = 1;
+  m->last_load     = m->bisect_interval * m->interval_length + m->bisect_m;
+  m->observe_first = m->bisect_interval * m->interval_length + 1;
+  m->replays++;
+}
+
+// Starts the next replay once the previous one has ended. Returns 1 when one
+// was started.
+static int next_replay(model_t *m) {
+  if (m->bisect_m == 0) {
+    m->bisect = 0;
+    m->replay = 0;
+    return 0;
+  }
+  start_replay(m);
+  return 1;
+}
+
+static void end_replay(model_t *m) {
+  uint32_t golden[AMB_WIDE_WORDS];
+  bisect_golden(m, m->bisect_base, m->bisect_m, golden);
+  m->verdict   = !vequal(golden, m->misr, m->misr_w);
+  m->verdict_m = m->bisect_m;
+  memcpy(m->verdict_sig, m->misr, sizeof(m->misr));
+  if (m->verdict) memcpy(m->hi_sig, m->misr, sizeof(m->misr));
+
+  m->bisect_m = search_after(&m->lo, &m->hi, m->replays, m->bisect_m, m->verdict, &m->cause);
+  if (m->cause == AMB_CAUSE_FOUND) {
+    m->result_pattern = m->bisect_interval * m->interval_length + m->hi - 1;
+    memcpy(m->result_sig, m->hi_sig, sizeof(m->hi_sig));
+  }
+}
+
+int amb_model_bisect_start(int handle) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+  m->active         = 0;
+  m->bisect         = 0;
+  m->replay         = 0;
+  m->replays        = 0;
+  m->result_pattern = -1;
+  m->verdict        = -1;
+  vclear(m->result_sig, AMB_MAX_MISR_W);
+  if (amb_model_bisect_check(handle) >= 0) {
+    m->cause = AMB_CAUSE_REFUSED;
+    return -1;
+  }
+
+  m->cause           = AMB_CAUSE_NONE;
+  m->bisect          = 1;
+  m->bisect_interval = (int)m->reg[R_BISECT];
+  m->bisect_base     = (int)m->reg[R_BISECT_BASE];
+  m->bisect_length   = (int)field(m->reg[R_PATTERNS], 15, 0);
+  m->lo              = 0;
+  m->hi              = m->bisect_length;
+  m->bisect_m        = m->bisect_length;
+
+  // The first replay begins at the first call of next_tick, so that a run
+  // stopped before it counts no replay
+  begin_session(m);
+  m->replay    = 1;
+  m->last_load = -1;
+  return 0;
+}
+
+void amb_model_bisect_stop(int handle, int cause) {
+  model_t *m = get(handle);
+  if (!m || !m->bisect) return;
+  m->cause           = cause;
+  m->bisect          = 0;
+  m->replay          = 0;
+  m->active          = 0;
+  m->pending_observe = 0;
+}
+
+int amb_model_bisect_cause(int handle) {
+  model_t *m = get(handle);
+  return m ? m->cause : -1;
+}
+
+int amb_model_bisect_replays(int handle) {
+  model_t *m = get(handle);
+  return m ? m->replays : -1;
+}
+
+int amb_model_bisect_pattern(int handle) {
+  model_t *m = get(handle);
+  return m ? m->result_pattern : -1;
+}
+
+void amb_model_bisect_signature(int handle, uint32_t *signature) {
+  model_t *m = get(handle);
+  if (!m || !signature) return;
+  memcpy(signature, m->result_sig, sizeof(uint32_t) * (size_t)words_of(m->misr_w));
+}
+
+int amb_model_replay_verdict(int handle, int *prefix, uint32_t *signature) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+  if (prefix) *prefix = m->verdict_m;
+  if (signature) memcpy(signature, m->verdict_sig, sizeof(uint32_t) * (size_t)words_of(m->misr_w));
+  return m->verdict;
+}
+
+int amb_model_prefix_signature(int handle, int interval, int prefix, uint32_t *signature) {
+  model_t *m = get(handle);
+  if (!m || prefix < 1 || prefix > m->interval_length || interval < 0) return -1;
+  int load = interval * m->interval_length + prefix;
+  if (load > m->prefix_count) return -1;
+  memcpy(signature, m->prefix[load - 1], sizeof(uint32_t) * (size_t)words_of(m->misr_w));
+  return 0;
+}
+
+int amb_model_bisect_predict(int handle, int *replays, int *pattern, uint32_t *signature) {
+  model_t *m = get(handle);
+  if (!m) return -1;
+  int      k      = (int)m->reg[R_BISECT];
+  int      base   = (int)m->reg[R_BISECT_BASE];
+  int      length = (int)field(m->reg[R_PATTERNS], 15, 0);
+  int      count  = 0, cause = AMB_CAUSE_NONE, lo = 0, hi = length, prefix = length;
+  uint32_t hi_sig[AMB_WIDE_WORDS] = {0};
+
+  if (pattern) *pattern = -1;
+  if (signature) vclear(signature, m->misr_w);
+  if (amb_model_bisect_check(handle) >= 0) {
+    if (replays) *replays = 0;
+    return AMB_CAUSE_REFUSED;
+  }
+  if (length != m->interval_length || (k + 1) * length > m->prefix_count) return -1;
+
+  while (prefix > 0) {
+    uint32_t golden[AMB_WIDE_WORDS], value[AMB_WIDE_WORDS];
+    bisect_golden(m, base, prefix, golden);
+    amb_model_prefix_signature(handle, k, prefix, value);
+    int fail = !vequal(golden, value, m->misr_w);
+    if (fail) memcpy(hi_sig, value, sizeof(value));
+    prefix = search_after(&lo, &hi, ++count, prefix, fail, &cause);
+  }
+  if (replays) *replays = count;
+  if (cause == AMB_CAUSE_FOUND) {
+    if (pattern) *pattern = k * length + hi - 1;
+    if (signature) memcpy(signature, hi_sig, sizeof(uint32_t) * (size_t)words_of(m->misr_w));
+  }
+  return cause;
 }
 
 static void load_seed(model_t *m, int seed) {
@@ -1164,7 +1413,7 @@ int amb_model_next_tick(int handle, uint32_t *scan_in, uint32_t *shift_en,
   if (!m) return AMB_ERR_ARG;
   if (!m->active) return AMB_ERR_NO_SESSION;
   if (m->pending_observe) return AMB_ERR_NO_OBSERVE;
-  if (m->load > m->patterns) {
+  if (m->load > m->last_load && !(m->bisect && next_replay(m))) {
     m->active = 0;
     return AMB_END;
   }
@@ -1235,18 +1484,21 @@ int amb_model_next_tick(int handle, uint32_t *scan_in, uint32_t *shift_en,
     for (int c = 0; c < m->chains; c++) vput(shift_en, c, m->shift_en[c]);
   }
 
-  int observe                   = p >= 1;
+  int observe                   = p >= m->observe_first;
+  int ends                      = m->replay ? p == m->last_load : p % m->interval_length == 0;
   m->info[AMB_INFO_LOAD]         = p;
   m->info[AMB_INFO_PASS]         = m->pass;
   m->info[AMB_INFO_TICK]         = m->tick;
   m->info[AMB_INFO_OBSERVE]      = observe;
-  m->info[AMB_INFO_INTERVAL_END] = observe && last && p % m->interval_length == 0;
+  m->info[AMB_INFO_INTERVAL_END] = observe && last && ends;
   m->info[AMB_INFO_INTERVAL]     = observe ? (p - 1) / m->interval_length : -1;
   m->info[AMB_INFO_SEED]         = first ? m->seed_loaded : -1;
   m->info[AMB_INFO_HELD]         = held;
   m->info[AMB_INFO_WARMUP]       = first ? warm : 0;
   m->info[AMB_INFO_FIRST]        = first;
   m->info[AMB_INFO_LAST]         = last;
+  m->info[AMB_INFO_REPLAY]       = m->replay ? m->replays : 0;
+  m->info[AMB_INFO_PREFIX]       = m->replay ? m->bisect_m : 0;
   if (info) memcpy(info, m->info, sizeof(m->info));
   m->pending_observe = observe;
 
@@ -1306,7 +1558,17 @@ int amb_model_observe(int handle, const uint32_t *scan_out, uint32_t *chan_out) 
   amb_misr_step(m->misr_w, m->misr_poly, m->misr, x);
   if (chan_out) chan_out[0] = channel;
 
-  if (m->info[AMB_INFO_INTERVAL_END]) end_interval(m, m->info[AMB_INFO_INTERVAL]);
+  int p = m->info[AMB_INFO_LOAD];
+  if (!m->replay && m->info[AMB_INFO_LAST] && p - 1 < m->prefix_size) {
+    memcpy(m->prefix[p - 1], m->misr, sizeof(m->misr));
+    m->prefix_count = p;
+  }
+  if (m->info[AMB_INFO_INTERVAL_END]) {
+    if (m->replay)
+      end_replay(m);
+    else
+      end_interval(m, m->info[AMB_INFO_INTERVAL]);
+  }
   return AMB_OK;
 }
 

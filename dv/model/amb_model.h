@@ -61,6 +61,8 @@ extern "C" {
 #define AMB_REG_STREAM_WORDS  0x0CC
 #define AMB_REG_POLY0         0x100
 #define AMB_REG_TP_PHASES     0x0D0
+#define AMB_REG_BISECT        0x0D8
+#define AMB_REG_BISECT_BASE   0x0DC
 #define AMB_REG_TP_START0     0x200
 #define AMB_REG_TP_CTRL0      0x240
 #define AMB_REG_TP_OBS0       0x280
@@ -94,7 +96,9 @@ enum amb_info_field {
   AMB_INFO_WARMUP       = 8,  // first tick: warm-up ticks run before it
   AMB_INFO_FIRST        = 9,  // first tick of the load
   AMB_INFO_LAST         = 10, // last tick of the load
-  AMB_INFO_FIELDS       = 11
+  AMB_INFO_REPLAY       = 11, // replay number from 1 in a bisection run, else 0
+  AMB_INFO_PREFIX       = 12, // m of the running replay, else 0
+  AMB_INFO_FIELDS       = 13
 };
 
 // Return codes of amb_model_next_tick and amb_model_observe
@@ -213,6 +217,60 @@ int amb_model_fail_interval(int handle);
 // Word index of a SIG_UNLOAD signature (CHANNELS bits, LSBs first).
 uint32_t amb_model_sig_word(int handle, int interval, int index);
 int      amb_model_sig_words(int handle);
+
+// ----------------------------------------------------------------------------
+// Bisection
+// ----------------------------------------------------------------------------
+
+// Causes of a bisection run, the codes of BISECT_STATUS
+enum amb_bisect_cause {
+  AMB_CAUSE_NONE           = 0,
+  AMB_CAUSE_FOUND          = 1,
+  AMB_CAUSE_NOT_REPRODUCED = 2,
+  AMB_CAUSE_REFUSED        = 3,
+  AMB_CAUSE_ABORTED        = 4,
+  AMB_CAUSE_TIMEOUT        = 5
+};
+
+// Prefix signature m (1 to I) of interval k from the last session: the MISR
+// after the last slice of load kI+m, which started from zero at the first
+// slice of load kI+1. Golden m of a bisection table is this value from a
+// passing CUT. Returns 0, or -1 when the session has not reached it.
+int amb_model_prefix_signature(int handle, int interval, int prefix,
+                               uint32_t *signature);
+
+// Configuration check of a bisection run: the session checks, then 24 to
+// 27. Returns -1 when the run is valid, else the first failing code.
+int amb_model_bisect_check(int handle);
+
+// Starts a bisection run from the current registers and store. Ticks and
+// observes then run as in a session, replay after replay, each replay from
+// pattern 0 to load kI+m. A replay is compared when the tagged slice of its
+// last load is observed, and amb_model_next_tick starts the next replay or
+// returns AMB_END once the search is over. Returns 0, or -1 when the check
+// fails (cause REFUSED, no replay).
+int amb_model_bisect_start(int handle);
+
+// Ends the run early with cause ABORTED or TIMEOUT. The replay count keeps
+// the replay in progress, counted from its first tick.
+void amb_model_bisect_stop(int handle, int cause);
+
+// Result of the run: cause, replays run, first failing pattern kI+m-1 (-1
+// unless FOUND) and the MISR value of that prefix (zero unless FOUND).
+int amb_model_bisect_cause(int handle);
+int amb_model_bisect_replays(int handle);
+int amb_model_bisect_pattern(int handle);
+void amb_model_bisect_signature(int handle, uint32_t *signature);
+
+// Last compared replay: its m, MISR value and verdict (1 fail, 0 pass, -1
+// none compared yet).
+int amb_model_replay_verdict(int handle, int *prefix, uint32_t *signature);
+
+// Result that the search gives on the prefix signatures of the last session
+// against the table in the store, with BISECT_INTERVAL and BISECT_BASE.
+// Returns the cause and fills replays, pattern and signature (may be NULL).
+int amb_model_bisect_predict(int handle, int *replays, int *pattern,
+                             uint32_t *signature);
 
 // ----------------------------------------------------------------------------
 // Top-up
@@ -339,6 +397,21 @@ int  amb_ps_min_separation(int prpg_w, int chains, const uint32_t *poly,
 //   import "DPI-C" function int unsigned amb_dpi_sig_word(input int h,
 //     input int interval, input int index);
 //   import "DPI-C" function int amb_dpi_sig_words(input int h);
+//   import "DPI-C" function int amb_dpi_prefix_signature(input int h,
+//     input int interval, input int prefix, output bit [127:0] signature);
+//   import "DPI-C" function int amb_dpi_bisect_check(input int h);
+//   import "DPI-C" function int amb_dpi_bisect_start(input int h);
+//   import "DPI-C" function void amb_dpi_bisect_stop(input int h,
+//     input int cause);
+//   import "DPI-C" function int amb_dpi_bisect_cause(input int h);
+//   import "DPI-C" function int amb_dpi_bisect_replays(input int h);
+//   import "DPI-C" function int amb_dpi_bisect_pattern(input int h);
+//   import "DPI-C" function void amb_dpi_bisect_signature(input int h,
+//     output bit [127:0] signature);
+//   import "DPI-C" function int amb_dpi_replay_verdict(input int h,
+//     output int prefix, output bit [127:0] signature);
+//   import "DPI-C" function int amb_dpi_bisect_predict(input int h,
+//     output int replays, output int pattern, output bit [127:0] signature);
 //   import "DPI-C" function int amb_dpi_words_per_load(input int h);
 //   import "DPI-C" function int amb_dpi_warmup(input int h);
 //   import "DPI-C" function int amb_dpi_inject_cell(input int h,

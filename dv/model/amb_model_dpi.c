@@ -139,6 +139,49 @@ unsigned int amb_dpi_sig_word(int h, int interval, int index) {
 int amb_dpi_sig_words(int h) { return amb_model_sig_words(h); }
 
 // ----------------------------------------------------------------------------
+// Bisection
+// ----------------------------------------------------------------------------
+
+int amb_dpi_prefix_signature(int h, int interval, int prefix, svBitVecVal *signature) {
+  uint32_t bits[DPI_WIDE_WORDS] = {0};
+  int      status               = amb_model_prefix_signature(h, interval, prefix, bits);
+  memcpy(signature, bits, sizeof(bits));
+  return status;
+}
+
+int amb_dpi_bisect_check(int h) { return amb_model_bisect_check(h); }
+
+int amb_dpi_bisect_start(int h) { return amb_model_bisect_start(h); }
+
+void amb_dpi_bisect_stop(int h, int cause) { amb_model_bisect_stop(h, cause); }
+
+int amb_dpi_bisect_cause(int h) { return amb_model_bisect_cause(h); }
+
+int amb_dpi_bisect_replays(int h) { return amb_model_bisect_replays(h); }
+
+int amb_dpi_bisect_pattern(int h) { return amb_model_bisect_pattern(h); }
+
+void amb_dpi_bisect_signature(int h, svBitVecVal *signature) {
+  uint32_t bits[DPI_WIDE_WORDS] = {0};
+  amb_model_bisect_signature(h, bits);
+  memcpy(signature, bits, sizeof(bits));
+}
+
+int amb_dpi_replay_verdict(int h, int *prefix, svBitVecVal *signature) {
+  uint32_t bits[DPI_WIDE_WORDS] = {0};
+  int      verdict              = amb_model_replay_verdict(h, prefix, bits);
+  memcpy(signature, bits, sizeof(bits));
+  return verdict;
+}
+
+int amb_dpi_bisect_predict(int h, int *replays, int *pattern, svBitVecVal *signature) {
+  uint32_t bits[DPI_WIDE_WORDS] = {0};
+  int      cause                = amb_model_bisect_predict(h, replays, pattern, bits);
+  memcpy(signature, bits, sizeof(bits));
+  return cause;
+}
+
+// ----------------------------------------------------------------------------
 // Top-up
 // ----------------------------------------------------------------------------
 

@@ -1337,6 +1337,294 @@ static void test_phase_table(void) {
 }
 
 // ----------------------------------------------------------------------------
+// Bisection
+// ----------------------------------------------------------------------------
+
+#define BISECT_CHAINS 40
+#define BISECT_W      32
+#define BISECT_V      40
+#define BISECT_GOLD   300
+#define BISECT_DUMP   400
+#define BISECT_TABLE  500
+
+// Responses depend on the load and tick alone, as a CUT's do once load 0
+// has filled every chain, so that every replay sees the session's values.
+// A fault flips the first shifting chain in the last tick of the unload of
+// one pattern.
+static void bisect_response(int load, int pass, int tick, int fault_pattern, const uint32_t *shift_en,
+                            uint32_t *out) {
+  uint64_t x = 0x9E3779B97F4A7C15ull * (uint64_t)(load * 8192 + pass * 4096 + tick + 1);
+  x ^= x >> 29;
+  x *= 0xBF58476D1CE4E5B9ull;
+  x ^= x >> 32;
+  out[0] = (uint32_t)x;
+  out[1] = (uint32_t)(x >> 32);
+  if (load == fault_pattern + 1 && tick == 15) {
+    int chain = 0;
+    while (!bit(shift_en, chain)) chain++;
+    put(out, chain, !bit(out, chain));
+  }
+}
+
+typedef struct {
+  int      ticks, replays, observed, ends, order_ok;
+  uint32_t scan_in[2048][2];
+} tick_log_t;
+
+// Runs whatever the model has started to its end with the given fault. The
+// MISR of the observed slices is kept here, independently of the model, and
+// its value after the last slice of each load is returned in misr_of_load.
+static void bisect_drive(int h, int fault_pattern, tick_log_t *log,
+                         uint32_t misr_of_load[][AMB_WIDE_WORDS]) {
+  uint32_t poly[AMB_WIDE_WORDS] = {0}, misr[AMB_WIDE_WORDS] = {0};
+  uint32_t cols[BISECT_CHAINS][AMB_WIDE_WORDS];
+  uint32_t scan_in[AMB_CHAIN_WORDS], shift_en[AMB_CHAIN_WORDS], out[AMB_CHAIN_WORDS] = {0};
+  uint32_t slice[AMB_CHAIN_WORDS];
+  int      info[AMB_INFO_FIELDS];
+  int      replay = 0;
+
+  amb_default_poly(BISECT_V, poly);
+  for (int c = 0; c < BISECT_CHAINS; c++) {
+    memset(cols[c], 0, sizeof(cols[c]));
+    amb_compactor_column(BISECT_V, BISECT_CHAINS, c, cols[c]);
+  }
+  memset(log, 0, sizeof(*log));
+  log->order_ok = 1;
+  while (amb_model_next_tick(h, scan_in, shift_en, info) == AMB_OK) {
+    if (info[AMB_INFO_REPLAY] != replay) {
+      log->order_ok = log->order_ok && info[AMB_INFO_REPLAY] == replay + 1 &&
+                      info[AMB_INFO_LOAD] == 0 && info[AMB_INFO_FIRST];
+      replay = info[AMB_INFO_REPLAY];
+      log->replays++;
+      memset(misr, 0, sizeof(misr));
+    }
+    if (log->ticks < 2048 && replay <= 1) {
+      log->scan_in[log->ticks][0] = scan_in[0];
+      log->scan_in[log->ticks][1] = scan_in[1];
+    }
+    log->ticks++;
+    bisect_response(info[AMB_INFO_LOAD], info[AMB_INFO_PASS], info[AMB_INFO_TICK], fault_pattern,
+                    shift_en, out);
+    if (!info[AMB_INFO_OBSERVE]) continue;
+    log->observed++;
+    log->ends += info[AMB_INFO_INTERVAL_END];
+    amb_model_observe(h, out, NULL);
+    amb_model_last_slice(h, slice);
+    uint32_t x[AMB_WIDE_WORDS] = {0};
+    for (int c = 0; c < BISECT_CHAINS; c++)
+      if (bit(slice, c))
+        for (int i = 0; i < AMB_WIDE_WORDS; i++) x[i] ^= cols[c][i];
+    amb_misr_step(BISECT_V, poly, misr, x);
+    if (info[AMB_INFO_LAST] && misr_of_load) memcpy(misr_of_load[info[AMB_INFO_LOAD]], misr, sizeof(misr));
+    if (info[AMB_INFO_INTERVAL_END] && !info[AMB_INFO_REPLAY]) memset(misr, 0, sizeof(misr));
+  }
+}
+
+// The search as the run states it, on "prefix m fails when m >= first"
+static int bisect_expected(int length, int first, int *replays) {
+  int lo = 0, hi = length, count = 1;
+  if (first > length) {
+    *replays = 1;
+    return -1;
+  }
+  while (hi - lo > 1) {
+    int m = (lo + hi) >> 1;
+    count++;
+    if (m >= first)
+      hi = m;
+    else
+      lo = m;
+  }
+  *replays = count;
+  return hi;
+}
+
+static int ceil_log2(int n) {
+  int bits = 0;
+  while ((1 << bits) < n) bits++;
+  return bits;
+}
+
+// Session on the passing responses, goldens and the bisection table of
+// interval k from it. Returns 0 when the prefix record matches the MISR
+// kept by the test and prefix I matches the interval signature.
+static int bisect_prepare(int h, int length, int intervals, int k) {
+  static tick_log_t log;
+  static uint32_t   misr_of_load[1024][AMB_WIDE_WORDS];
+  int               ok = 1;
+
+  amb_model_reg_write(h, AMB_REG_PATTERNS, ((uint32_t)intervals << 16) | (uint32_t)length);
+  amb_model_reg_write(h, AMB_REG_BISECT, (uint32_t)k);
+  amb_model_session_start(h);
+  bisect_drive(h, -1, &log, misr_of_load);
+  for (int j = 0; j < intervals; j++) {
+    uint32_t sig[AMB_WIDE_WORDS] = {0};
+    amb_model_signature(h, j, sig);
+    amb_model_store_write(h, BISECT_GOLD + j, sig[0], sig[1]);
+  }
+  for (int prefix = 1; prefix <= length; prefix++) {
+    uint32_t sig[AMB_WIDE_WORDS] = {0}, interval_sig[AMB_WIDE_WORDS] = {0};
+    ok = ok && amb_model_prefix_signature(h, k, prefix, sig) == 0 &&
+         memcmp(sig, misr_of_load[k * length + prefix], 8) == 0;
+    if (prefix == length) {
+      amb_model_signature(h, k, interval_sig);
+      ok = ok && memcmp(sig, interval_sig, 8) == 0;
+    }
+    amb_model_store_write(h, BISECT_TABLE + prefix - 1, sig[0], sig[1]);
+  }
+  ok = ok && amb_model_prefix_signature(h, k, length + 1, misr_of_load[0]) == -1 &&
+       amb_model_prefix_signature(h, k, 0, misr_of_load[0]) == -1;
+  return ok;
+}
+
+// Every first failing pattern of interval k: the run's result, its replay
+// count and signature, the predicted result of the failing session, and the
+// stimulus of replay 1 against the session's
+static int bisect_interval_case(int h, int length, int intervals, int k) {
+  static tick_log_t session_log, run_log;
+  static uint32_t   misr_of_load[1024][AMB_WIDE_WORDS];
+  int               ok = bisect_prepare(h, length, intervals, k);
+
+  // passing CUT: one replay, which is the session up to load kI+I
+  amb_model_session_start(h);
+  bisect_drive(h, -1, &session_log, NULL);
+  ok = ok && amb_model_bisect_start(h) == 0;
+  bisect_drive(h, -1, &run_log, NULL);
+  // the final unload is a split load of two passes
+  int observed = (length + (k == intervals - 1)) * 16;
+  int ticks    = run_log.ticks;
+  ok = ok && amb_model_bisect_cause(h) == AMB_CAUSE_NOT_REPRODUCED && amb_model_bisect_replays(h) == 1 &&
+       run_log.replays == 1 && run_log.ends == 1 && run_log.observed == observed &&
+       amb_model_bisect_pattern(h) == -1 && run_log.order_ok && ticks <= 2048 &&
+       memcmp(run_log.scan_in, session_log.scan_in, sizeof(uint32_t) * 2 * (size_t)ticks) == 0;
+  ok = ok && amb_model_bisect_predict(h, NULL, NULL, NULL) == AMB_CAUSE_NOT_REPRODUCED;
+
+  for (int first = 0; first < length && ok; first++) {
+    int      q = k * length + first, replays, predicted_replays, predicted_pattern;
+    int      hi = bisect_expected(length, first + 1, &replays);
+    uint32_t sig[AMB_WIDE_WORDS] = {0}, predicted_sig[AMB_WIDE_WORDS] = {0};
+
+    // the failing session gives the prefixes of its own responses
+    amb_model_session_start(h);
+    bisect_drive(h, q, &session_log, misr_of_load);
+    ok = ok && amb_model_fail_interval(h) == k;
+    int predicted = amb_model_bisect_predict(h, &predicted_replays, &predicted_pattern, predicted_sig);
+
+    ok = ok && amb_model_bisect_start(h) == 0;
+    bisect_drive(h, q, &run_log, NULL);
+    amb_model_bisect_signature(h, sig);
+    ok = ok && amb_model_bisect_cause(h) == AMB_CAUSE_FOUND && amb_model_bisect_pattern(h) == q &&
+         k * length + hi - 1 == q && amb_model_bisect_replays(h) == replays &&
+         run_log.replays == replays && replays <= 1 + ceil_log2(length) && run_log.order_ok &&
+         memcmp(sig, misr_of_load[q + 1], 8) == 0;
+    ok = ok && predicted == AMB_CAUSE_FOUND && predicted_replays == replays && predicted_pattern == q &&
+         memcmp(predicted_sig, sig, 8) == 0;
+    if (!ok)
+      printf("  I=%d k=%d first failing pattern %d: model says cause %d pattern %d after %d replays\n",
+             length, k, q, amb_model_bisect_cause(h), amb_model_bisect_pattern(h),
+             amb_model_bisect_replays(h));
+  }
+  return ok;
+}
+
+static int bisect_model(void) {
+  int h = new_model(BISECT_CHAINS, BISECT_W, BISECT_V, 2, 3);
+  write_random_seeds(h, 0, 2, BISECT_W);
+  amb_model_reg_write(h, AMB_REG_HOLD, (3u << 16) | 4);
+  amb_model_reg_write(h, AMB_REG_GOLD_BASE, BISECT_GOLD);
+  amb_model_reg_write(h, AMB_REG_DUMP_BASE, BISECT_DUMP);
+  amb_model_reg_write(h, AMB_REG_BISECT_BASE, BISECT_TABLE);
+  amb_model_reg_write(h, AMB_REG_RESEED, (2u << 16) | 3);
+  amb_model_reg_write(h, AMB_REG_MODE, (0x3u << 16) | AMB_MODE_DUMP);
+  return h;
+}
+
+static void test_bisect(void) {
+  int h = bisect_model();
+
+  // I a power of two or not, k at both ends and between
+  static const int cases[][3] = {{7, 4, 2}, {8, 3, 0}, {5, 3, 2}, {1, 4, 3}, {2, 2, 1}, {16, 2, 1}};
+  for (unsigned i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    int length = cases[i][0], intervals = cases[i][1], k = cases[i][2];
+    check(bisect_interval_case(h, length, intervals, k),
+          "bisection I=%d N=%d k=%d: prefixes, every first failing pattern, replays, signature",
+          length, intervals, k);
+  }
+
+  // stop in replay 2 and before the first tick
+  static tick_log_t log;
+  uint32_t          scan_in[AMB_CHAIN_WORDS], shift_en[AMB_CHAIN_WORDS], out[AMB_CHAIN_WORDS] = {0};
+  int               info[AMB_INFO_FIELDS];
+  int               ok = bisect_prepare(h, 7, 4, 1) && amb_model_bisect_start(h) == 0;
+  while (ok && amb_model_next_tick(h, scan_in, shift_en, info) == AMB_OK && info[AMB_INFO_REPLAY] < 2) {
+    bisect_response(info[AMB_INFO_LOAD], info[AMB_INFO_PASS], info[AMB_INFO_TICK], 9, shift_en, out);
+    if (info[AMB_INFO_OBSERVE]) amb_model_observe(h, out, NULL);
+  }
+  amb_model_bisect_stop(h, AMB_CAUSE_ABORTED);
+  ok = ok && amb_model_bisect_cause(h) == AMB_CAUSE_ABORTED && amb_model_bisect_replays(h) == 2 &&
+       amb_model_bisect_pattern(h) == -1 &&
+       amb_model_next_tick(h, scan_in, shift_en, info) == AMB_ERR_NO_SESSION;
+  ok = ok && amb_model_bisect_start(h) == 0;
+  amb_model_bisect_stop(h, AMB_CAUSE_TIMEOUT);
+  ok = ok && amb_model_bisect_cause(h) == AMB_CAUSE_TIMEOUT && amb_model_bisect_replays(h) == 0;
+  bisect_drive(h, -1, &log, NULL);
+  ok = ok && log.ticks == 0;
+  check(ok, "bisection stopped in replay 2 and before its first tick: cause and replay count");
+
+  // checks 24 to 27, each after the session checks
+  struct {
+    uint32_t reg, value;
+    int      code;
+  } broken[] = {
+      {AMB_REG_MODE, (0x3u << 16) | AMB_MODE_TOPUP, 24},
+      {AMB_REG_BISECT, 4, 25},
+      {AMB_REG_BISECT, 255, 25},
+      {AMB_REG_BISECT_BASE, 4090, 26},
+      {AMB_REG_BISECT_BASE, 4089, -1},
+      {AMB_REG_BISECT_BASE, 1, 27},
+      {AMB_REG_BISECT_BASE, 0, 27},
+      {AMB_REG_BISECT_BASE, BISECT_GOLD - 7, -1},
+      {AMB_REG_BISECT_BASE, BISECT_GOLD - 6, 27},
+      {AMB_REG_BISECT_BASE, BISECT_GOLD + 3, 27},
+      {AMB_REG_BISECT_BASE, BISECT_GOLD + 4, -1},
+      {AMB_REG_BISECT_BASE, BISECT_DUMP + 3, 27},
+      {AMB_REG_LENGTH, 15, 0},
+  };
+  ok = bisect_prepare(h, 7, 4, 1);
+  for (unsigned i = 0; i < sizeof(broken) / sizeof(broken[0]); i++) {
+    amb_model_reg_write(h, broken[i].reg, broken[i].value);
+    int code = amb_model_bisect_check(h);
+    if (code != broken[i].code) {
+      printf("  register %03x = %u gives check %d, expected %d\n", broken[i].reg, broken[i].value, code,
+             broken[i].code);
+      ok = 0;
+    }
+    ok = ok && (amb_model_bisect_start(h) == 0) == (broken[i].code < 0) &&
+         amb_model_bisect_cause(h) == (broken[i].code < 0 ? AMB_CAUSE_NONE : AMB_CAUSE_REFUSED);
+    h = (amb_model_free(h), bisect_model());
+    amb_model_reg_write(h, AMB_REG_PATTERNS, (4u << 16) | 7);
+    amb_model_reg_write(h, AMB_REG_BISECT, 1);
+  }
+
+  // regions that are not enabled do not overlap, enabled masks do
+  amb_model_reg_write(h, AMB_REG_MODE, 0x3u << 16);
+  amb_model_reg_write(h, AMB_REG_BISECT_BASE, BISECT_DUMP);
+  amb_model_reg_write(h, AMB_REG_SMASK_BASE, BISECT_DUMP + 6);
+  amb_model_reg_write(h, AMB_REG_PMASK_BASE, BISECT_DUMP + 7);
+  amb_model_reg_write(h, AMB_REG_PMASK_COUNT, 2);
+  ok = ok && amb_model_bisect_check(h) == -1;
+  amb_model_reg_write(h, AMB_REG_MODE, (0x3u << 16) | AMB_MODE_STATIC_MASK);
+  ok = ok && amb_model_bisect_check(h) == 27;
+  amb_model_reg_write(h, AMB_REG_MODE, (0x3u << 16) | AMB_MODE_PATTERN_MASK);
+  amb_model_reg_write(h, AMB_REG_PMASK_BASE, BISECT_DUMP - 3);
+  ok = ok && amb_model_bisect_check(h) == 27;
+  amb_model_reg_write(h, AMB_REG_PMASK_COUNT, 0);
+  ok = ok && amb_model_bisect_check(h) == -1 && amb_model_config_check(h) == -1;
+  check(ok, "bisection checks 24 to 27 after the session checks, disabled regions ignored");
+  amb_model_free(h);
+}
+
+// ----------------------------------------------------------------------------
 // Separation table
 // ----------------------------------------------------------------------------
 
@@ -1398,6 +1686,7 @@ int main(int argc, char **argv) {
   test_topup();
   test_config();
   test_phase_table();
+  test_bisect();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
