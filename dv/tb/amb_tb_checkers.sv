@@ -49,6 +49,14 @@ module amb_tb_checkers
   bit             window_checks = 0;
   longint         quiet_from    = -1;
 
+  // Bisection run: no tick is held for the signature queue, and the last
+  // load of the replay in progress (set at its first tick) ends like a final
+  // unload, after which load 0 of the next replay starts afresh
+  bit             run_mode   = 0;
+  int             replay_end = -1;
+  longint         replay_gaps[$];
+  int unsigned    replays_ended;
+
   // Measurements of the current session
   int             overhead[$];
   int unsigned    boundaries;
@@ -267,6 +275,9 @@ module amb_tb_checkers
 
   function automatic void start_session_monitor();
     overhead.delete();
+    replay_gaps.delete();
+    replay_end      = -1;
+    replays_ended   = 0;
     boundaries      = 0;
     windows_checked = 0;
     held_cycles     = 0;
@@ -283,18 +294,23 @@ module amb_tb_checkers
     return cfg.length;
   endfunction
 
+  function automatic bit ends_scan(int unsigned load);
+    return load == cfg.patterns() || (run_mode && int'(load) == replay_end);
+  endfunction
+
   // The last ticks of a load are committed once scan_en_o has fallen
   function automatic bit committed(int unsigned load, int unsigned tick);
-    return tick + cfg.committed_ticks(load == cfg.patterns()) >= ticks_of_load(load);
+    return tick + cfg.committed_ticks(ends_scan(load)) >= ticks_of_load(load);
   endfunction
 
   // A top-up tick waits for its channel word, and the last tick of a load
   // that ends an interval waits for room in the signature queue. Committed
   // ticks pass their waits to the tick before them.
   function automatic bit hold_allowed(int unsigned load, int unsigned tick);
-    int unsigned first_committed = ticks_of_load(load) - cfg.committed_ticks(load == cfg.patterns());
+    int unsigned first_committed = ticks_of_load(load) - cfg.committed_ticks(ends_scan(load));
     if (committed(load, tick)) return 0;
     if (cfg.topup) return 1;
+    if (run_mode) return 0;
     return cfg.sig_unload && load >= 1 && load % cfg.interval_length == 0 &&
            tick + 1 == first_committed;
   endfunction
@@ -401,8 +417,12 @@ module amb_tb_checkers
       tick = |chain_shift_en_i;
       case (mon_state)
         MON_IDLE: begin
+          if (run_mode && replays_ended > 0 && capture_en_i != '0) begin
+            tb_error($sformatf("capture_en_o %0h between replays", capture_en_i));
+          end
           if (se_i && !se_mon_q && se_rise < 0) se_rise = cycle_i;
           if (tick) begin
+            if (run_mode && replays_ended > 0) replay_gaps.push_back(cycle_i - last_tick);
             if (se_rise >= 0) start_gap = int'(cycle_i - se_rise) - int'(warmup_cycles(0));
             if (se_rise >= 0 && start_gap < int'(cfg.settle) + 2) begin
               tb_error($sformatf("first tick %0d cycles after se rose, SETTLE %0d and 2 cycles expected",
@@ -438,7 +458,7 @@ module amb_tb_checkers
           end
           if (!se_i) begin
             bit final_unload;
-            final_unload = load_index == cfg.patterns();
+            final_unload = ends_scan(load_index);
             load_split   = cfg.split_loads() && load_ticks == 2 * cfg.length;
             if (load_ticks != ticks_of_load(load_index)) begin
               tb_error($sformatf("load %0d had %0d ticks, expected %0d", load_index, load_ticks,
@@ -462,6 +482,15 @@ module amb_tb_checkers
             window_seen.delete();
             window_seen.push_back(capture_en_i);
             mon_state = MON_WINDOW;
+
+            // A replay's last load ends the scan, and the next replay starts as a session does
+            if (run_mode && int'(load_index) == replay_end) begin
+              if (capture_en_i != '0) tb_error($sformatf("capture_en_o after load %0d, the last of a replay", load_index));
+              mon_state  = MON_IDLE;
+              load_index = 0;
+              se_rise    = -1;
+              replays_ended++;
+            end
           end
         end
         MON_WINDOW: begin
@@ -893,7 +922,8 @@ module amb_tb_coverage
   input logic [CHAINS-1:0]   chain_shift_en_i,
   input logic [GROUPS-1:0]   capture_en_i,
   input logic                sm_abort_i,
-  input logic                sm_busy_i
+  input logic                sm_busy_i,
+  input logic                run_busy_i
 );
 
   // Session of the test, set before each start
@@ -1042,6 +1072,10 @@ module amb_tb_coverage
       bins los_settle       = {CHECK_LOS_SETTLE};
       bins los_stagger      = {CHECK_LOS_STAGGER};
       bins tp_table         = {CHECK_TP_TABLE};
+      bins bisect_topup     = {CHECK_BISECT_TOPUP};
+      bins bisect_interval  = {CHECK_BISECT_INTERVAL};
+      bins bisect_region    = {CHECK_BISECT_REGION};
+      bins bisect_overlap   = {CHECK_BISECT_OVERLAP};
     }
   endgroup
 
@@ -1118,6 +1152,67 @@ module amb_tb_coverage
       bins one_chain_group = {CORNER_ONE_CHAIN_GROUP};
     }
   endgroup
+
+  // Bisection runs: the cause of every run by capture mode, the prefix of
+  // every replay and the found prefix at their ends, and the interval length
+  localparam int PREFIX_ONE  = 0;
+  localparam int PREFIX_FULL = 1;
+
+  covergroup cg_bisect_cause with function sample (int cause, int mode);
+    cp_cause : coverpoint cause {
+      bins found          = {BISECT_FOUND};
+      bins not_reproduced = {BISECT_NOT_REPRODUCED};
+      bins refused        = {BISECT_REFUSED};
+      bins aborted        = {BISECT_ABORTED};
+      bins timeout        = {BISECT_TIMEOUT};
+    }
+    cp_mode : coverpoint mode {
+      bins stuck_at          = {STUCK_AT};
+      bins launch_on_capture = {LAUNCH_ON_CAPTURE};
+      bins launch_on_shift   = {LAUNCH_ON_SHIFT};
+    }
+    cause_x_mode : cross cp_cause, cp_mode;
+  endgroup
+
+  covergroup cg_bisect_prefix with function sample (int replay_end, int found_end);
+    cp_replay : coverpoint replay_end {
+      bins one  = {PREFIX_ONE};
+      bins full = {PREFIX_FULL};
+    }
+    cp_found : coverpoint found_end {
+      bins one  = {PREFIX_ONE};
+      bins full = {PREFIX_FULL};
+    }
+  endgroup
+
+  covergroup cg_bisect_length with function sample (bit power_of_two);
+    cp_power_of_two : coverpoint power_of_two {
+      bins power     = {1};
+      bins not_power = {0};
+    }
+  endgroup
+
+  cg_bisect_cause  bisect_cause_cov = new();
+  cg_bisect_prefix bisect_prefix_cov = new();
+  cg_bisect_length bisect_length_cov = new();
+
+  function automatic int prefix_end(int prefix, int length);
+    if (prefix == 1) return PREFIX_ONE;
+    if (prefix == length) return PREFIX_FULL;
+    return -1;
+  endfunction
+
+  // A replay's prefix, at its first tick
+  function automatic void sample_replay(int prefix, int length);
+    bisect_prefix_cov.sample(prefix_end(prefix, length), -1);
+  endfunction
+
+  // The posted result of a run
+  function automatic void sample_run(bisect_cause_e cause, capture_mode_e mode, int length, int found);
+    bisect_cause_cov.sample(int'(cause), int'(mode));
+    bisect_length_cov.sample(length > 0 && (length & (length - 1)) == 0);
+    if (cause == BISECT_FOUND) bisect_prefix_cov.sample(-1, prefix_end(found, length));
+  endfunction
 
   cg_session      session_cov = new();
   cg_shape        shape_cov = new();
@@ -1305,7 +1400,7 @@ module amb_tb_coverage
       // Abort requests, classified by the cycle of the request
       apb_abort = psel_i && penable_i && pwrite_i && pready_i && !pslverr_i &&
                   paddr_i[15:2] == REG_CTRL[15:2] && pwdata_i[1];
-      if (apb_abort || (sm_abort_i && !sm_abort_q)) abort_cov.sample(abort_state());
+      if ((apb_abort || (sm_abort_i && !sm_abort_q)) && !run_busy_i) abort_cov.sample(abort_state());
 
       // Error log reads
       if (psel_i && penable_i && !pwrite_i && pready_i && !pslverr_i && paddr_i >= REG_ERR_LOG0 &&

@@ -95,8 +95,8 @@ package amb_tb_pkg;
 
   localparam int unsigned CLOCK_PS = 3125;
 
-  // ID register of release 1.3
-  localparam logic [31:0] SPEC_ID = 32'h414D_4213;
+  // ID register of release 1.5
+  localparam logic [31:0] SPEC_ID = 32'h414D_4215;
 
   // Active channels a top-up session may use
   localparam int unsigned CHANNEL_LIMIT = CHANNELS < PRPG_W - 16 ? CHANNELS : PRPG_W - 16;
@@ -217,6 +217,19 @@ package amb_tb_pkg;
                                                 output dpi_wide_t signature);
   import "DPI-C" function int amb_dpi_golden_match(input int h, input int interval);
   import "DPI-C" function int amb_dpi_fail_interval(input int h);
+  import "DPI-C" function int amb_dpi_prefix_signature(input int h, input int interval,
+                                                       input int prefix, output dpi_wide_t signature);
+  import "DPI-C" function int amb_dpi_bisect_check(input int h);
+  import "DPI-C" function int amb_dpi_bisect_start(input int h);
+  import "DPI-C" function void amb_dpi_bisect_stop(input int h, input int cause);
+  import "DPI-C" function int amb_dpi_bisect_cause(input int h);
+  import "DPI-C" function int amb_dpi_bisect_replays(input int h);
+  import "DPI-C" function int amb_dpi_bisect_pattern(input int h);
+  import "DPI-C" function void amb_dpi_bisect_signature(input int h, output dpi_wide_t signature);
+  import "DPI-C" function int amb_dpi_replay_verdict(input int h, output int prefix,
+                                                     output dpi_wide_t signature);
+  import "DPI-C" function int amb_dpi_bisect_predict(input int h, output int replays,
+                                                     output int pattern, output dpi_wide_t signature);
   import "DPI-C" function int amb_dpi_words_per_load(input int h);
   import "DPI-C" function int amb_dpi_chan_push(input int h, input int unsigned word);
   import "DPI-C" function int amb_dpi_chan_consumed(input int h);
@@ -240,6 +253,8 @@ package amb_tb_pkg;
   localparam int INFO_WARMUP       = 8;
   localparam int INFO_FIRST        = 9;
   localparam int INFO_LAST         = 10;
+  localparam int INFO_REPLAY       = 11;
+  localparam int INFO_PREFIX       = 12;
 
   localparam int MODEL_OK        = 1;
   localparam int MODEL_END       = 0;
@@ -254,9 +269,19 @@ package amb_tb_pkg;
     int         interval;
     bit         first;
     bit         last;
+    int         replay;
+    int         prefix;
     chain_vec_t scan_in;
     chain_vec_t shift_en;
   } model_tick_t;
+
+  // Expected result of a bisection run
+  typedef struct {
+    bisect_cause_e cause;
+    int            replays;
+    int            pattern;
+    sig_t          signature;
+  } bisect_outcome_t;
 
   // One model instance that follows the block's registers and store
   class amb_model;
@@ -311,6 +336,8 @@ package amb_tb_pkg;
       tick.interval     = amb_dpi_tick_info(handle, INFO_INTERVAL);
       tick.first        = amb_dpi_tick_info(handle, INFO_FIRST) != 0;
       tick.last         = amb_dpi_tick_info(handle, INFO_LAST) != 0;
+      tick.replay       = amb_dpi_tick_info(handle, INFO_REPLAY);
+      tick.prefix       = amb_dpi_tick_info(handle, INFO_PREFIX);
       return status;
     endfunction
 
@@ -367,6 +394,61 @@ package amb_tb_pkg;
 
     function int words_per_load();
       return amb_dpi_words_per_load(handle);
+    endfunction
+
+    // Bisection: prefix signatures of the last session, runs and their results
+    function sig_t prefix_signature(int interval, int prefix);
+      dpi_wide_t value;
+      if (amb_dpi_prefix_signature(handle, interval, prefix, value) != 0) begin
+        tb_error($sformatf("model has no prefix %0d of interval %0d", prefix, interval));
+      end
+      return value[MISR_W-1:0];
+    endfunction
+
+    function int bisect_check();
+      return amb_dpi_bisect_check(handle);
+    endfunction
+
+    function int bisect_start();
+      return amb_dpi_bisect_start(handle);
+    endfunction
+
+    function void bisect_stop(bisect_cause_e cause);
+      amb_dpi_bisect_stop(handle, int'(cause));
+    endfunction
+
+    function bisect_outcome_t bisect_result();
+      bisect_outcome_t outcome;
+      dpi_wide_t       value;
+      amb_dpi_bisect_signature(handle, value);
+      outcome.cause     = bisect_cause_e'(amb_dpi_bisect_cause(handle));
+      outcome.replays   = amb_dpi_bisect_replays(handle);
+      outcome.pattern   = amb_dpi_bisect_pattern(handle);
+      outcome.signature = value[MISR_W-1:0];
+      return outcome;
+    endfunction
+
+    // Verdict of the last compared replay, -1 before the first
+    function int replay_verdict(output int prefix, output sig_t signature);
+      dpi_wide_t value;
+      int        verdict = amb_dpi_replay_verdict(handle, prefix, value);
+      signature = value[MISR_W-1:0];
+      return verdict;
+    endfunction
+
+    // Result that the last session's prefixes give against the table in the store
+    function bisect_outcome_t bisect_predict();
+      bisect_outcome_t outcome;
+      dpi_wide_t       value;
+      int              replays;
+      int              pattern;
+      int              cause = amb_dpi_bisect_predict(handle, replays, pattern, value);
+      if (cause < 0) tb_error("model cannot predict the run from its last session");
+      outcome.cause     = bisect_cause_e'(cause < 0 ? 0 : cause);
+      outcome.replays   = replays;
+      outcome.pattern   = pattern;
+      outcome.signature = value[MISR_W-1:0];
+      return outcome;
     endfunction
 
     function void chan_push(bit [31:0] word);
@@ -516,6 +598,10 @@ package amb_tb_pkg;
     int unsigned       stream_words;
     bit [127:0]        poly;
 
+    // Bisection run
+    int unsigned       bisect_interval;
+    int unsigned       bisect_base;
+
     // Test-point phase table
     int unsigned       tp_phases;
     int unsigned       tp_start[MAX_PHASES];
@@ -571,6 +657,8 @@ package amb_tb_pkg;
       stream_base         = 0;
       stream_words        = 0;
       poly                = 128'(default_poly(PRPG_W));
+      bisect_interval     = 0;
+      bisect_base         = 0;
       tp_phases           = 1;
       foreach (tp_start[j]) tp_start[j] = 0;
       foreach (tp_ctrl[j]) tp_ctrl[j] = '0;
@@ -620,6 +708,8 @@ package amb_tb_pkg;
       other.stream_base         = stream_base;
       other.stream_words        = stream_words;
       other.poly                = poly;
+      other.bisect_interval     = bisect_interval;
+      other.bisect_base         = bisect_base;
       other.tp_phases           = tp_phases;
       other.tp_start            = tp_start;
       other.tp_ctrl             = tp_ctrl;
@@ -811,6 +901,16 @@ package amb_tb_pkg;
       next += pmask_count * (CW + 1);
       stream_base = next;
       return next <= STORE_WORDS;
+    endfunction
+
+    // Bisection table after the mask list, returns 0 when it does not fit
+    function bit place_bisect_table();
+      bisect_base = pmask_base + pmask_count * (CW + 1);
+      return bisect_base + interval_length * MW <= STORE_WORDS;
+    endfunction
+
+    function bit [31:0] bisect_word();
+      return 32'(bisect_interval);
     endfunction
 
     function void fill_seeds(amb_rng rng);

@@ -228,10 +228,14 @@ module amb_tb_top;
     .obs_x_flag_o    (cut_obs_x_flag)
   );
 
-  // Testbench faults on the way back from the chains
+  // Testbench faults on the way back from the chains. A planned flip inverts
+  // one observed chain in one tick of one load, the same in every replay.
   logic [CHAINS-1:0] scan_out_clean;
+  chain_vec_t        planned_flip = '0;
+  int                flip_load    = -1;
+  int                flip_index   = 0;
 
-  assign scan_out_clean = cut_scan_out ^ fault_flip;
+  assign scan_out_clean = cut_scan_out ^ fault_flip ^ planned_flip;
 
   // The tile's scan-enable stages take SE_PIPE from the build
   amb_tile_model tile (
@@ -274,7 +278,7 @@ module amb_tb_top;
     .chan_out_i        (chan_out),
     .chan_out_valid_i  (chan_out_valid),
     .chan_sig_i        (chan_sig),
-    .sm_busy_i         (sm_busy),
+    .sm_busy_i         (block_busy),
     .sm_done_i         (sm_done),
     .sm_pass_i         (sm_pass),
     .sm_fail_i         (sm_fail),
@@ -288,6 +292,68 @@ module amb_tb_top;
     .pslverr_i         (apb_bus.pslverr),
     .prdata_i          (apb_bus.prdata)
   );
+
+  // ==========================================================================
+  // Bisection run in progress
+  // ==========================================================================
+
+  // sm_busy_o stays low in a bisection run, so the testbench keeps its own
+  // flag. It is set with the request and cleared in the cycle the result is
+  // posted, found from irq_o with only the bisect interrupt enabled, less the
+  // lag from posting to irq_o measured on a session.
+  bit     run_busy;
+  bit     run_watch_irq;
+  int     post_lag = -1;
+  longint run_post_cycle;
+  logic   irq_q;
+  logic   block_busy;
+
+  assign block_busy = sm_busy || (run_busy && rst_n);
+
+  always @(negedge clk) begin
+    if (!rst_n) run_busy = 0;
+    if (rst_n && run_busy && run_watch_irq && irq && !irq_q) begin
+      run_post_cycle = cycle - post_lag;
+      run_busy       = 0;
+    end
+    irq_q = rst_n ? irq : 1'b0;
+  end
+
+  // Safety-manager outputs and tester channels held through a run
+  typedef struct packed {
+    logic                busy;
+    logic                done;
+    logic                pass;
+    logic                fail;
+    logic                error;
+    logic [7:0]          fail_interval;
+    logic [SOURCE_W-1:0] source;
+  } sm_outputs_t;
+
+  sm_outputs_t sm_outputs;
+  sm_outputs_t sm_held;
+  bit          sm_held_valid;
+  int unsigned run_port_errors;
+
+  assign sm_outputs = '{sm_busy, sm_done, sm_pass, sm_fail, sm_error, sm_fail_interval, sm_source};
+
+  always @(negedge clk) begin
+    if (!rst_n || !run_busy) begin
+      sm_held_valid = 0;
+    end else begin
+      if (!sm_held_valid) begin
+        sm_held       = sm_outputs;
+        sm_held_valid = 1;
+      end else if (sm_outputs != sm_held && run_port_errors++ < 3) begin
+        tb_error($sformatf("safety-manager outputs changed in a bisection run: %0h, held %0h", sm_outputs,
+                           sm_held));
+      end
+      if ((chan_out_valid || chan_in_req) && run_port_errors++ < 3) begin
+        tb_error($sformatf("chan_out_valid_o %0b chan_in_req_o %0b in a bisection run, cycle %0d",
+                           chan_out_valid, chan_in_req, cycle));
+      end
+    end
+  end
 
   // ==========================================================================
   // Safety-manager pins
@@ -304,6 +370,11 @@ module amb_tb_top;
   // ==========================================================================
 
   localparam int unsigned TDR_BITS = 50;
+
+  // Cycles from the last tick of one replay to the first tick of the next,
+  // a constant of the design; negative until stated, when the gaps are only
+  // checked to be equal
+  localparam int REPLAY_GAP = -1;
 
   int unsigned tck_half = 5;
 
@@ -411,10 +482,15 @@ module amb_tb_top;
     end
   end
 
+  // Loads whose slices a replay compacts, set at its first tick
+  int noise_first = 1;
+  int noise_last  = -1;
+
   // Chains masked for load noise_load by the session's own configuration
   function automatic chain_vec_t masked_for_load(int load);
     chain_vec_t mask = '0;
     if (load == 0 || cfg == null) return '1;
+    if (noise_last >= 0 && (load < noise_first || load > noise_last)) return '1;
     if (cfg.static_mask_enable) mask |= cfg.static_mask;
     if (cfg.pattern_mask_enable && pmask_of.exists(load - 1)) mask |= pmask_of[load-1];
     return mask;
@@ -424,7 +500,7 @@ module amb_tb_top;
   // follow the fall of scan_en_o. The mask changes only while se is low.
   always @(negedge clk) begin
     if (!rst_n || (sm_busy && !noise_busy_q)) noise_load = 0;
-    if (rst_n && sm_busy && noise_se_q && !se) noise_load++;
+    if (rst_n && block_busy && noise_se_q && !se) noise_load++;
     if (!se) unload_mask = masked_for_load(noise_load);
     noise_busy_q = rst_n && sm_busy;
     noise_se_q   = rst_n && se;
@@ -455,7 +531,8 @@ module amb_tb_top;
     .chain_shift_en_i(chain_shift_en),
     .capture_en_i    (capture_en),
     .sm_abort_i      (sm_abort),
-    .sm_busy_i       (sm_busy)
+    .sm_busy_i       (sm_busy),
+    .run_busy_i      (run_busy)
   );
 
   // Scan-cell activity of the software session
@@ -479,6 +556,19 @@ module amb_tb_top;
   int          sb_index;
   int          sb_pass;
   int unsigned unobserved_run[CHAINS];
+
+  // Replays of a bisection run as the scoreboard meets them
+  typedef struct {
+    int     prefix;
+    longint first_tick;
+    longint last_tick;
+    int     verdict;
+    sig_t   signature;
+  } replay_record_t;
+
+  int             sb_replay;
+  int             bisect_length;
+  replay_record_t replay_log[$];
 
   // Shift-power statistics of the session
   longint      stat_shift_cycles;
@@ -530,6 +620,10 @@ module amb_tb_top;
     sb_load       = -1;
     sb_index      = -1;
     sb_pass       = 0;
+    sb_replay     = 0;
+    replay_log.delete();
+    noise_first   = 1;
+    noise_last    = -1;
     care_checked  = 0;
     care_errors   = 0;
     noise_ticks   = 0;
@@ -571,10 +665,12 @@ module amb_tb_top;
   endfunction
 
   always @(negedge clk) begin
+    planned_flip = '0;
     if (rst_n && sb_active && (|chain_shift_en)) begin
       model_tick_t tick;
       chain_vec_t  slice;
       chain_vec_t  drop;
+      chain_vec_t  response;
       int          status;
       status = run_model.next_tick(tick);
       if (status != MODEL_OK) begin
@@ -586,10 +682,28 @@ module amb_tb_top;
         end
         sb_overrun = 1;
       end else begin
+        if (tick.replay != sb_replay) begin
+          replay_record_t record;
+          sb_replay          = tick.replay;
+          record.prefix      = tick.prefix;
+          record.first_tick  = cycle;
+          record.last_tick   = -1;
+          record.verdict     = -1;
+          record.signature   = '0;
+          replay_log.push_back(record);
+          noise_first        = int'(cfg.bisect_interval * cfg.interval_length) + 1;
+          noise_last         = int'(cfg.bisect_interval * cfg.interval_length) + tick.prefix;
+          noise_load         = 0;
+          unload_mask        = '1;
+          checkers.replay_end = noise_last;
+          tp_check.replay_end = noise_last;
+          coverage.sample_replay(tick.prefix, bisect_length);
+        end
         sb_ticks++;
         sb_load  = tick.load;
         sb_index = tick.index;
         sb_pass  = tick.pass;
+        if (tick.replay > 0) replay_log[$].last_tick = cycle;
         if (trace_ticks) tick_trace.push_back(scan_in);
         if (tick.interval_end) interval_end_cycle[tick.interval] = cycle;
         check_cares(tick);
@@ -607,11 +721,21 @@ module amb_tb_top;
         end
         drop = drop_vector(tick);
         if (((scan_out ^ scan_out_clean) & hidden_chains) != '0) noise_ticks++;
+        response = cut_scan_out ^ fault_flip;
+        if (tick.observe && tick.load == flip_load && tick.index == flip_index && tick.pass == 0) begin
+          for (int unsigned c = 0; c < CHAINS; c++) begin
+            if (!drop[c]) begin
+              planned_flip[c] = 1'b1;
+              response[c]     = !response[c];
+              break;
+            end
+          end
+        end
         if (tick.observe) begin
-          slice = run_model.observe(scan_out_clean);
-          if (slice != (scan_out_clean & ~drop) && sb_x_hits++ < 3) begin
+          slice = run_model.observe(response);
+          if (slice != (response & ~drop) && sb_x_hits++ < 3) begin
             tb_error($sformatf("cycle %0d load %0d: model slice differs from the drop rule, %s", cycle,
-                               tick.load, chain_diff(scan_out_clean & ~drop, slice)));
+                               tick.load, chain_diff(response & ~drop, slice)));
           end
           if (cfg.topup) begin
             chan_expect_cycle.push_back(cycle + CHAN_LAT);
@@ -624,7 +748,13 @@ module amb_tb_top;
                                  cycle, tick.load, chain_diff('0, x_out & ~drop)));
             end
           end
-          if (!cfg.pattern_mask_enable) begin
+          if (tick.replay > 0 && tick.interval_end) begin
+            int   prefix;
+            sig_t value;
+            replay_log[$].verdict   = run_model.replay_verdict(prefix, value);
+            replay_log[$].signature = value;
+          end
+          if (!cfg.pattern_mask_enable && tick.replay == 0) begin
             for (int unsigned c = 0; c < CHAINS; c++) begin
               if (cfg.static_mask_enable && cfg.static_mask[c]) continue;
               if (tick.last) begin
@@ -781,9 +911,47 @@ module amb_tb_top;
     done_q = rst_n ? sm_done : 1'b0;
   end
 
+  // Cycles of the last fall of sm_busy_o and the last rise of irq_o, from
+  // which the posting lag of irq_o is taken
+  longint busy_fall_cycle = -1;
+  longint irq_rise_cycle  = -1;
+  logic   edge_busy_q;
+  logic   edge_irq_q;
+
+  always @(negedge clk) begin
+    if (rst_n && edge_busy_q && !sm_busy) busy_fall_cycle = cycle;
+    if (rst_n && !edge_irq_q && irq) irq_rise_cycle = cycle;
+    edge_busy_q = rst_n && sm_busy;
+    edge_irq_q  = rst_n && irq;
+  end
+
   // ==========================================================================
   // Result checks
   // ==========================================================================
+
+  // What a bisection run leaves as it found it
+  typedef struct {
+    bit [31:0] status;
+    bit [31:0] fail_interval;
+    bit [31:0] fail_map[8];
+    bit [31:0] stalls;
+    bit [31:0] irq_status;
+    int        log_count;
+    bit [31:0] log[ERR_DEPTH];
+    word_t     words[STORE_WORDS];
+  } kept_state_t;
+
+  // STATUS done, result, both source fields and error
+  localparam bit [31:0] STATUS_KEPT = 32'h0000_0F3E;
+
+  // Error log entry a run must add; a negative detail is not compared
+  typedef struct {
+    int code;
+    int detail;
+    int source;
+  } log_expect_t;
+
+  typedef log_expect_t log_list_t[$];
 
   typedef struct {
     result_e     result;
@@ -1128,6 +1296,8 @@ module amb_tb_top;
       coverage.cfg = cfg;
       tp_check.cfg = cfg;
       checkers.start_session_monitor();
+      checkers.run_mode = 0;
+      tp_check.replay_end = -1;
       checkers.window_checks = 1;
       checkers.quiet_from = -1;
       scoreboard_start();
@@ -1398,10 +1568,14 @@ module amb_tb_top;
 
     // A whole session from start to checked result
     task automatic run_session(amb_session_cfg session, source_e source = SRC_APB);
+      prepare_session(session);
+      run_prepared(source);
+    endtask
+
+    task automatic run_prepared(source_e source = SRC_APB);
       longint   request_cycle;
       bit       posted;
       outcome_t outcome;
-      prepare_session(session);
       start_session(source, request_cycle);
       wait_result(session_limit(cfg), posted);
       if (!posted) return;
@@ -1420,6 +1594,313 @@ module amb_tb_top;
     endfunction
 
 
+
+    // ------------------------------------------------------------------------
+    // Bisection runs
+    // ------------------------------------------------------------------------
+
+    // Session with the done interrupt enabled, which also measures the lag
+    // from the fall of sm_busy_o to the rise of irq_o
+    task automatic run_prepared_measured(source_e source = SRC_APB);
+      apb.write_ok(REG_IRQ_STATUS, 32'h1);
+      apb.write_ok(REG_IRQ_ENABLE, 32'h1);
+      busy_fall_cycle = -1;
+      irq_rise_cycle  = -1;
+      run_prepared(source);
+      if (busy_fall_cycle < 0 || irq_rise_cycle < busy_fall_cycle) begin
+        tb_error($sformatf("irq_o rose in cycle %0d, sm_busy_o fell in cycle %0d", irq_rise_cycle,
+                           busy_fall_cycle));
+      end else begin
+        post_lag = int'(irq_rise_cycle - busy_fall_cycle);
+      end
+      apb.write_ok(REG_IRQ_ENABLE, 32'h0);
+    endtask
+
+    task automatic read_kept(output kept_state_t kept, input bit with_store = 1);
+      bit [31:0] value;
+      apb.read_ok(REG_STATUS, kept.status);
+      apb.read_ok(REG_FAIL_INTERVAL, kept.fail_interval);
+      for (int unsigned n = 0; n < 8; n++) apb.read_ok(16'(REG_FAIL_MAP0 + 4 * n), kept.fail_map[n]);
+      apb.read_ok(REG_STALLS, kept.stalls);
+      apb.read_ok(REG_IRQ_STATUS, kept.irq_status);
+      apb.read_ok(REG_ERR_STATUS, value);
+      kept.log_count = value[4] ? ERR_DEPTH + 1 : int'(value[3:0]);
+      for (int unsigned i = 0; i < ERR_DEPTH; i++) apb.read_ok(16'(REG_ERR_LOG0 + 4 * i), kept.log[i]);
+      foreach (kept.words[w]) kept.words[w] = '0;
+      if (with_store) for (int unsigned w = 0; w < STORE_WORDS; w++) apb.store_read(w, kept.words[w]);
+    endtask
+
+    function automatic log_list_t log_entry(int code, int detail, source_e source);
+      log_list_t entries;
+      if (code >= 0) entries.push_back('{code, detail, int'(source)});
+      return entries;
+    endfunction
+
+    // Session results, interrupt bits, STALLS and store as before the run,
+    // and the error log grown by the entries given
+    task automatic check_kept(kept_state_t earlier, log_list_t entries, bit with_store = 1);
+      kept_state_t after;
+      int          added;
+      read_kept(after, with_store);
+      if ((after.status & STATUS_KEPT) != (earlier.status & STATUS_KEPT) || after.status[0]) begin
+        tb_error($sformatf("STATUS %08h after the run, %08h before", after.status, earlier.status));
+      end
+      if (after.fail_interval != earlier.fail_interval || after.fail_map != earlier.fail_map) begin
+        tb_error($sformatf("FAIL_INTERVAL %08h FAIL_MAP0 %08h after the run, %08h and %08h before",
+                           after.fail_interval, after.fail_map[0], earlier.fail_interval,
+                           earlier.fail_map[0]));
+      end
+      if (after.stalls != earlier.stalls) tb_error($sformatf("STALLS %0d after the run, %0d before",
+                                                            after.stalls, earlier.stalls));
+      if (after.irq_status[1:0] != earlier.irq_status[1:0] || !after.irq_status[4]) begin
+        tb_error($sformatf("IRQ_STATUS %02h after the run, %02h before, bisect bit expected",
+                           after.irq_status, earlier.irq_status));
+      end
+      if (entries.size() > 0 && !after.irq_status[IRQ_ERROR]) tb_error("error interrupt bit not set by a logged entry");
+      foreach (after.words[w]) begin
+        if (after.words[w] != earlier.words[w]) begin
+          tb_error($sformatf("store word %0d is %016h after the run, %016h before", w, after.words[w],
+                             earlier.words[w]));
+          break;
+        end
+      end
+      added = after.log_count - earlier.log_count;
+      if (added != entries.size()) begin
+        tb_error($sformatf("error log grew by %0d entries in the run, %0d expected", added, entries.size()));
+      end else begin
+        foreach (entries[i]) begin
+          bit [31:0] entry;
+          if (earlier.log_count + i >= ERR_DEPTH) break;
+          entry = after.log[earlier.log_count+i];
+          if (entry[7:0] != entries[i].code || entry[10:8] != entries[i].source ||
+              (entries[i].detail >= 0 && int'(entry[31:16]) != entries[i].detail)) begin
+            tb_error($sformatf("error log entry %08h, expected code %02h source %0d detail %0d", entry,
+                               entries[i].code, entries[i].source, entries[i].detail));
+          end
+        end
+      end
+    endtask
+
+    // Table of interval k from the golden model's session, after the mask
+    // list unless a base is given, and the two run registers
+    task automatic prepare_bisect(int unsigned interval, int base = -1, bit with_table = 1);
+      cfg.bisect_interval = interval;
+      if (base >= 0) cfg.bisect_base = base;
+      else if (!cfg.place_bisect_table()) tb_error($sformatf("bisection table of %0d words does not fit",
+                                                             cfg.interval_length * MW));
+      if (with_table && interval < cfg.intervals) begin
+        for (int unsigned m = 1; m <= cfg.interval_length; m++) begin
+          sig_t value = gold_model.prefix_signature(interval, m);
+          if (cfg.bisect_base + m * MW > STORE_WORDS) break;
+          if (m == cfg.interval_length && value != golden[interval]) begin
+            tb_error($sformatf("golden %0d of the table differs from the golden of interval %0d", m,
+                               interval));
+          end
+          store.put_sig(cfg.bisect_base, m - 1, value);
+          for (int unsigned w = 0; w < MW; w++) store_put(cfg.bisect_base + (m - 1) * MW + w);
+        end
+      end
+      apb.write_ok(REG_BISECT, cfg.bisect_word());
+      apb.write_ok(REG_BISECT_BASE, 32'(cfg.bisect_base));
+    endtask
+
+    // Checkers, scoreboard and model ready for a run about to be requested
+    function automatic void arm_bisect();
+      checkers.cfg = cfg;
+      coverage.cfg = cfg;
+      tp_check.cfg = cfg;
+      checkers.start_session_monitor();
+      checkers.run_mode      = 1;
+      checkers.window_checks = 1;
+      checkers.quiet_from    = -1;
+      scoreboard_start();
+      chan_expect_cycle.delete();
+      chan_expect_value.delete();
+      sig_words_seen.delete();
+      sig_errors      = 0;
+      sig_stop        = -1;
+      chan_quiet_from = -1;
+      bisect_length   = int'(cfg.interval_length);
+      run_started     = run_model.bisect_start() == 0 && cfg.capture_check() < 0;
+      if (!run_started) sb_active = 0;
+      tester.disarm();
+      tile.clear_counts();
+      pmu.requests    = 0;
+      session_rises   = done_rises;
+      run_port_errors = 0;
+      run_post_cycle  = -1;
+    endfunction
+
+    // Run request from APB, the TDR or the 1687 client; the request cycle is
+    // the last cycle of the write as far as the testbench sees it
+    task automatic request_bisect(source_e source, output longint request_cycle);
+      case (source)
+        SRC_TDR: tdr_write(REG_CTRL, 32'h8, request_cycle);
+        SRC_IJTAG: begin
+          ijtag_write(REG_CTRL, 32'h8);
+          request_cycle = cycle;
+        end
+        default: begin
+          apb.write_ok(REG_CTRL, 32'h8);
+          request_cycle = apb.last_cycle;
+        end
+      endcase
+    endtask
+
+    task automatic start_bisect(source_e source, output longint request_cycle);
+      apb.write_ok(REG_IRQ_STATUS, 32'h10);
+      apb.write_ok(REG_IRQ_ENABLE, 32'h10);
+      arm_bisect();
+      run_busy      = 1;
+      run_watch_irq = 1;
+      request_bisect(source, request_cycle);
+    endtask
+
+    task automatic wait_bisect(longint limit, output bit posted);
+      longint deadline = cycle + limit;
+      while (run_busy && cycle < deadline) @(negedge clk);
+      posted = !run_busy;
+      if (!posted) begin
+        tb_error($sformatf("no bisection result posted within %0d cycles", limit));
+        run_busy = 0;
+      end
+      repeat (4) @(negedge clk);
+    endtask
+
+    // Cycle bound of a run of full replays
+    function automatic longint run_limit(amb_session_cfg session);
+      int unsigned replays = 1;
+      while ((1 << (replays - 1)) < session.interval_length) replays++;
+      return longint'(replays) * session_limit(session);
+    endfunction
+
+    // Result registers against the expected outcome
+    task automatic check_bisect_registers(bisect_outcome_t expected);
+      bit [31:0] value;
+      bit [31:0] words[4];
+      sig_t      seen = '0;
+      bit        found = expected.cause == BISECT_FOUND;
+      apb.read_ok(REG_BISECT_STATUS, value);
+      if (value[0] || !value[1] || value[4:2] != expected.cause || int'(value[12:8]) != expected.replays) begin
+        tb_error($sformatf("[%s] BISECT_STATUS %08h: busy %0b done %0b cause %0d replays %0d, expected cause %0d after %0d replays",
+                           cfg.describe(), value, value[0], value[1], value[4:2], value[12:8],
+                           expected.cause, expected.replays));
+      end
+      apb.read_ok(REG_BISECT_PATTERN, value);
+      if (value != (found ? {1'b1, 7'd0, 24'(expected.pattern)} : 32'd0)) begin
+        tb_error($sformatf("BISECT_PATTERN %08h, expected pattern %0d (valid %0b)", value,
+                           expected.pattern, found));
+      end
+      for (int unsigned w = 0; w < 4; w++) apb.read_ok(16'(REG_BISECT_SIG0 + 4 * w), words[w]);
+      for (int unsigned b = 0; b < 128; b++) begin
+        if (b < MISR_W) seen[b] = words[b/32][b%32];
+        else if (words[b/32][b%32]) begin
+          tb_error($sformatf("BISECT_SIG%0d bit %0d set, at or above MISR_W", b / 32, b % 32));
+          break;
+        end
+      end
+      if (seen != (found ? expected.signature : '0)) begin
+        tb_error($sformatf("BISECT_SIG %0h, expected %0h", seen, found ? expected.signature : '0));
+      end
+      coverage.sample_run(expected.cause, cfg.capture_mode(), int'(cfg.interval_length),
+                          found ? expected.pattern - int'(cfg.bisect_interval * cfg.interval_length) + 1 : 0);
+    endtask
+
+    // Nominal cycles from the first tick of load 0 to the last tick of load E
+    function automatic longint replay_cycles(int unsigned last_load);
+      longint total = 0;
+      int unsigned ticks;
+      for (int unsigned p = 0; p < last_load; p++) begin
+        total += cfg.scan_cycles(cfg.split_loads() && p == 0) + cfg.window() + 2;
+      end
+      ticks = cfg.split_loads() && last_load == cfg.patterns() ? 2 * cfg.length : cfg.length;
+      return total + longint'(ticks - 1) * cfg.shift_period();
+    endfunction
+
+    // Checks of a run that went to its end: scan-in of every replay, one
+    // handshake of each kind, loads and windows, and the run length
+    task automatic check_complete_run(bit timed = 1);
+      model_tick_t tick;
+      longint      nominal = 0;
+      longint      measured;
+      int unsigned windows = 0;
+      if (sb_active && run_model.next_tick(tick) == MODEL_OK) begin
+        tb_error($sformatf("run ended after %0d ticks, the model has more (replay %0d load %0d)", sb_ticks,
+                           tick.replay, tick.load));
+      end
+      if (sb_mismatches > 0) tb_error($sformatf("%0d ticks differ from the model", sb_mismatches));
+      if (replay_log.size() != run_model.bisect_result().replays) begin
+        tb_error($sformatf("%0d replays seen, the model ran %0d", replay_log.size(),
+                           run_model.bisect_result().replays));
+      end
+      foreach (replay_log[r]) begin
+        int unsigned last_load = cfg.bisect_interval * cfg.interval_length + replay_log[r].prefix;
+        windows += last_load;
+        nominal += replay_cycles(last_load);
+        if (replay_log[r].verdict < 0) tb_error($sformatf("replay %0d was never compared", r + 1));
+      end
+      if (checkers.windows_checked != windows) begin
+        tb_error($sformatf("%0d capture windows checked in the run, expected %0d", checkers.windows_checked,
+                           windows));
+      end
+      if (checkers.replay_gaps.size() != replay_log.size() - 1) begin
+        tb_error($sformatf("%0d gaps between %0d replays", checkers.replay_gaps.size(), replay_log.size()));
+      end
+      foreach (checkers.replay_gaps[g]) begin
+        nominal += REPLAY_GAP < 0 ? checkers.replay_gaps[0] : REPLAY_GAP;
+        if (checkers.replay_gaps[g] != (REPLAY_GAP < 0 ? checkers.replay_gaps[0] : REPLAY_GAP)) begin
+          tb_error($sformatf("gap %0d between replays %0d and %0d cycles, expected %0d", g + 1,
+                             checkers.replay_gaps[g], g + 2, REPLAY_GAP));
+        end
+      end
+      if (pmu.requests != 1 || tile.quiesce_requests != 1 || tile.isolations != 1 || tile.reset_requests != 1) begin
+        tb_error($sformatf("%0d power, %0d quiesce, %0d isolation and %0d tile-reset requests in one run",
+                           pmu.requests, tile.quiesce_requests, tile.isolations, tile.reset_requests));
+      end
+      if (isolate || tile_reset_req || quiesce_req || test_mode || scan_en || se) begin
+        tb_error("tile outputs still asserted after the run");
+      end
+      if (scan_noise_enable && sb_ticks > 0 && noise_ticks == 0) tb_error("no tick carried noise on a hidden chain");
+      if (replay_log.size() > 0) begin
+        measured = replay_log[$].last_tick - replay_log[0].first_tick;
+        tb_note($sformatf("run of %0d replays: %0d cycles from the first tick to the last, %0d by the formula, gap %0d",
+                          replay_log.size(), measured, nominal,
+                          checkers.replay_gaps.size() > 0 ? checkers.replay_gaps[0] : -1));
+        if (timed && measured != nominal) tb_error($sformatf("run length %0d cycles, formula gives %0d", measured,
+                                                             nominal));
+      end
+    endtask
+
+    // Whole run from request to checked result, on whatever the CUT answers
+    task automatic run_bisect(source_e source, bisect_outcome_t expected, output bisect_outcome_t seen);
+      longint      request_cycle;
+      bit          posted;
+      kept_state_t earlier;
+      read_kept(earlier);
+      start_bisect(source, request_cycle);
+      wait_bisect(run_limit(cfg), posted);
+      seen = run_model.bisect_result();
+      if (!posted) return;
+      if (seen.cause != expected.cause || seen.replays != expected.replays || seen.pattern != expected.pattern ||
+          seen.signature != expected.signature) begin
+        tb_error($sformatf("model run gives cause %0d pattern %0d after %0d replays, expected cause %0d pattern %0d after %0d",
+                           seen.cause, seen.pattern, seen.replays, expected.cause, expected.pattern,
+                           expected.replays));
+      end
+      tb_note($sformatf("[%s] k=%0d: cause %0d, pattern %0d after %0d replays (m %s)", cfg.describe(),
+                        cfg.bisect_interval, seen.cause, seen.pattern, seen.replays, prefix_list()));
+      check_bisect_registers(seen);
+      check_kept(earlier, log_entry(-1, 0, source));
+      check_complete_run();
+    endtask
+
+    function automatic string prefix_list();
+      string text = "";
+      foreach (replay_log[r]) text = {text, r == 0 ? "" : ",", $sformatf("%0d%s", replay_log[r].prefix,
+                                                                         replay_log[r].verdict > 0 ? "f" : "p")};
+      return text;
+    endfunction
+
     `include "amb_top_tests.sv"
     `include "amb_diag_tests.sv"
     `include "amb_cov_tests.sv"
@@ -1427,6 +1908,7 @@ module amb_tb_top;
     `include "amb_tp_tests.sv"
     `include "amb_ijtag_tests.sv"
     `include "amb_map_tests.sv"
+    `include "amb_bisect_tests.sv"
   endclass
 
   amb_tb_runner runner;
@@ -1564,7 +2046,7 @@ module amb_tb_top;
     .se_i              (se),
     .chain_shift_en_i  (chain_shift_en),
     .capture_en_i      (capture_en),
-    .sm_busy_i         (sm_busy)
+    .sm_busy_i         (block_busy)
   );
 
 endmodule

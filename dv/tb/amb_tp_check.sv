@@ -141,6 +141,10 @@ module amb_tp_check
                           paddr_i[15:2] == CTRL_WORD && pwdata_i[ABORT_BIT]) ||
                          (sm_abort_i && !sm_abort_q);
 
+  // Last load of the replay in progress in a bisection run, -1 in a session.
+  // The fall of se after it opens load 0 of the next replay.
+  int replay_end = -1;
+
   always_comb begin
     expected_phase = phase_of(load_q);
     expected_ctrl  = ctrl_t'(ctrl_q[expected_phase]);
@@ -176,7 +180,7 @@ module amb_tp_check
         if (first_tick) armed_q <= 1'b0;
         if (se_q && !se_i) begin
           armed_q <= 1'b1;
-          load_q  <= load_q + 1;
+          load_q  <= replay_end >= 0 && load_q == replay_end ? 0 : load_q + 1;
         end
         if (abort_request && load_q <= pattern_count() && !abort_pending_q) begin
           abort_pending_q <= 1'b1;

@@ -416,7 +416,7 @@ task automatic test_ijtag_locked();
   longint            update_cycle;
   max_cycles = 2_000_000;
   ijtag_begin();
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do($sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID));
   prepare_session(session);
   start_session(SRC_APB, request_cycle);
   wait_load(1);
@@ -536,11 +536,11 @@ task automatic test_ijtag_orders();
       string order = orders[i];
       if (order == "short") order = $sformatf("-shift %0d", length - 1);
       if (order == "long") order = $sformatf("-shift %0d", length + 2);
-      ijtag_do(open ? "iCall client.read_register 0x0 0x414d4213" : "iCall client.close_segment");
+      ijtag_do(open ? $sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID) : "iCall client.close_segment");
       ijtag_do({"iApply ", order});
     end
   end
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do($sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID));
 
   // An update acts only on a capture and a shift since the last update, so a
   // scan without a capture or without a shift performs nothing
@@ -636,7 +636,7 @@ task automatic test_ijtag_resets();
       tb_error($sformatf("IRQ_ENABLE %0h, a client write cut by ijtag_reset_ni %0d cycles after its update must complete",
                          value, delay));
     end
-    ijtag_do("iCall client.read_register 0x0 0x414d4213");
+    ijtag_do($sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID));
     if (!sm_busy) tb_error("the session ended beside ijtag_reset_ni");
   end
   apb.write_ok(REG_IRQ_ENABLE, 32'h0);
@@ -646,11 +646,11 @@ task automatic test_ijtag_resets();
   // Either reset just after an update with the SIB open and closed
   foreach (kinds[k]) begin
     ijtag_reset_delay = 2;
-    ijtag_do({"iCall client.read_register 0x0 0x414d4213\n",
+    ijtag_do({$sformatf("iCall client.read_register 0x0 0x%08h\n", SPEC_ID),
               "iWrite cmd_address 0x0\niWrite cmd_write 0\niApply -reset ", kinds[k], " -from -1\n",
-              "iCall client.read_register 0x0 0x414d4213\niCall client.close_segment\n",
+              $sformatf("iCall client.read_register 0x0 0x%08h\niCall client.close_segment\n", SPEC_ID),
               "iApply -reset ", kinds[k], " -from -1\n",
-              "iCall client.read_register 0x0 0x414d4213"});
+              $sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID)});
   end
 
   // Resets between scans with the SIB open and closed, each followed at once by an access
@@ -735,7 +735,7 @@ task automatic test_ijtag_meet();
   ijtag_net.high_cycles = 4;
   ijtag_net.low_cycles  = 4;
   ijtag_begin();
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do($sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID));
   addresses[0] = REG_WATCHDOG;
   addresses[1] = 16'(STORE_WINDOW + 8 * rng.below(STORE_WORDS));
   foreach (addresses[a]) begin
@@ -807,7 +807,7 @@ task automatic test_ijtag_starts();
   ijtag_net.high_cycles = 4;
   ijtag_net.low_cycles  = 4;
   ijtag_begin();
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do($sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID));
   for (int with_sm = 0; with_sm < 2; with_sm++) begin
     for (int offset = -2; offset <= 8; offset += 2) begin
       amb_session_cfg session = base_cfg(1, 2);
@@ -1045,7 +1045,7 @@ task automatic test_ijtag_commands();
   int unsigned open_length = IJTAG_BEFORE + IJTAG_OPEN + IJTAG_AFTER;
   max_cycles = 4_000_000;
   ijtag_begin();
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do($sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID));
 
   // The scan that closes the SIB performs the command shifted in with it
   ijtag_do({"iWrite sib 0\niWrite cmd_address 0x84\niWrite cmd_write 1\niWrite cmd_data 36\n",
@@ -1100,14 +1100,14 @@ task automatic test_ijtag_commands();
     string kind = k == 0 ? "ijtag" : "rst";
     ijtag_do("iCall client.close_segment");
     ijtag_do({"iWrite sib 1\n", $sformatf("iApply -reset %s -from 1 -to 3\n", kind),
-              "iCall client.read_register 0x0 0x414d4213"});
+              $sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID)});
   end
 
   // Store writes back to back while APB keeps the store port busy. A write
   // still in progress at the next capture shows the error flag, and the
   // write updated while it runs is recorded with the error flag and not
   // performed. Three Run-Test/Idle cycles let the second write finish.
-  ijtag_do("iCall client.read_register 0x0 0x414d4213");
+  ijtag_do($sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID));
   for (int unsigned n = 0; n < 4; n++) begin
     int unsigned index = rng.below(STORE_WORDS);
     bit [15:0]   address = 16'(STORE_WINDOW + 8 * index);

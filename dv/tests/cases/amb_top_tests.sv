@@ -2343,6 +2343,9 @@ task automatic run_test(string name);
         "ijtag_orders", "ijtag_resets", "ijtag_meet", "ijtag_starts", "ijtag_status",
         "ijtag_commands": run_ijtag_test(name);
     "register_map":       test_register_map();
+    "bisect_found", "bisect_table", "bisect_config", "bisect_ends", "bisect_reseed", "bisect_hold",
+        "bisect_modes", "bisect_tp", "bisect_abort", "bisect_grant", "bisect_sources",
+        "bisect_locked", "bisect_reset": run_bisect_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
