@@ -299,8 +299,9 @@ module amb_tb_top;
 
   // sm_busy_o stays low in a bisection run, so the testbench keeps its own
   // flag. It is set with the request and cleared in the cycle the result is
-  // posted, found from irq_o with only the bisect interrupt enabled, less the
-  // lag from posting to irq_o measured on a session.
+  // posted, found from irq_o with only the bisect interrupt enabled. The lag
+  // from posting to irq_o is measured on a session, and the bisect bit is
+  // set one cycle later than the done bit of a session.
   bit     run_busy;
   bit     run_watch_irq;
   int     post_lag = -1;
@@ -313,7 +314,7 @@ module amb_tb_top;
   always @(negedge clk) begin
     if (!rst_n) run_busy = 0;
     if (rst_n && run_busy && run_watch_irq && irq && !irq_q) begin
-      run_post_cycle = cycle - post_lag;
+      run_post_cycle = cycle - post_lag - 1;
       run_busy       = 0;
     end
     irq_q = rst_n ? irq : 1'b0;
