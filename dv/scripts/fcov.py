@@ -15,7 +15,8 @@ POINT = re.compile(r"^C '(?P<key>.*)' (?P<count>\d+)$")
 # Covergroups of amb_tb_coverage that every run must report
 GROUPS = ("cg_session", "cg_shape", "cg_abort", "cg_config_check", "cg_early_end", "cg_corner",
           "cg_capture_mode", "cg_capture_pipe", "cg_capture_hold", "cg_tp_boundary", "cg_tp_phase",
-          "cg_tp_range", "cg_ijtag_scan", "cg_ijtag_reset", "cg_ijtag_meet")
+          "cg_tp_range", "cg_ijtag_scan", "cg_ijtag_reset", "cg_ijtag_meet", "cg_bisect_cause",
+          "cg_bisect_prefix", "cg_bisect_length")
 
 # Bins of the capture-mode plan, crosses included
 MODES = ("stuck_at", "launch_on_capture", "launch_on_shift")
@@ -43,6 +44,16 @@ PLAN += (
     + [f"cg_tp_phase.cp_phase.p{j}" for j in range(8)]
     + [f"cg_tp_phase.cp_kind.{k}" for k in ("bist", "topup")]
     + [f"cg_tp_range.{kind}_x_all.{end}_x_all" for kind in ("ctrl", "obs") for end in ("one", "full")]
+)
+
+# Bins of the bisection plan: every cause in every capture mode, the prefix
+# of a replay and of the result at both ends, I a power of two or not
+CAUSES = ("found", "not_reproduced", "refused", "aborted", "timeout")
+PLAN += (
+    [f"cg_bisect_cause.cause_x_mode.{c}_x_{m}" for c in CAUSES for m in MODES]
+    + [f"cg_bisect_prefix.{p}.{end}" for p in ("cp_replay", "cp_found") for end in ("one", "full")]
+    + [f"cg_bisect_length.cp_power_of_two.{b}" for b in ("power", "not_power")]
+    + [f"cg_config_check.cp_code.bisect_{c}" for c in ("topup", "interval", "region", "overlap")]
 )
 
 

@@ -420,6 +420,7 @@ task automatic watchdog_in_run(bisect_outcome_t expected);
   result.signature = '0;
   check_bisect_registers(result);
   check_kept(earlier, log_entry(ERR_WATCHDOG, -1, SRC_APB), 0);
+  wait (!pmu.withdrawn);
   wait_cycles(400);
   cfg.watchdog    = 0;
   cfg.pwr_timeout = 16'h0100;
@@ -524,6 +525,7 @@ task automatic test_bisect_grant();
   expected.signature = '0;
   check_bisect_registers(expected);
   check_kept(earlier, log_entry(ERR_GRANT_TIMEOUT, -1, SRC_APB), 0);
+  wait (!pmu.withdrawn);
   wait_cycles(500);
   flip_load = -1;
 endtask
