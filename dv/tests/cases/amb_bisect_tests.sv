@@ -367,8 +367,15 @@ task automatic abort_in_run(bisect_outcome_t expected, int replay, source_e sour
   if (!run_busy || (replay < 0 && replay_log.size() > target)) begin
     tb_note("the run went past the point of the abort");
   end
+  // The count may move while the request is written, so both ends are taken
   abort_replays(low, high);
   abort_session(source, request_cycle);
+  begin
+    int later_low;
+    int later_high;
+    abort_replays(later_low, later_high);
+    if (later_high > high) high = later_high;
+  end
   wait_bisect(400, posted);
   run_model.bisect_stop(BISECT_ABORTED);
   if (|capture_en) tb_error("capture enable asserted after the aborted run");
@@ -625,9 +632,18 @@ task automatic test_bisect_locked();
   bit              error;
   max_cycles = 6_000_000;
   fail_at_pattern(session, 8, expected);
+  run_bisect(SRC_APB, expected, seen);
+
+  // An accepted request clears the last run's results, a clear in the run
+  // changes nothing
   read_kept(earlier);
   start_bisect(SRC_APB, request_cycle);
+  apb.read_ok(REG_BISECT_PATTERN, value);
+  if (value != 0) tb_error($sformatf("BISECT_PATTERN %08h after the request was accepted", value));
+  apb.read_ok(REG_BISECT_SIG0, value);
+  if (value != 0) tb_error($sformatf("BISECT_SIG0 %08h after the request was accepted", value));
   while (run_busy && replay_log.size() < 2 && replay_log.size() < expected.replays) @(negedge clk);
+  apb.write_ok(REG_CTRL, 32'h4);
   apb.write_err(REG_LENGTH, 32'(cfg.length + 1));
   apb.write_err(REG_BISECT, 32'(cfg.bisect_interval + 1));
   apb.write_err(REG_BISECT_BASE, 32'(cfg.bisect_base + 1));
@@ -639,7 +655,10 @@ task automatic test_bisect_locked();
   apb.read_ok(REG_STATUS, value);
   if (!value[0]) tb_error("STATUS.busy low in the run");
   apb.read_ok(REG_BISECT_STATUS, value);
-  if (!value[0] || value[1] || value[4:2] != 0) tb_error($sformatf("BISECT_STATUS %08h in the run", value));
+  if (!value[0] || value[1] || value[4:2] != 0 || value[12:8] < replay_log.size() ||
+      value[12:8] > replay_log.size() + 1) begin
+    tb_error($sformatf("BISECT_STATUS %08h in replay %0d of the run", value, replay_log.size()));
+  end
   wait_bisect(run_limit(cfg), posted);
   seen = run_model.bisect_result();
   check_bisect_registers(seen);
@@ -649,8 +668,21 @@ task automatic test_bisect_locked();
   if (value != cfg.length) tb_error($sformatf("LENGTH %0d after a locked write", value));
   apb.read_ok(REG_BISECT_BASE, value);
   if (value != cfg.bisect_base) tb_error($sformatf("BISECT_BASE %0d after a locked write", value));
+
+  // A clear while idle clears the run's results with the session's
+  apb.write_ok(REG_CTRL, 32'h4);
+  foreach (BISECT_RESULT_REGS[i]) begin
+    apb.read_ok(BISECT_RESULT_REGS[i], value);
+    if (value != 0) tb_error($sformatf("register %03h reads %08h after a clear", BISECT_RESULT_REGS[i], value));
+  end
+  apb.read_ok(REG_STATUS, value);
+  if (value[1]) tb_error("STATUS.done set after a clear");
   flip_load = -1;
 endtask
+
+localparam bit [15:0] BISECT_RESULT_REGS[6] = '{REG_BISECT_STATUS, REG_BISECT_PATTERN, REG_BISECT_SIG0,
+                                                REG_BISECT_SIG0 + 4, REG_BISECT_SIG0 + 8,
+                                                REG_BISECT_SIG0 + 12};
 
 // ============================================================================
 // Resets
