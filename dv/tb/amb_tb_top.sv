@@ -1762,8 +1762,15 @@ module amb_tb_top;
       while (run_busy && cycle < deadline) @(negedge clk);
       posted = !run_busy;
       if (!posted) begin
-        tb_error($sformatf("no bisection result posted within %0d cycles", limit));
+        bit [31:0] status;
+        bit [31:0] result;
+        bit [31:0] progress;
         run_busy = 0;
+        apb.read_ok(REG_STATUS, status);
+        apb.read_ok(REG_BISECT_STATUS, result);
+        apb.read_ok(REG_PROGRESS, progress);
+        tb_error($sformatf("no bisection result posted within %0d cycles: STATUS %08h BISECT_STATUS %08h PROGRESS %08h, %0d ticks in %0d replays",
+                           limit, status, result, progress, sb_ticks, replay_log.size()));
       end
       repeat (4) @(negedge clk);
     endtask
