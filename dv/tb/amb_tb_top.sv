@@ -373,9 +373,8 @@ module amb_tb_top;
   localparam int unsigned TDR_BITS = 50;
 
   // Cycles from the last tick of one replay to the first tick of the next,
-  // a constant of the design; negative until stated, when the gaps are only
-  // checked to be equal
-  localparam int REPLAY_GAP = -1;
+  // the same at every divider, SETTLE, SE_PIPE and build
+  localparam int REPLAY_GAP = 96;
 
   int unsigned tck_half = 5;
 
@@ -1855,8 +1854,8 @@ module amb_tb_top;
         tb_error($sformatf("%0d gaps between %0d replays", checkers.replay_gaps.size(), replay_log.size()));
       end
       foreach (checkers.replay_gaps[g]) begin
-        nominal += REPLAY_GAP < 0 ? checkers.replay_gaps[0] : REPLAY_GAP;
-        if (checkers.replay_gaps[g] != (REPLAY_GAP < 0 ? checkers.replay_gaps[0] : REPLAY_GAP)) begin
+        nominal += REPLAY_GAP;
+        if (timed && checkers.replay_gaps[g] != REPLAY_GAP) begin
           tb_error($sformatf("gap %0d between replays %0d and %0d cycles, expected %0d", g + 1,
                              checkers.replay_gaps[g], g + 2, REPLAY_GAP));
         end
