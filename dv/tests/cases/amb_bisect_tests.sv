@@ -450,8 +450,28 @@ task automatic test_bisect_abort();
   // TDR abort, and abort with the request in one write
   abort_in_run(expected, 1, SRC_TDR);
   abort_with_request();
+  abort_in_post_test(expected);
   run_bisect(SRC_APB, expected, seen);
   flip_load = -1;
+endtask
+
+// An abort while the tile reset of the run is requested is ignored
+task automatic abort_in_post_test(bisect_outcome_t expected);
+  kept_state_t     earlier;
+  bisect_outcome_t seen;
+  longint          request_cycle;
+  bit              posted;
+  read_kept(earlier);
+  start_bisect(SRC_APB, request_cycle);
+  while (run_busy && !tile_reset_req) @(negedge clk);
+  abort_session(SRC_SM, request_cycle);
+  checkers.quiet_from = -1;
+  wait_bisect(run_limit(cfg), posted);
+  seen = run_model.bisect_result();
+  if (seen != expected) tb_error("model run differs from the prediction");
+  check_bisect_registers(seen);
+  check_kept(earlier, log_entry(-1, 0, SRC_APB));
+  check_complete_run(0);
 endtask
 
 // Abort and bisect in one CTRL write: aborted before pwr_req_o rises
@@ -588,6 +608,21 @@ task automatic test_bisect_sources();
   end
   check_result(expected_result(0), SRC_APB);
 
+  // A request in a session is refused and leaves the last run's results
+  prepare_session(session);
+  arm_session();
+  apb.write_ok(REG_CTRL, 32'h1);
+  wait_load(1);
+  apb.write_ok(REG_CTRL, 32'h8);
+  expect_logged(ERR_START_REFUSED, -1, SRC_APB);
+  begin
+    bit p;
+    wait_result(session_limit(session), p);
+  end
+  check_result(expected_result(0), SRC_APB);
+  check_complete_session();
+  check_bisect_registers(seen);
+
   // Starts and requests while a run is in progress are refused, the run goes on
   prepare_bisect(cfg.bisect_interval);
   read_kept(earlier);
@@ -654,6 +689,8 @@ task automatic test_bisect_locked();
   if (value != cfg.hold_word()) tb_error($sformatf("HOLD %08h after a TDR write in the run", value));
   apb.read_ok(REG_STATUS, value);
   if (!value[0]) tb_error("STATUS.busy low in the run");
+  apb.read_ok(REG_PROGRESS, value);
+  if (int'(value[23:0]) > noise_last) tb_error($sformatf("PROGRESS %08h beyond load %0d, the last of the replay", value, noise_last));
   apb.read_ok(REG_BISECT_STATUS, value);
   if (!value[0] || value[1] || value[4:2] != 0 || value[12:8] < replay_log.size() ||
       value[12:8] > replay_log.size() + 1) begin
