@@ -2174,8 +2174,9 @@ value of interval ``k``.
 The configuration check refuses a run whose table does not lie inside the
 store (check 26) or overlaps another region (check 27). The regions that
 check 27 compares with the table ``[BISECT_BASE, BISECT_BASE + I*MW)`` are
-listed below. Two regions ``[a, a+x)`` and ``[b, b+y)`` overlap when
-``a < b+y`` and ``b < a+x``, so an empty region overlaps nothing.
+listed below. Two regions ``[a, a+x)`` and ``[b, b+y)`` overlap when both
+hold at least one word and ``a < b+y`` and ``b < a+x``, so an empty mask list
+overlaps nothing.
 
 .. list-table::
    :header-rows: 1
@@ -2254,6 +2255,11 @@ queue, whatever ``DUMP_ENABLE`` and ``SIG_UNLOAD`` are. ``chan_out_valid_o``
 and ``chan_in_req_o`` stay low during the run. The test-point enables follow
 section 17.2 within each replay and keep their value between replays until
 the first tick of the next load 0.
+
+STATUS.state follows section 11.3 within a replay. Between replays it shows
+DRAIN while the verdict of the replay is awaited, ISOLATE for one cycle at
+the start of the next replay, and INIT while the gap runs and seed 0 and the
+masks load.
 
 19.4 Search
 -----------
@@ -2381,9 +2387,9 @@ past the power timeout end it with the cause timeout, and the error log
 tells which (section 13.1). After a tile-reset timeout the sequencer halts
 as section 3.6 states.
 
-The watchdog counts in units of 1,024 cycles from the accepted request and
-restarts at the start of every replay's seed load, so its value bounds one replay and
-its gap, not the whole run. The power grant is checked before every load of
+The watchdog counts in units of 1,024 cycles from the accepted request, as
+in a session, and restarts from zero one cycle before the seed load of every
+later replay, so its value bounds one replay and its gap, not the whole run. The power grant is checked before every load of
 every replay, load 0 included.
 
 A low ``rst_ni`` ends a run as it ends a session (section 14) and clears the
