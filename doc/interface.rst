@@ -2174,8 +2174,9 @@ value of interval ``k``.
 The configuration check refuses a run whose table does not lie inside the
 store (check 26) or overlaps another region (check 27). The regions that
 check 27 compares with the table ``[BISECT_BASE, BISECT_BASE + I*MW)`` are
-listed below. Two regions ``[a, a+x)`` and ``[b, b+y)`` overlap when
-``a < b+y`` and ``b < a+x``, so an empty region overlaps nothing.
+listed below. Two regions ``[a, a+x)`` and ``[b, b+y)`` overlap when both
+hold at least one word and ``a < b+y`` and ``b < a+x``, so an empty mask list
+overlaps nothing.
 
 .. list-table::
    :header-rows: 1
@@ -2254,6 +2255,11 @@ queue, whatever ``DUMP_ENABLE`` and ``SIG_UNLOAD`` are. ``chan_out_valid_o``
 and ``chan_in_req_o`` stay low during the run. The test-point enables follow
 section 17.2 within each replay and keep their value between replays until
 the first tick of the next load 0.
+
+STATUS.state follows section 11.3 within a replay. Between replays it shows
+DRAIN while the verdict of the replay is awaited, ISOLATE for one cycle at
+the start of the next replay, and INIT while the gap runs and seed 0 and the
+masks load.
 
 19.4 Search
 -----------
@@ -2381,9 +2387,9 @@ past the power timeout end it with the cause timeout, and the error log
 tells which (section 13.1). After a tile-reset timeout the sequencer halts
 as section 3.6 states.
 
-The watchdog counts in units of 1,024 cycles from the accepted request and
-restarts at the start of every replay's seed load, so its value bounds one replay and
-its gap, not the whole run. The power grant is checked before every load of
+The watchdog counts in units of 1,024 cycles from the accepted request, as
+in a session, and restarts from zero one cycle before the seed load of every
+later replay, so its value bounds one replay and its gap, not the whole run. The power grant is checked before every load of
 every replay, load 0 included.
 
 A low ``rst_ni`` ends a run as it ends a session (section 14) and clears the
@@ -2395,12 +2401,34 @@ result, error and both source fields, FAIL_INTERVAL, FAIL_MAP, STALLS, the
 ``done`` and ``fail`` interrupt bits, and every word of the store.
 
 19.7 Run length
----------------
+----------------
 
-Inside a replay every load boundary has the timing of section 4.3 and the
-overhead of the session. The gap between two replays runs from the last
-tick of load ``E`` of one replay to the first tick of load 0 of the next,
-and its length is a constant of the design. A run of ``R`` replays with
-prefixes ``m1`` to ``mR`` lasts, from the first tick of load 0 of replay 1
-to the last tick of load ``E`` of replay ``R``, the sum of the replay
-lengths plus ``R - 1`` gaps, when no tick is late and the grant stays.
+Inside a replay every load boundary has the timing and the overhead of a
+session (section 4.3). The gap between two replays runs from the last tick
+of load ``E`` of one replay to the first tick of load 0 of the next. It is
+96 cycles at every divider, SETTLE, ``SE_PIPE`` and build, because the
+sequencer raises ``scan_en_o`` for the next replay at a fixed count from
+that last tick. The gap is longer only when the grant is withdrawn before
+load 0, or when the verdict of the replay or a store read of the restart
+(seed 0, the static mask, the first mask-list entry, golden ``m``) is late
+because an APB, TDR or 1687 client access meets it.
+
+The length of a replay with prefix ``m``, from the first tick of load 0 to
+the last tick of load ``E = k*I + m``, is given below. ``T`` is the
+pattern period of section 4.3 for a load of one pass, from its first tick
+to the first tick of the next load, with the overhead of 2 cycles.
+
+``len(m) = E*T + H*L*d + (n-1)*d``
+
+``H`` is 1 when load 0 is a split load (``HOLD > 0``) and 0 otherwise, and
+``n`` is the tick count of load ``E``: ``2*L`` when it is a split load
+(``E = P`` and ``HOLD > 0``) and ``L`` otherwise. A run of ``R`` replays
+with prefixes ``m1`` to ``mR`` lasts
+
+``len(m1) + len(m2) + ... + len(mR) + 96*(R-1)``
+
+cycles from the first tick of load 0 of replay 1 to the last tick of load
+``E`` of replay ``R``, when no tick is late and the grant stays. Before
+replay 1 the run takes the steps of a session (section 3.2), and after
+replay ``R`` ``se`` falls ``d`` cycles after the last tick, as after a final
+unload.

@@ -7,7 +7,7 @@ module amb_bisect_fv
 #(
   parameter int unsigned MISR_W       = 16,
   parameter int unsigned LENGTH_LIMIT = 12,
-  parameter int unsigned K_LIMIT      = 3
+  parameter int unsigned K_LIMIT      = 255
 ) (
   input logic                clk_i,
   input logic [PREFIX_W-1:0] length_i,
@@ -218,11 +218,12 @@ module amb_bisect_fv
       !(rst_n && post && result.cause == BISECT_FOUND) ||
       (32'(result.pattern) == first + answer - 1 && answer >= 1 && answer <= 32'(length_i)));
 
-  // Steps of the induction: the product is ready two cycles after the
+`ifndef FORMAL_NO_STEPS
+  // Steps of the induction: the product is ready eight cycles after the
   // search, and the bounds stay ordered within I + 1
   step_base :
   assert property (@(posedge clk_i)
-      !(rst_n && searched_q && age_q >= AGE_W'(2)) ||
+      !(rst_n && searched_q && age_q >= AGE_W'(BASE_STEPS)) ||
       (u_bisect.multiplier_q == '0 && 32'(u_bisect.base_q) == first));
   step_bounds :
   assert property (@(posedge clk_i)
@@ -241,7 +242,8 @@ module amb_bisect_fv
                  (!stopped_q || u_bisect.stop_cause_q inside {BISECT_REFUSED, BISECT_ABORTED,
                                                               BISECT_TIMEOUT})));
   step_age :
-  assert property (@(posedge clk_i) !(rst_n && u_bisect.complete_q) || age_q >= AGE_W'(2));
+  assert property (@(posedge clk_i) !(rst_n && u_bisect.complete_q) || age_q >= AGE_W'(BASE_STEPS));
+`endif
 `endif
 
 `ifdef CHECK_ANSWER_EDGE
@@ -252,6 +254,7 @@ module amb_bisect_fv
   assign hi_failed = 32'(u_bisect.hi_q) == 32'(length_i) + 1 ||
                      (32'(u_bisect.hi_q) < SLOTS && failed_q[u_bisect.hi_q]);
 
+`ifndef FORMAL_NO_STEPS
   // Steps of the induction: lo has passed and hi has failed, and the end
   // leaves them adjacent
   step_edge :
@@ -271,6 +274,8 @@ module amb_bisect_fv
                 u_bisect.stopped_q == stopped_q && result.busy == busy_q &&
                 (!stopped_q || u_bisect.stop_cause_q inside {BISECT_REFUSED, BISECT_ABORTED,
                                                              BISECT_TIMEOUT}));
+
+`endif
 
   answer_edge :
   assert property (@(posedge clk_i)
