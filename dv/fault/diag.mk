@@ -60,7 +60,7 @@ $(DIAG_SIM): $(TB_DEPS) $(DIAG_CUT_SOURCES)
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: diag-build diag diag-ci
+.PHONY: diag-build diag diag-ci bisect bisect-ci
 
 diag-build: $(DIAG_SIM)
 
@@ -72,3 +72,12 @@ diag:
 # the run, so it compiles with a job per core.
 diag-ci:
 	TB_JOBS=$$(nproc) bash $(DIAG_ROOT)/dv/fault/diag_run.sh ci
+
+# A session and a bisection run for every fault of the diagnosis sites,
+# split over two simulations
+bisect:
+	bash $(DIAG_ROOT)/dv/fault/bisect_run.sh full
+
+# The first six faults of the sites, on the build that diag-ci leaves
+bisect-ci:
+	TB_JOBS=$$(nproc) bash $(DIAG_ROOT)/dv/fault/bisect_run.sh ci

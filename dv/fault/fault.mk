@@ -38,6 +38,15 @@ FAULT_READY   := $(FAULT_BUILD)/ready
 FAULT_SITES   := $(FAULT_BUILD)/diag_sites.txt
 FAULT_DIAG    := $(FAULT_BUILD)/diag_expect.txt
 
+# Session of bisect_expect.txt, which fault-bisect writes for the bisection
+# runs on the same gate-level build: k = 1 with 20% non-shift chains, 96
+# patterns in 8 intervals of 12, so that a run takes at most five short
+# replays. FAULT_BISECT_FAULTS takes the leading faults of the sites file, 0
+# all of them.
+FAULT_BISECT_PATTERNS ?= 96
+FAULT_BISECT_INTERVAL ?= 12
+FAULT_BISECT_FAULTS   ?= 0
+
 FAULT_REPLAY_SOURCES := $(FAULT_ROOT)/dv/tb/cut_selftest/amb_cut_tb.vlt \
                         $(FAULT_ROOT)/rtl/amb_pkg.sv \
                         $(FAULT_ROOT)/dv/tb/amb_cut_pkg.sv \
@@ -58,7 +67,8 @@ FAULT_RUN = cd $(FAULT_ROOT)/dv/fault && TMPDIR=/tmp NUMBA_CACHE_DIR=$(FAULT_BUI
             --phases $(FAULT_PHASES)
 
 .PHONY: fault-inputs fault-prepare fault-crosscheck fault-coverage fault-coverage-ci \
-        fault-transition fault-transition-ci fault-diag-sites fault-diag fault-tp-sites
+        fault-transition fault-transition-ci fault-diag-sites fault-diag fault-tp-sites \
+        fault-bisect
 
 # ----------------------------------------------------------------------------
 # Inputs
@@ -222,3 +232,8 @@ fault-diag-sites:
 fault-diag:
 	$(FAULT_PREPARE)
 	@$(FAULT_RUN) diagnosis --faults 200 --undetected 8
+
+fault-bisect:
+	$(FAULT_PREPARE)
+	@$(FAULT_RUN) bisection --sites $(FAULT_SITES) --patterns $(FAULT_BISECT_PATTERNS) \
+	  --interval-length $(FAULT_BISECT_INTERVAL) --faults $(FAULT_BISECT_FAULTS)

@@ -809,6 +809,158 @@ def diagnosis(ctx, path, wanted, undetected_wanted):
 
 
 # ============================================================================
+# Bisection expectations
+# ============================================================================
+
+BISECT_FORMAT = """Bisection expectation file, written by the bisection command.
+
+It has the lines of the diagnosis expectation file, for the bisection
+session, and three more keywords:
+
+  table   BASE               store word of the bisection table (BISECT_BASE)
+  prefix  INTERVAL M VALUE   good-machine prefix signature, golden M of the
+                             table of INTERVAL
+  bisect  ID CAUSE REPLAYS PATTERN SIGNATURE
+
+A bisect line follows the fault line of every fault whose session fails. It
+holds the model's result of a run on interval FIRST_FAIL: CAUSE as coded in
+BISECT_STATUS, the replay count, the first failing pattern (-1 unless the
+cause is found) and the MISR value of the failing prefix (0 unless found).
+"""
+
+CAUSE_FOUND = 1
+CAUSE_NOT_REPRODUCED = 2
+
+
+class Bisection:
+    """Short session of the bisection run and the faults of the diagnosis
+    sites file, so that one gate-level build serves both runs."""
+
+    def __init__(self, ctx, sites, patterns, interval_length, count):
+        self.session = ctx.session('k1', patterns, interval_length, seed_count=4,
+                                   reseed_period=16)
+        self.stimuli = bist.Stimuli(ctx.model, self.session)
+        captured = sequential(ctx, [self.stimuli])[0]
+        self.machine = cut_model.Machine(ctx.netlist, self.session.patterns)
+        self.good = prepare(ctx, self.machine, self.stimuli, captured)
+        self.seen, self.kept = packed_masks(self.stimuli)
+        self.digest = hashlib.sha256(Path(ctx.args.netlist).read_bytes()).hexdigest()
+        self.picked = self.read_sites(ctx, sites)[:count or None]
+
+    def read_sites(self, ctx, path):
+        faults = ctx.netlist.faults()
+        picked = []
+        for line in Path(path).read_text().splitlines():
+            fields = line.split()
+            if not fields or fields[0].startswith('#'):
+                continue
+            if fields[0] == 'netlist':
+                if fields[1] != self.digest:
+                    raise RuntimeError(f'{path} refers to another netlist')
+            elif fields[0] == 'fault' and len(fields) == 4:
+                index = int(fields[1])
+                fault = faults[index]
+                if fault[2] != fields[2] or fault[1] != int(fields[3]):
+                    raise RuntimeError(f'{path}: fault {index} is {fault[2]} stuck-at {fault[1]} '
+                                       f'in the fault list')
+                picked.append((index, fault))
+            else:
+                raise RuntimeError(f'{path}: line not understood: {line}')
+        if not picked:
+            raise RuntimeError(f'{path} holds no fault')
+        return picked
+
+
+def bisection(ctx, path, sites, patterns, interval_length, count):
+    """Expectations of the first count faults of the sites file, all of
+    them when count is 0. The gate-level build numbers its fault sites in
+    file order, so a leading part keeps the numbers."""
+    st = ctx.stitching
+    table = Bisection(ctx, sites, patterns, interval_length, count)
+    session, stimuli, machine, good = table.session, table.stimuli, table.machine, table.good
+    model = ctx.model
+
+    # Goldens and prefix goldens of the good machine
+    goldens, _, _ = run_model(ctx, stimuli, good, ())
+    _, first_fail, fail_map = run_model(ctx, stimuli, good, goldens)
+    prefixes = [[model.prefix_signature(k, m) for m in range(1, interval_length + 1)]
+                for k in range(session.intervals)]
+    if first_fail != -1 or fail_map != 0:
+        print(f'FAIL fault-bisect-golden good machine fails interval {first_fail}')
+        return False
+    wrong = [k for k in range(session.intervals) if prefixes[k][-1] != goldens[k]]
+    if wrong:
+        print(f'FAIL fault-bisect-golden prefix {interval_length} differs from the golden '
+              f'value of intervals {wrong}')
+        return False
+    cause, replays, _, _ = model.bisect_predict(session.intervals - 1, session.bisect_base,
+                                                prefixes[-1])
+    if cause != CAUSE_NOT_REPRODUCED or replays != 1:
+        print(f'FAIL fault-bisect-golden run on the good machine gives cause {cause} after '
+              f'{replays} replays')
+        return False
+    print(f'PASS fault-bisect-golden good machine matches its {len(goldens)} goldens, the last '
+          f'prefix of every interval equals its golden and a run is not reproduced')
+
+    failing = []
+    detected = 0
+    with open(path, 'w') as out:
+        for line in BISECT_FORMAT.strip().splitlines():
+            out.write(f'# {line}'.rstrip() + '\n')
+        out.write(f'build {st.chains} {st.groups} {st.max_len} {st.lanes} {st.cut_flops} '
+                  f'{bist.PRPG_W} {bist.MISR_W}\n')
+        out.write(f'netlist {table.digest}\n')
+        for address, value in sorted(dict(model.registers()).items()):
+            out.write(f'reg 0x{address:03X} 0x{value:08X}\n')
+        for word, value in session.store(goldens):
+            out.write(f'store {word} 0x{value:016X}\n')
+        for k, golden in enumerate(goldens):
+            out.write(f'golden {k} 0x{golden:016X}\n')
+        out.write(f'table {session.bisect_base}\n')
+        for k, row in enumerate(prefixes):
+            for m, value in enumerate(row, 1):
+                out.write(f'prefix {k} {m} 0x{value:016X}\n')
+
+        for index, fault in table.picked:
+            hit, _ = fault_effect(machine, fault, table.seen, table.kept, False)
+            _, effect = fault_effect(machine, fault, table.seen, table.kept, True)
+            faulty = good ^ cut_model.unpack(effect, session.patterns).T
+            signatures, first_fail, fail_map = run_model(ctx, stimuli, faulty, goldens)
+            detected += hit is not None
+            if hit is None and fail_map != 0:
+                raise RuntimeError(f'fault {index} changes a signature without a detection')
+            out.write(f'fault {index} {fault[2]} {fault[1]} {int(hit is not None)} {first_fail} '
+                      f'0x{fail_map:X} ' + ' '.join(f'0x{sig:016X}' for sig in signatures) + '\n')
+            if first_fail < 0:
+                continue
+            cause, replays, pattern, signature = model.bisect_predict(
+                first_fail, session.bisect_base, prefixes[first_fail])
+            if cause != CAUSE_FOUND:
+                raise RuntimeError(f'fault {index} fails interval {first_fail}, the run gives '
+                                   f'cause {cause}')
+            out.write(f'bisect {index} {cause} {replays} {pattern} 0x{signature:016X}\n')
+            failing.append((first_fail, replays, pattern - first_fail * interval_length))
+
+    intervals = np.bincount([k for k, *_ in failing], minlength=session.intervals)
+    replay_counts = np.bincount([r for _, r, _ in failing])
+    offsets = np.bincount([o for *_, o in failing], minlength=interval_length)
+    print(f'INFO fault-bisect {len(table.picked)} faults, {detected} detected, {len(failing)} '
+          f'failing sessions, {session.patterns} patterns in {session.intervals} intervals of '
+          f'{interval_length}, written to {path}')
+    print(f'INFO fault-bisect failing interval k: ' +
+          ', '.join(f'{n} at {k}' for k, n in enumerate(intervals) if n))
+    print(f'INFO fault-bisect replays: ' +
+          ', '.join(f'{n} runs of {r}' for r, n in enumerate(replay_counts) if n))
+    print(f'INFO fault-bisect first failing pattern kI+j: ' +
+          ', '.join(f'{n} at j = {j}' for j, n in enumerate(offsets) if n))
+    if not failing:
+        print('FAIL fault-bisect no fault fails the session')
+        return False
+    print(f'PASS fault-bisect {len(failing)} runs predicted')
+    return True
+
+
+# ============================================================================
 # Main
 # ============================================================================
 
@@ -818,7 +970,7 @@ def main():
     parser.add_argument('command', choices=['kernels', 'prepare', 'crosscheck', 'coverage',
                                             'tp-sites',
                                             'transition', 'transition-check',
-                                            'diagnosis-sites', 'diagnosis'])
+                                            'diagnosis-sites', 'diagnosis', 'bisection'])
     parser.add_argument('--table', required=True)
     parser.add_argument('--netlist', required=True)
     parser.add_argument('--model', required=True)
@@ -829,8 +981,12 @@ def main():
     parser.add_argument('--captures', default=','.join(CAPTURES))
     parser.add_argument('--patterns', type=int, default=4096)
     parser.add_argument('--sample', type=int, default=0)
-    parser.add_argument('--faults', type=int, default=200)
+    parser.add_argument('--faults', type=int, default=200,
+                        help='detected faults to draw, or for bisection the leading faults of '
+                        'the sites file to take, 0 for all')
     parser.add_argument('--undetected', type=int, default=8)
+    parser.add_argument('--interval-length', type=int, default=64)
+    parser.add_argument('--sites', help='fault sites file of the gate-level build')
     parser.add_argument('--phases', default='0:0:0',
                         help='phase table, start:control mask:observe mask in hex, starts for '
                         '4,096 patterns')
@@ -864,9 +1020,12 @@ def main():
         elif args.command == 'diagnosis-sites':
             passed = diagnosis_sites(ctx, Path(args.out) / 'diag_sites.txt', args.faults,
                                      args.undetected)
-        else:
+        elif args.command == 'diagnosis':
             passed = diagnosis(ctx, Path(args.out) / 'diag_expect.txt', args.faults,
                                args.undetected)
+        else:
+            passed = bisection(ctx, Path(args.out) / 'bisect_expect.txt', args.sites,
+                               args.patterns, args.interval_length, args.faults)
         print(f'INFO {name} run time {time.time() - started:.0f} s')
     except Exception as error:
         print(f'FAIL {name} {type(error).__name__}: {error}')

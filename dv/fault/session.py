@@ -31,6 +31,8 @@ DUMP_BASE = 0x0B8
 SMASK_BASE = 0x0BC
 PMASK_BASE = 0x0C0
 STREAM_BASE = 0x0C8
+BISECT = 0x0D8
+BISECT_BASE = 0x0DC
 PROGRAMMING = list(range(0x080, 0x0AC, 4)) + list(range(0x0B0, 0x0D0, 4)) + \
     list(range(0x100, 0x110, 4))
 
@@ -43,7 +45,7 @@ CAPTURE_WORD = 0x112
 
 INFO_LOAD = 0
 INFO_OBSERVE = 3
-INFO_FIELDS = 11
+INFO_FIELDS = 13
 
 OK = 1
 END = 0
@@ -135,6 +137,30 @@ class Model:
     def fail_interval(self):
         return self.lib.amb_model_fail_interval(self.handle)
 
+    def prefix_signature(self, interval, prefix):
+        if self.lib.amb_model_prefix_signature(self.handle, interval, prefix, self.wide) != 0:
+            raise RuntimeError(f'no prefix signature {prefix} of interval {interval}')
+        return sum(int(self.wide[w]) << (32 * w) for w in range(MISR_W // 32))
+
+    def bisect_predict(self, interval, base, table):
+        """Cause, replay count, first failing pattern and signature of a
+        bisection run over the last session, with the table of prefix
+        goldens written at base."""
+        self.lib.amb_model_reg_write(self.handle, BISECT, ctypes.c_uint32(interval))
+        self.lib.amb_model_reg_write(self.handle, BISECT_BASE, ctypes.c_uint32(base))
+        for m, golden in enumerate(table):
+            self.lib.amb_model_store_write(self.handle, base + m * (MISR_W // 64),
+                                           ctypes.c_uint32(golden & 0xFFFFFFFF),
+                                           ctypes.c_uint32(golden >> 32))
+        replays = ctypes.c_int()
+        pattern = ctypes.c_int()
+        cause = self.lib.amb_model_bisect_predict(self.handle, ctypes.byref(replays),
+                                                  ctypes.byref(pattern), self.wide)
+        if cause < 0:
+            raise RuntimeError(f'no bisection prediction for interval {interval}')
+        signature = sum(int(self.wide[w]) << (32 * w) for w in range(MISR_W // 32))
+        return cause, replays.value, pattern.value, signature
+
 
 # ============================================================================
 # Session programming
@@ -172,6 +198,10 @@ class Session:
         self.dump_base = self.gold_base + self.intervals * (MISR_W // 64)
         self.smask_base = self.dump_base + self.intervals * (MISR_W // 64)
         self.pmask_base = self.smask_base + mask_words
+
+        # The bisection table ends at the last store word, the limit of the
+        # configuration check
+        self.bisect_base = STORE_WORDS - interval_length * (MISR_W // 64)
         self.static_mask = [0] * mask_words
         for chain in np.flatnonzero(stitching.x_chain):
             self.static_mask[chain // 64] |= 1 << (chain % 64)

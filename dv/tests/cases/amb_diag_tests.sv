@@ -18,6 +18,16 @@ sig_t diag_golden[int];
 word_t diag_store[int];
 bit [31:0] diag_reg[int];
 
+// Bisection lines: table base, prefix goldens by interval and m, and the
+// expected run of each failing fault by table position
+int bisect_base = -1;
+sig_t bisect_prefix[int];
+bisect_outcome_t bisect_expected[int];
+
+function automatic int bisect_key(int interval, int prefix);
+  return interval * 65536 + prefix;
+endfunction
+
 function automatic void diag_split(string line, ref string tokens[$]);
   string token = "";
   tokens.delete();
@@ -248,6 +258,34 @@ function automatic bit diag_read_table(string path, amb_session_cfg session);
               "%s: %0d signatures for %0d intervals", where, tokens.size() - 7, session.intervals));
           ok = 0;
         end
+      end
+      "table": begin
+        if (tokens.size() != 2 || !numbers_ok || number[1] >= STORE_WORDS) begin
+          tb_error($sformatf("%s: table line not understood", where));
+          ok = 0;
+        end
+        bisect_base = int'(number[1]);
+      end
+      "prefix": begin
+        if (tokens.size() != 4 || !numbers_ok || number[1] >= INTERVALS || number[2] == 0 ||
+            number[2] > 65535) begin
+          tb_error($sformatf("%s: prefix line not understood", where));
+          ok = 0;
+          continue;
+        end
+        bisect_prefix[bisect_key(int'(number[1]), int'(number[2]))] = sig_t'(number[3]);
+      end
+      "bisect": begin
+        int index = diag_id.size() - 1;
+        int pattern;
+        if (tokens.size() != 6 || !numbers_ok || index < 0 || tokens[1] != diag_id[index] ||
+            number[2] > 5 || $sscanf(tokens[4], "%d", pattern) != 1) begin
+          tb_error($sformatf("%s: bisect line not understood or not after its fault line", where));
+          ok = 0;
+          continue;
+        end
+        bisect_expected[index] = '{bisect_cause_e'(number[2]), int'(number[3]), pattern,
+                                   sig_t'(number[5])};
       end
       default: begin
         tb_error($sformatf("%s: unknown keyword %s", where, tokens[0]));
@@ -643,11 +681,130 @@ task automatic diag_run_fault(int index, output bit match);
            result_name(result_e'(status[3:2])), first, match);
 endtask
 
+// ============================================================================
+// Bisection runs
+// ============================================================================
+
+// Every selected fault in a session, then in a bisection run of its failing
+// interval when the table has one
+task automatic test_diag_bisect();
+  amb_session_cfg session = new();
+  int unsigned    step = 1;
+  int unsigned    offset = 0;
+  int unsigned    sessions = 0;
+  int unsigned    session_matched = 0;
+  int unsigned    runs = 0;
+  int unsigned    matched = 0;
+  int             selected                                           [$];
+
+  if (!diag_read_table(diag_table_path(), session)) return;
+  if (bisect_base < 0 || bisect_expected.size() == 0) begin
+    tb_error("the table has no bisection lines");
+    return;
+  end
+  void'($value$plusargs("FAULT_STEP=%d", step));
+  void'($value$plusargs("FAULT_OFFSET=%d", offset));
+  if (step == 0) step = 1;
+  foreach (diag_id[i]) if (i % step == offset) selected.push_back(i);
+  max_cycles = longint'(selected.size() + 2) * (session_limit(session) + run_limit(session) + 40_000);
+  diag_prepare(session);
+
+  // Prefix goldens of the table against the behavioural good machine
+  for (int k = 0; k < int'(session.intervals); k++) begin
+    for (int m = 1; m <= int'(session.interval_length); m++) begin
+      sig_t value = gold_model.prefix_signature(k, m);
+      if (!bisect_prefix.exists(bisect_key(k, m)) || bisect_prefix[bisect_key(k, m)] != value) begin
+        tb_error($sformatf("prefix %0d of interval %0d is %0h here, missing or different in the table",
+                           m, k, value));
+      end
+    end
+  end
+
+  foreach (selected[n]) begin
+    int i = selected[n];
+    bit match;
+    sessions++;
+    diag_run_fault(i, match);
+    session_matched += match;
+    if (diag_first[i] >= 0 != bisect_expected.exists(i)) begin
+      tb_error($sformatf("fault %s fails interval %0d in the table, %0s bisect line", diag_id[i],
+                         diag_first[i], bisect_expected.exists(i) ? "with a" : "without a"));
+    end
+    if (!bisect_expected.exists(i)) continue;
+    runs++;
+    diag_run_bisect(i, match);
+    matched += match;
+  end
+
+  $display("INFO diag_bisect faults run %0d, sessions matched %0d, runs %0d, runs matched %0d",
+           sessions, session_matched, runs, matched);
+  if (runs == 0) tb_error("no bisection run among the selected faults");
+  if (matched != runs) tb_error($sformatf("%0d of %0d bisection runs differ from the table",
+                                          runs - matched, runs));
+endtask
+
+// One bisection run of a faulty CUT against its table entry and the
+// scoreboard; misses are printed before the error count
+task automatic diag_run_bisect(int index, output bit match);
+  string           name = $sformatf("%s %s sa%0d", diag_id[index], diag_net[index], diag_value[index]);
+  bisect_outcome_t expected = bisect_expected[index];
+  bisect_outcome_t seen;
+  kept_state_t     earlier;
+  longint          request_cycle;
+  bit              posted;
+  bit [31:0]       status;
+  bit [31:0]       pattern;
+  bit [31:0]       value;
+  sig_t            signature = '0;
+
+  // Table of the failing interval from the kyupy good machine
+  cfg.bisect_interval = diag_first[index];
+  cfg.bisect_base     = bisect_base;
+  for (int m = 1; m <= int'(cfg.interval_length); m++) begin
+    store.put_sig(cfg.bisect_base, m - 1, bisect_prefix[bisect_key(diag_first[index], m)]);
+    for (int unsigned w = 0; w < MW; w++) store_put(cfg.bisect_base + (m - 1) * MW + w);
+  end
+  apb.write_ok(REG_BISECT, cfg.bisect_word());
+  apb.write_ok(REG_BISECT_BASE, 32'(cfg.bisect_base));
+
+  read_kept(earlier);
+  diag_fault_on(index, diag_value[index]);
+  start_bisect(SRC_APB, request_cycle);
+  wait_bisect(run_limit(cfg), posted);
+  diag_fault_off();
+  match = 0;
+  if (!posted) return;
+
+  // Block against the table
+  apb.read_ok(REG_BISECT_STATUS, status);
+  apb.read_ok(REG_BISECT_PATTERN, pattern);
+  for (int unsigned w = 0; w < 4; w++) begin
+    apb.read_ok(16'(REG_BISECT_SIG0 + 4 * w), value);
+    for (int unsigned b = 0; b < 32; b++) if (32 * w + b < MISR_W) signature[32*w+b] = value[b];
+  end
+  match = status[4:2] == expected.cause && int'(status[12:8]) == expected.replays &&
+          pattern == {1'b1, 7'd0, 24'(expected.pattern)} && signature == expected.signature;
+  if (!match) begin
+    $display("MISS %s: interval %0d cause %0d replays %0d pattern %0d (valid %0b) signature %0h, table cause %0d replays %0d pattern %0d signature %0h",
+             name, cfg.bisect_interval, status[4:2], status[12:8], pattern[23:0], pattern[31],
+             signature, expected.cause, expected.replays, expected.pattern, expected.signature);
+  end
+
+  // Block against the scoreboard's model, and what the run must leave
+  seen = run_model.bisect_result();
+  check_bisect_registers(seen);
+  check_kept(earlier, log_entry(-1, 0, SRC_APB));
+  check_complete_run();
+  $display("BISECT %s interval %0d pattern %0d replays %0d (m %s) match %0d", name,
+           cfg.bisect_interval, pattern[23:0], status[12:8], prefix_list(), match);
+endtask
+
 task automatic run_diag_test(string name);
   case (name)
     "diag":        test_diag();
     "diag_good":   test_diag_good();
     "diag_stream": test_diag_stream();
+    "diag_bisect": test_diag_bisect();
     default:       tb_error($sformatf("unknown test %s", name));
   endcase
   diag_fault_off();

@@ -2337,7 +2337,7 @@ task automatic run_test(string name);
     "shape_sweep":        test_shape_sweep();
     "abort_states":       test_abort_states();
     "status_state":       test_status_state();
-    "diag", "diag_good", "diag_stream": run_diag_test(name);
+    "diag", "diag_good", "diag_stream", "diag_bisect": run_diag_test(name);
     "store_contention", "apb_tdr_same_cycle", "refusal_meets_error", "halt_release",
         "tdr_store_locked", "abort_pulse_sweep", "irq_set_and_clear": run_cov_test(name);
     "los_groups", "los_hold", "los_config", "los_abort_window", "los_topup", "los_topup_throughput",
