@@ -118,7 +118,8 @@ poly-table:
 -include dv/gate/gate.mk
 
 # Stuck-at sample, transition sample and diagnosis sample side by side, once
-# the fault flow's shared inputs are built
+# the fault flow's shared inputs are built. The bisection sample follows the
+# diagnosis sample on its gate-level build.
 .PHONY: fault-ci
 fault-ci:
 	@status=0; \
@@ -128,6 +129,7 @@ fault-ci:
 	$(MAKE) --no-print-directory -s fault-transition-ci > $(BUILD_DIR)/fault-transition-ci.log 2>&1 & \
 	transition=$$!; \
 	$(MAKE) --no-print-directory -s diag-ci || status=1; \
+	$(MAKE) --no-print-directory -s bisect-ci || status=1; \
 	wait $$coverage || status=1; \
 	wait $$transition || status=1; \
 	cat $(BUILD_DIR)/fault-coverage-ci.log $(BUILD_DIR)/fault-transition-ci.log; \

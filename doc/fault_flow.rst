@@ -392,3 +392,89 @@ faults of the netlist with test points, all enables low
      - 98.35%
      - 97.85%
      - 98.00%
+
+7 Bisection Runs
+================
+
+7.1 Expected Results
+--------------------
+
+The bisection runs check the search of specification section 19 on a
+faulty CUT. Every fault of the diagnosis table is injected into the
+gate-level CUT, and for every fault whose session fails, a bisection run of
+the failing interval follows. The 208 faults of that table were drawn from
+the fault list on seed 1 (200 detected and 8 undetected in the diagnosis
+session), so both runs share one gate-level build, in which each fault is a
+site that the testbench can force.
+
+The expected results come from kyupy and the C model, never from the RTL.
+The faulty captures of the session are fed through the model, as for the
+diagnosis table. The model keeps the MISR value after every load, which
+gives the prefix signatures of specification section 19.1. The table of
+interval ``k`` holds the prefix signatures of the good machine, and the
+model runs the search of section 19.4 over the faulty prefix signatures
+against it (``amb_model_bisect_predict``). This assumes that every replay
+captures what the session captured, which holds because a replay repeats
+the session's stimulus from pattern 0 and the fault is a stuck-at fault.
+``make fault-bisect`` writes the table (``bisect_expect.txt``), whose
+format is described in ``dv/fault/fault_run.py``.
+
+The session is shorter than the diagnosis session, so that a run stays
+short. Its settings are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - stimulus
+     - shaper, k = 1, 51 of 256 chains held (20%), stride 7
+   * - patterns
+     - 96, in 8 intervals of I = 12
+   * - seeds
+     - 4, a reseed every 16 patterns
+   * - load and capture
+     - L = 16, d = 1, one simultaneous stuck-at pulse, SETTLE 2, DEAD 1
+   * - masks and dumps
+     - X chains statically masked, no mask list, dump enabled
+   * - bisection table
+     - ``BISECT_BASE`` 500, the last 12 words of the store
+
+Because I is not a power of two, a run takes four or five replays.
+
+7.2 Test
+--------
+
+The test ``diag_bisect`` of the gate-level build runs the faults one after
+the other. For each fault the block is reset and programmed, and a session
+runs with the faulty net forced. Its result, failing interval, fail map and
+dumped signatures are checked against the table as in the diagnosis test.
+When the table has a run for the fault, the testbench writes the prefix
+goldens of the failing interval at ``BISECT_BASE``, programs ``BISECT``,
+forces the fault again and starts the run from APB. BISECT_STATUS,
+BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3 must equal the table. A run
+that differs is printed as a ``MISS`` line and fails the test.
+
+The scoreboard also checks every scan-in bit of every replay against the
+model, which follows the scan-out of the gate-level CUT. It checks the
+result registers against that model, the replay count, the gap between
+replays and the run length, and that the run leaves the session's results,
+interrupt bits, error log and every store word unchanged. The prefix
+goldens of the table are compared once per simulation with those of the
+behavioural good machine of the testbench.
+
+The two targets are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Faults
+     - Pass rule
+   * - ``make bisect``
+     - all 208, in two simulations side by side
+     - every session as the table states, and every run equal to the table
+   * - ``make bisect-ci``
+     - the first 6 of the table, 5 failing in interval 0 (one of them at
+       pattern 0) and one in interval 1 at its last pattern, 23
+     - as for ``make bisect``

@@ -36,6 +36,10 @@ esac
 # Build
 # ============================================================================
 
+# The expectations and the gate-level build both need the flow's inputs,
+# which are brought up to date first so that no two makes write them
+make --no-print-directory -s -f dv/fault/fault.mk fault-prepare || exit 1
+
 # The runs share the gate-level build of the diagnosis runs, so they take
 # its fault sites, which are made first when missing. The diagnosis table
 # goes with them, because diag_run.sh makes both again when one is missing.
@@ -105,20 +109,25 @@ while read -r name status log; do
   fi
 done <<< "$results"
 
-read -r sessions failing runs matched < <(cat "$logs"/bisect*.log | awk '
-  $1 == "DIAG" { sessions++; if ($0 ~ / result fail /) failing++ }
+read -r sessions agreed failing runs matched < <(cat "$logs"/bisect*.log | awk '
+  $1 == "DIAG" { sessions++; agreed += $NF; if ($0 ~ / result fail /) failing++ }
   $1 == "BISECT" { runs++; matched += $NF }
-  END { print sessions + 0, failing + 0, runs + 0, matched + 0 }')
-echo "INFO bisect $sessions of $count faults run, $failing sessions failed, $runs bisection runs" \
-     "of $predicted predicted, $matched matched, $((runs - matched)) misses"
-cat "$logs"/bisect*.log | awk '$1 == "BISECT" { k[$(NF - 7)]++; r[$(NF - 3)]++ }
+  END { print sessions + 0, agreed + 0, failing + 0, runs + 0, matched + 0 }')
+echo "INFO bisect $sessions of $count faults run, $agreed sessions as the table states," \
+     "$failing failed, $runs bisection runs of $predicted predicted, $matched matched," \
+     "$((runs - matched)) misses"
+cat "$logs"/bisect*.log | awk '
+  $1 == "BISECT" {
+    for (i = 2; i < NF; i++) { if ($i == "interval") k[$(i + 1)]++; if ($i == "replays") r[$(i + 1)]++ }
+  }
   END {
     line = "INFO bisect failing interval:"
-    for (i in k) line = line " " k[i] " at " i ","
-    print substr(line, 1, length(line) - 1)
+    for (i = 0; i < 256; i++) if (i in k) { line = line sep " " k[i] " at " i; sep = "," }
+    print line
     line = "INFO bisect replays:"
-    for (i in r) line = line " " r[i] " runs of " i ","
-    print substr(line, 1, length(line) - 1)
+    sep = ""
+    for (i = 0; i < 32; i++) if (i in r) { line = line sep " " r[i] " runs of " i; sep = "," }
+    print line
   }'
 if grep -qh '^MISS ' "$logs"/bisect*.log; then
   echo "INFO bisect misses (session or run against the table):"
@@ -128,8 +137,8 @@ fi
 if [ "$sessions" -ne "$count" ] || [ "$runs" -ne "$predicted" ] || [ "$runs" -eq 0 ]; then
   echo "FAIL bisect ($sessions of $count sessions and $runs of $predicted runs reported)"
   failed=1
-elif [ "$matched" -ne "$runs" ]; then
-  echo "FAIL bisect ($matched of $runs bisection runs matched the model)"
+elif [ "$matched" -ne "$runs" ] || [ "$agreed" -ne "$sessions" ]; then
+  echo "FAIL bisect ($matched of $runs bisection runs and $agreed of $sessions sessions matched)"
   failed=1
 elif [ $failed -eq 0 ]; then
   echo "PASS bisect ($matched of $runs bisection runs matched the model, $sessions faults," \

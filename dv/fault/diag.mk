@@ -80,4 +80,4 @@ bisect:
 
 # The first six faults of the sites, on the build that diag-ci leaves
 bisect-ci:
-	TB_JOBS=$$(nproc) bash $(DIAG_ROOT)/dv/fault/bisect_run.sh ci
+	TB_JOBS=$${TB_JOBS:-$$(nproc)} bash $(DIAG_ROOT)/dv/fault/bisect_run.sh ci

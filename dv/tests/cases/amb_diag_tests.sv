@@ -739,6 +739,8 @@ task automatic test_diag_bisect();
   $display("INFO diag_bisect faults run %0d, sessions matched %0d, runs %0d, runs matched %0d",
            sessions, session_matched, runs, matched);
   if (runs == 0) tb_error("no bisection run among the selected faults");
+  if (session_matched != sessions) tb_error($sformatf("%0d of %0d sessions differ from the table",
+                                                      sessions - session_matched, sessions));
   if (matched != runs) tb_error($sformatf("%0d of %0d bisection runs differ from the table",
                                           runs - matched, runs));
 endtask
