@@ -402,7 +402,9 @@ faults of the netlist with test points, all enables low
 The bisection runs check the search of specification section 19 on a
 faulty CUT. Every fault of the diagnosis table is injected into the
 gate-level CUT, and for every fault whose session fails, a bisection run of
-the failing interval follows. The 208 faults of that table were drawn from
+the failing interval follows. A fault whose session passes gets a run of the
+last interval, which must end as not reproduced after one replay. That
+replay ends with the split final unload (``E = P``). The 208 faults of that table were drawn from
 the fault list on seed 1 (200 detected and 8 undetected in the diagnosis
 session), so both runs share one gate-level build, in which each fault is a
 site that the testbench can force.
@@ -449,8 +451,8 @@ The test ``diag_bisect`` of the gate-level build runs the faults one after
 the other. For each fault the block is reset and programmed, and a session
 runs with the faulty net forced. Its result, failing interval, fail map and
 dumped signatures are checked against the table as in the diagnosis test.
-When the table has a run for the fault, the testbench writes the prefix
-goldens of the failing interval at ``BISECT_BASE``, programs ``BISECT``,
+The testbench then writes the prefix goldens of the interval of the
+fault's run at ``BISECT_BASE``, programs ``BISECT``,
 forces the fault again and starts the run from APB. BISECT_STATUS,
 BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3 must equal the table. A run
 that differs is printed as a ``MISS`` line and fails the test.

@@ -109,22 +109,22 @@ while read -r name status log; do
   fi
 done <<< "$results"
 
-read -r sessions agreed failing runs matched < <(cat "$logs"/bisect*.log | awk '
+read -r sessions agreed failing runs matched found < <(cat "$logs"/bisect*.log | awk '
   $1 == "DIAG" { sessions++; agreed += $NF; if ($0 ~ / result fail /) failing++ }
-  $1 == "BISECT" { runs++; matched += $NF }
-  END { print sessions + 0, agreed + 0, failing + 0, runs + 0, matched + 0 }')
+  $1 == "BISECT" { runs++; matched += $NF; if ($0 ~ / cause 1 /) found++ }
+  END { print sessions + 0, agreed + 0, failing + 0, runs + 0, matched + 0, found + 0 }')
 echo "INFO bisect $sessions of $count faults run, $agreed sessions as the table states," \
-     "$failing failed, $runs bisection runs of $predicted predicted, $matched matched," \
-     "$((runs - matched)) misses"
+     "$failing failed, $runs bisection runs of $predicted predicted ($found found," \
+     "$((runs - found)) otherwise), $matched matched, $((runs - matched)) misses"
 cat "$logs"/bisect*.log | awk '
-  $1 == "BISECT" {
+  $1 == "BISECT" && / cause 1 / {
     for (i = 2; i < NF; i++) { if ($i == "interval") k[$(i + 1)]++; if ($i == "replays") r[$(i + 1)]++ }
   }
   END {
-    line = "INFO bisect failing interval:"
+    line = "INFO bisect runs found, by interval:"
     for (i = 0; i < 256; i++) if (i in k) { line = line sep " " k[i] " at " i; sep = "," }
     print line
-    line = "INFO bisect replays:"
+    line = "INFO bisect runs found, by replay count:"
     sep = ""
     for (i = 0; i < 32; i++) if (i in r) { line = line sep " " r[i] " runs of " i; sep = "," }
     print line

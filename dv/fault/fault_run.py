@@ -820,12 +820,13 @@ session, and three more keywords:
   table   BASE               store word of the bisection table (BISECT_BASE)
   prefix  INTERVAL M VALUE   good-machine prefix signature, golden M of the
                              table of INTERVAL
-  bisect  ID CAUSE REPLAYS PATTERN SIGNATURE
+  bisect  ID INTERVAL CAUSE REPLAYS PATTERN SIGNATURE
 
-A bisect line follows the fault line of every fault whose session fails. It
-holds the model's result of a run on interval FIRST_FAIL: CAUSE as coded in
-BISECT_STATUS, the replay count, the first failing pattern (-1 unless the
-cause is found) and the MISR value of the failing prefix (0 unless found).
+A bisect line follows every fault line. It holds the model's result of a
+run on INTERVAL, which is FIRST_FAIL when the session fails and the last
+interval when it passes: CAUSE as coded in BISECT_STATUS, the replay count,
+the first failing pattern (-1 unless the cause is found) and the MISR value
+of the failing prefix (0 unless found).
 """
 
 CAUSE_FOUND = 1
@@ -931,32 +932,38 @@ def bisection(ctx, path, sites, patterns, interval_length, count):
                 raise RuntimeError(f'fault {index} changes a signature without a detection')
             out.write(f'fault {index} {fault[2]} {fault[1]} {int(hit is not None)} {first_fail} '
                       f'0x{fail_map:X} ' + ' '.join(f'0x{sig:016X}' for sig in signatures) + '\n')
-            if first_fail < 0:
-                continue
+            # A passing session gets a run of its last interval, whose last
+            # replay ends with the split final unload
+            interval = first_fail if first_fail >= 0 else session.intervals - 1
             cause, replays, pattern, signature = model.bisect_predict(
-                first_fail, session.bisect_base, prefixes[first_fail])
-            if cause != CAUSE_FOUND:
-                raise RuntimeError(f'fault {index} fails interval {first_fail}, the run gives '
-                                   f'cause {cause}')
-            out.write(f'bisect {index} {cause} {replays} {pattern} 0x{signature:016X}\n')
-            failing.append((first_fail, replays, pattern - first_fail * interval_length))
+                interval, session.bisect_base, prefixes[interval])
+            expected = CAUSE_FOUND if first_fail >= 0 else CAUSE_NOT_REPRODUCED
+            if cause != expected or (first_fail < 0 and replays != 1):
+                raise RuntimeError(f'fault {index} with first failing interval {first_fail}: '
+                                   f'the run of interval {interval} gives cause {cause} after '
+                                   f'{replays} replays')
+            out.write(f'bisect {index} {interval} {cause} {replays} {pattern} '
+                      f'0x{signature:016X}\n')
+            if first_fail >= 0:
+                failing.append((first_fail, replays, pattern - first_fail * interval_length))
 
     intervals = np.bincount([k for k, *_ in failing], minlength=session.intervals)
     replay_counts = np.bincount([r for _, r, _ in failing])
     offsets = np.bincount([o for *_, o in failing], minlength=interval_length)
     print(f'INFO fault-bisect {len(table.picked)} faults, {detected} detected, {len(failing)} '
           f'failing sessions, {session.patterns} patterns in {session.intervals} intervals of '
-          f'{interval_length}, written to {path}')
-    print(f'INFO fault-bisect failing interval k: ' +
+          f'{interval_length}, {len(table.picked) - len(failing)} runs not reproduced, written '
+          f'to {path}')
+    print('INFO fault-bisect failing interval k: ' +
           ', '.join(f'{n} at {k}' for k, n in enumerate(intervals) if n))
-    print(f'INFO fault-bisect replays: ' +
+    print('INFO fault-bisect replays: ' +
           ', '.join(f'{n} runs of {r}' for r, n in enumerate(replay_counts) if n))
-    print(f'INFO fault-bisect first failing pattern kI+j: ' +
+    print('INFO fault-bisect first failing pattern kI+j: ' +
           ', '.join(f'{n} at j = {j}' for j, n in enumerate(offsets) if n))
     if not failing:
         print('FAIL fault-bisect no fault fails the session')
         return False
-    print(f'PASS fault-bisect {len(failing)} runs predicted')
+    print(f'PASS fault-bisect {len(table.picked)} runs predicted')
     return True
 
 

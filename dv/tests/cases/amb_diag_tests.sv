@@ -19,9 +19,10 @@ word_t diag_store[int];
 bit [31:0] diag_reg[int];
 
 // Bisection lines: table base, prefix goldens by interval and m, and the
-// expected run of each failing fault by table position
+// interval and expected result of each fault's run by table position
 int bisect_base = -1;
 sig_t bisect_prefix[int];
+int bisect_interval[int];
 bisect_outcome_t bisect_expected[int];
 
 function automatic int bisect_key(int interval, int prefix);
@@ -278,14 +279,15 @@ function automatic bit diag_read_table(string path, amb_session_cfg session);
       "bisect": begin
         int index = diag_id.size() - 1;
         int pattern;
-        if (tokens.size() != 6 || !numbers_ok || index < 0 || tokens[1] != diag_id[index] ||
-            number[2] > 5 || $sscanf(tokens[4], "%d", pattern) != 1) begin
+        if (tokens.size() != 7 || !numbers_ok || index < 0 || tokens[1] != diag_id[index] ||
+            number[2] >= INTERVALS || number[3] > 5 || $sscanf(tokens[5], "%d", pattern) != 1) begin
           tb_error($sformatf("%s: bisect line not understood or not after its fault line", where));
           ok = 0;
           continue;
         end
-        bisect_expected[index] = '{bisect_cause_e'(number[2]), int'(number[3]), pattern,
-                                   sig_t'(number[5])};
+        bisect_interval[index] = int'(number[2]);
+        bisect_expected[index] = '{bisect_cause_e'(number[3]), int'(number[4]), pattern,
+                                   sig_t'(number[6])};
       end
       default: begin
         tb_error($sformatf("%s: unknown keyword %s", where, tokens[0]));
@@ -686,7 +688,7 @@ endtask
 // ============================================================================
 
 // Every selected fault in a session, then in a bisection run of its failing
-// interval when the table has one
+// interval, or of the last interval when the session passes
 task automatic test_diag_bisect();
   amb_session_cfg session = new();
   int unsigned    step = 1;
@@ -695,6 +697,7 @@ task automatic test_diag_bisect();
   int unsigned    session_matched = 0;
   int unsigned    runs = 0;
   int unsigned    matched = 0;
+  int unsigned    found = 0;
   int             selected                                           [$];
 
   if (!diag_read_table(diag_table_path(), session)) return;
@@ -726,18 +729,18 @@ task automatic test_diag_bisect();
     sessions++;
     diag_run_fault(i, match);
     session_matched += match;
-    if (diag_first[i] >= 0 != bisect_expected.exists(i)) begin
-      tb_error($sformatf("fault %s fails interval %0d in the table, %0s bisect line", diag_id[i],
-                         diag_first[i], bisect_expected.exists(i) ? "with a" : "without a"));
+    if (!bisect_expected.exists(i)) begin
+      tb_error($sformatf("fault %s has no bisect line", diag_id[i]));
+      continue;
     end
-    if (!bisect_expected.exists(i)) continue;
     runs++;
+    found += bisect_expected[i].cause == BISECT_FOUND;
     diag_run_bisect(i, match);
     matched += match;
   end
 
-  $display("INFO diag_bisect faults run %0d, sessions matched %0d, runs %0d, runs matched %0d",
-           sessions, session_matched, runs, matched);
+  $display("INFO diag_bisect faults run %0d, sessions matched %0d, runs %0d (%0d found in the table), runs matched %0d",
+           sessions, session_matched, runs, found, matched);
   if (runs == 0) tb_error("no bisection run among the selected faults");
   if (session_matched != sessions) tb_error($sformatf("%0d of %0d sessions differ from the table",
                                                       sessions - session_matched, sessions));
@@ -759,11 +762,11 @@ task automatic diag_run_bisect(int index, output bit match);
   bit [31:0]       value;
   sig_t            signature = '0;
 
-  // Table of the failing interval from the kyupy good machine
-  cfg.bisect_interval = diag_first[index];
+  // Table of the interval from the kyupy good machine
+  cfg.bisect_interval = bisect_interval[index];
   cfg.bisect_base     = bisect_base;
   for (int m = 1; m <= int'(cfg.interval_length); m++) begin
-    store.put_sig(cfg.bisect_base, m - 1, bisect_prefix[bisect_key(diag_first[index], m)]);
+    store.put_sig(cfg.bisect_base, m - 1, bisect_prefix[bisect_key(cfg.bisect_interval, m)]);
     for (int unsigned w = 0; w < MW; w++) store_put(cfg.bisect_base + (m - 1) * MW + w);
   end
   apb.write_ok(REG_BISECT, cfg.bisect_word());
@@ -785,7 +788,8 @@ task automatic diag_run_bisect(int index, output bit match);
     for (int unsigned b = 0; b < 32; b++) if (32 * w + b < MISR_W) signature[32*w+b] = value[b];
   end
   match = status[4:2] == expected.cause && int'(status[12:8]) == expected.replays &&
-          pattern == {1'b1, 7'd0, 24'(expected.pattern)} && signature == expected.signature;
+          pattern == (expected.cause == BISECT_FOUND ? {1'b1, 7'd0, 24'(expected.pattern)} : 32'd0) &&
+          signature == expected.signature;
   if (!match) begin
     $display("MISS %s: interval %0d cause %0d replays %0d pattern %0d (valid %0b) signature %0h, table cause %0d replays %0d pattern %0d signature %0h",
              name, cfg.bisect_interval, status[4:2], status[12:8], pattern[23:0], pattern[31],
@@ -797,8 +801,8 @@ task automatic diag_run_bisect(int index, output bit match);
   check_bisect_registers(seen);
   check_kept(earlier, log_entry(-1, 0, SRC_APB));
   check_complete_run();
-  $display("BISECT %s interval %0d pattern %0d replays %0d (m %s) match %0d", name,
-           cfg.bisect_interval, pattern[23:0], status[12:8], prefix_list(), match);
+  $display("BISECT %s interval %0d cause %0d pattern %0d replays %0d (m %s) match %0d", name,
+           cfg.bisect_interval, status[4:2], pattern[23:0], status[12:8], prefix_list(), match);
 endtask
 
 task automatic run_diag_test(string name);
