@@ -421,6 +421,16 @@ the session's stimulus from pattern 0 and the fault is a stuck-at fault.
 ``make fault-bisect`` writes the table (``bisect_expect.txt``), whose
 format is described in ``dv/fault/fault_run.py``.
 
+The gate-level build takes only the next state of the CUT flops and the
+observe sites from the netlist. Its observe cells stay in the testbench
+model, where a low enable holds the shifted value, so a fault on the hold
+path of an observe cell has no effect there. The table therefore drops the
+differences that only an observe cell holds. Two of the 208 faults
+(``state_i[2919]`` and ``_30013_``, both stuck-at 1) are detected by kyupy
+only in this way, so they pass their session and get a run of the last
+interval. The diagnosis table keeps them as detected, and ``make diag``
+reports them as misses.
+
 The session is shorter than the diagnosis session, so that a run stays
 short. Its settings are listed below.
 
@@ -480,3 +490,32 @@ The two targets are listed below.
      - the first 6 of the table, 5 failing in interval 0 (one of them at
        pattern 0) and one in interval 1 at its last pattern, 23
      - as for ``make bisect``
+
+7.3 Results
+-----------
+
+The figures of ``make bisect`` on this revision are given below. The run
+took 6.5 minutes (9 CPU minutes) on a shared machine, with the gate-level
+build already made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - faults injected
+     - 208
+   * - sessions that failed
+     - 198, in interval 0 (183), 1 (8), 2 and 3 (2 each), 4, 5 and 6 (1
+       each), every one as the table states
+   * - runs of a failing session
+     - 198 found, all equal to the table, 94 of four replays and 104 of five,
+       the first failing pattern at ``k*I`` in 59 and at ``k*I + I - 1`` in 2
+   * - runs of a passing session
+     - 10 not reproduced after one replay, all equal to the table
+   * - misses
+     - 0
+
+``make bisect-ci`` ran its 6 faults in 44 seconds (42 CPU seconds) on the
+gate-level build that ``make diag-ci`` leaves, with every run equal to the
+table.
