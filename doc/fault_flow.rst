@@ -404,10 +404,10 @@ faulty CUT. Every fault of the diagnosis table is injected into the
 gate-level CUT, and for every fault whose session fails, a bisection run of
 the failing interval follows. A fault whose session passes gets a run of the
 last interval, which must end as not reproduced after one replay. That
-replay ends with the split final unload (``E = P``). The 208 faults of that table were drawn from
-the fault list on seed 1 (200 detected and 8 undetected in the diagnosis
-session), so both runs share one gate-level build, in which each fault is a
-site that the testbench can force.
+replay ends with the split final unload (``E = P``). The 208 faults of the
+diagnosis table were drawn from the fault list on seed 1 (200 detected and 8
+undetected in the diagnosis session), so both runs share one gate-level
+build, in which each fault is a site that the testbench can force.
 
 The expected results come from kyupy and the C model, never from the RTL.
 The faulty captures of the session are fed through the model, as for the
@@ -428,8 +428,8 @@ path of an observe cell has no effect there. The table therefore drops the
 differences that only an observe cell holds. Two of the 208 faults
 (``state_i[2919]`` and ``_30013_``, both stuck-at 1) are detected by kyupy
 only in this way, so they pass their session and get a run of the last
-interval. The diagnosis table keeps them as detected, and ``make diag``
-reports them as misses.
+interval. The diagnosis table keeps them as detected, and the diagnosis
+test reports them as misses.
 
 The session is shorter than the diagnosis session, so that a run stays
 short. Its settings are listed below.
@@ -462,8 +462,8 @@ the other. For each fault the block is reset and programmed, and a session
 runs with the faulty net forced. Its result, failing interval, fail map and
 dumped signatures are checked against the table as in the diagnosis test.
 The testbench then writes the prefix goldens of the interval of the
-fault's run at ``BISECT_BASE``, programs ``BISECT``,
-forces the fault again and starts the run from APB. BISECT_STATUS,
+fault's run at ``BISECT_BASE``, programs ``BISECT``, forces the fault again
+and starts the run from APB. BISECT_STATUS,
 BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3 must equal the table. A run
 that differs is printed as a ``MISS`` line and fails the test.
 
