@@ -495,8 +495,9 @@ The two targets are listed below.
 -----------
 
 The figures of ``make bisect`` on this revision are given below. The run
-took 6.5 minutes (9 CPU minutes) on a shared machine, with the gate-level
-build already made.
+took 12.7 minutes (15.8 CPU minutes) on a shared machine, of which the
+gate-level build took 6 minutes and the two simulations side by side 6.7
+minutes.
 
 .. list-table::
    :header-rows: 1
