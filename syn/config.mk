@@ -6,13 +6,17 @@ export DESIGN_NAME      = amb_top
 export DESIGN_NICKNAME ?= amb
 export PLATFORM         = asap7
 
+# The power scheduler is a block of its own with its own file list and SDC
+AMB_FILE_LIST = $(if $(filter amb_sched,$(DESIGN_NAME)),amb_sched.f,amb.f)
+AMB_SDC       = $(if $(filter amb_sched,$(DESIGN_NAME)),sched_constraints.sdc,constraints.sdc)
+
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
-export VERILOG_FILES        = $(shell sed -n 's|^\([a-z_].*\.sv\)$$|$(AMB_ROOT)/rtl/\1|p' $(AMB_ROOT)/rtl/amb.f)
+export VERILOG_FILES        = $(shell sed -n 's|^\([a-z_].*\.sv\)$$|$(AMB_ROOT)/rtl/\1|p' $(AMB_ROOT)/rtl/$(AMB_FILE_LIST))
 export VERILOG_INCLUDE_DIRS = $(AMB_ROOT)/rtl
 
 export VERILOG_TOP_PARAMS  ?=
-export SDC_FILE             = $(AMB_ROOT)/syn/constraints.sdc
+export SDC_FILE             = $(AMB_ROOT)/syn/$(AMB_SDC)
 
 # Store macros
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef

@@ -12,6 +12,9 @@ PNR_REPORT := $(PNR_DIR)/reports/asap7/amb/base
 # Rows laid out as a block of their own name its top module here, the rest
 # lay out amb_top
 PNR_TOP_xmask_full := amb_xmask
+PNR_TOP_sched2     := amb_sched
+PNR_TOP_sched8     := amb_sched
+PNR_TOP_sched32    := amb_sched
 PNR_TOP ?= $(or $(PNR_TOP_$(PNR_BUILD)),amb_top)
 
 # amb_xmask alone has 5,241 ports, which need a die perimeter of about 503 um
