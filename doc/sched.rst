@@ -237,12 +237,11 @@ charged sum is never below the granted sum.
 
 The scheduler makes at most one decision per cycle, a grant or a
 withdrawal. No decision is made in cycle ``k`` when any of the following
-holds, so that every decision sees sums that include every earlier grant,
-drop and added charge:
+holds, so that every decision sees sums that include every change of the
+marks made before it:
 
 - a decision was made in cycle ``k - 1``;
-- the drop server served a tile in cycle ``k - 1``;
-- the charge server added a charge in cycle ``k - 1``;
+- the drop server or the charge server served a tile in cycle ``k - 1``;
 - ``k`` is below ``S`` after reset (section 5);
 - a grant decision only: some tile has ``a[t]`` high and is not charged.
 
@@ -317,7 +316,7 @@ The latencies are listed below. Each holds in every build.
      - none
    * - withdrawal, from the first cycle of a lower limit to the fall of the
        last grant withdrawn for it
-     - ``D = 2N + 2`` cycles
+     - ``D = 3N + 2`` cycles
      - the limit does not fall again in that time
    * - first grant after ``rst_ni`` rises
      - not before cycle ``S + 1``, and not before cycle ``S + A + 2`` when
@@ -339,7 +338,7 @@ Specification, section 3.6). After the limit falls in cycle ``b``, the
 charged sum is again within the limit by cycle ``b + D + S + N + 1`` plus
 ``max P[t]``, so the overshoot lasts at most
 
-``T_over = (3N + S + 3) x T + max P[t]``.
+``T_over = (4N + S + 3) x T + max P[t]``.
 
 The terms are the withdrawals (``D``), one cycle of sampling of the active
 level, the synchronizer (``S``), the charge server (``N``) and the sum
@@ -398,9 +397,10 @@ synchronizers still hold reset values. The servers start in cycle ``S`` and
 charge every tile whose ``a[t]`` is high, one per cycle, before any grant
 can be made. The charged sum is rebuilt from the active levels first, so a
 tile that is still loading after a reset of the scheduler alone is charged
-before anything is granted. A tile that is charged from its active level is
-not taken until its active level falls and its charge ends, and its request
-is then taken anew.
+before anything is granted. A tile charged from its active level is granted
+only after its active level falls and its charge ends. Its request is taken
+by the rule of section 3.3, in the cycle in which ``r[t]`` is first seen if
+the tile is not yet charged then, and otherwise once the charge has ended.
 
 Reset of the scheduler alone withdraws every grant. Each instance pauses at
 its next pattern boundary and waits for a new grant.

@@ -193,7 +193,7 @@ module amb_sched_core
 
   assign unbooked     = (active_i & ~charged_q) != '0;
   assign barred       = !running || pick_q != '0 || withdraw_q != '0 || drop_q != '0 ||
-      charge_add_q;
+      charge_q != '0;
   assign grant_barred = barred || unbooked;
 
   // ==========================================================================
