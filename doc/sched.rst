@@ -59,8 +59,9 @@ The parameters are listed below.
      - 13
      - width of budget, cap and sums, ``PWR_UNITS_W + 5``
 
-In the rest of this document ``N`` is ``TILES``, ``S`` is ``SYNC_STAGES``
-and ``T`` is the period of ``clk_i``.
+In the rest of this document ``N`` is ``TILES``, ``S`` is ``SYNC_STAGES``,
+``H`` is the value of the HOLD register and ``T`` is the period of
+``clk_i``.
 
 2 Ports
 =======
@@ -187,6 +188,8 @@ the tile's registers (section 6).
      - cycles spent waiting, 16 bits, saturating at 65,535
    * - withdrawn
      - the last grant of the current request was withdrawn
+   * - hold
+     - cycles left of the charge held after a withdrawal, 8 bits
 
 A tile is waiting in a cycle when its request is taken, ``r[t]`` is high,
 its grant is low and it is not over-limit. While a tile is neither taken nor
@@ -209,15 +212,24 @@ tile is waiting.
 3.4 Charging
 ------------
 
-A tile should be charged whenever its grant or ``a[t]`` is high. Two
-round-robin servers bring the charge marks and the grants in line with the
-tile inputs, each serving at most one tile per cycle:
+A tile should be charged whenever its grant or ``a[t]`` is high, and for
+``H`` cycles after a withdrawal of its grant. The hold covers a tile that
+starts a load on the grant it saw before the withdrawal reached it, whose
+active level the scheduler sees only a synchronizer delay later. ``H`` must
+therefore be at least ``S + 1`` plus the longest time, in cycles of
+``clk_i``, from ``pwr_grant_i`` falling at an instance to the last cycle in
+which that instance can raise ``pwr_active_o`` (for an Amble-LBIST instance,
+three cycles of its own clock). The reset value of 32 covers instances
+clocked down to a ninth of ``clk_i`` at ``S = 3``.
+
+Two round-robin servers bring the charge marks and the grants in line with
+the tile inputs, each serving at most one tile per cycle:
 
 - the drop server serves a tile whose grant is high while ``r[t]`` is low.
   It clears the grant and subtracts ``c[t]`` from the granted sum.
 - the charge server serves a tile whose charged mark differs from
-  (grant OR ``a[t]``). It sets or clears the mark and adds or subtracts
-  ``c[t]`` from the charged sum.
+  (grant OR ``a[t]`` OR hold above zero). It sets or clears the mark and
+  adds or subtracts ``c[t]`` from the charged sum.
 
 Each server picks the first tile that needs it at or after its pointer,
 counting upwards from the pointer and wrapping at ``N``, and then moves the
@@ -242,14 +254,16 @@ marks made before it:
 
 - a decision was made in cycle ``k - 1``;
 - the drop server or the charge server served a tile in cycle ``k - 1``;
-- ``k`` is below ``S`` after reset (section 5);
+- ``k`` is below ``S`` or below ``H - 1`` after reset (section 5);
 - a grant decision only: some tile has ``a[t]`` high and is not charged.
 
 A withdrawal is made when the granted sum is above the limit and no tile
 waits for the drop server. It clears the grant of the tile granted most
-recently among the tiles whose grant is high, and sets that tile's withdrawn
-mark and the WITHDRAW interrupt bit. The tile stays charged until ``a[t]``
-falls and is then released by the charge server.
+recently among the tiles whose grant is high, sets that tile's withdrawn
+mark and the WITHDRAW interrupt bit, and sets its hold to ``H``. The hold
+counts down by one in every later cycle. The tile stays charged until the
+hold has run out and ``a[t]`` is low, and is then released by the charge
+server.
 
 Otherwise a grant is made to the oldest waiting tile that meets all of the
 following in that cycle:
@@ -309,7 +323,8 @@ The latencies are listed below. Each holds in every build.
    * - release, from the edge that first samples ``tile_req_i[t]`` and
        ``tile_active_i[t]`` low to the end of the charge in CHARGED
      - ``R = S + 2N`` cycles
-     - none
+     - no hold running. After a withdrawal in cycle ``w`` the charge ends
+       in CHARGED by cycle ``w + H + N + 1`` if that is later.
    * - drop, from the edge that first samples ``tile_req_i[t]`` low to
        ``tile_grant_o[t]`` low
      - ``S + N`` cycles
@@ -319,8 +334,8 @@ The latencies are listed below. Each holds in every build.
      - ``D = 3N + 2`` cycles
      - the limit does not fall again in that time
    * - first grant after ``rst_ni`` rises
-     - not before cycle ``S + 1``, and not before cycle ``S + A + 2`` when
-       ``A`` tiles are active
+     - not before cycle max(``S + 1``, ``H``), and not before cycle
+       ``S + A + 2`` when ``A`` tiles are active
      - section 5
 
 The grant latency of ``S + 1`` cycles is 3 cycles in the default build.
@@ -334,15 +349,13 @@ load. Let ``P[t]`` be the longest time from ``pwr_grant_i`` falling at
 instance ``t`` to its ``pwr_active_o`` falling. For an Amble-LBIST instance
 this is its grant synchronizer plus one pattern period at its slowest shift
 divider, because it pauses before its next load (Amble-LBIST Interface
-Specification, section 3.6). After the limit falls in cycle ``b``, the
-charged sum is again within the limit by cycle ``b + D + S + N + 1`` plus
-``max P[t]``, so the overshoot lasts at most
+Specification, section 3.6). After the limit falls in cycle ``b``, the last
+withdrawn grant falls by cycle ``b + D``, its active level is seen low by
+cycle ``b + D + S`` plus ``P[t]``, its hold has run out by cycle
+``b + D + H``, and the charge server and the sum update take ``N`` more
+cycles. The overshoot therefore lasts at most
 
-``T_over = (4N + S + 3) x T + max P[t]``.
-
-The terms are the withdrawals (``D``), one cycle of sampling of the active
-level, the synchronizer (``S``), the charge server (``N``) and the sum
-update.
+``T_over = (4N + 2) x T + max(H x T, max P[t] + S x T)``.
 
 This holds when the limit does not fall again in that time and when no
 instance raises its active level without a grant. Every grant decision is
@@ -395,7 +408,9 @@ After ``rst_ni`` rises (edge 0 is the first edge with ``rst_ni`` high) no
 decision is made and no server runs in cycles 0 to ``S - 1``, because the
 synchronizers still hold reset values. The servers start in cycle ``S`` and
 charge every tile whose ``a[t]`` is high, one per cycle, before any grant
-can be made. The charged sum is rebuilt from the active levels first, so a
+can be made. Decisions also wait until cycle ``H - 1``, so that a tile that
+saw its grant just before the reset and still starts a load is seen active
+first. The charged sum is rebuilt from the active levels first, so a
 tile that is still loading after a reset of the scheduler alone is charged
 before anything is granted. A tile charged from its active level is granted
 only after its active level falls and its charge ends. Its request is taken
@@ -485,6 +500,11 @@ The register map is listed below.
      - RW
      - 0: OVER_LIMIT, 1: WITHDRAW
      - 0
+   * - 0x028
+     - HOLD
+     - RW
+     - 7:0 ``H``, charge hold after a withdrawal in cycles
+     - 0x20
    * - 0x100 + 8t
      - TILE_STATE(t)
      - RO

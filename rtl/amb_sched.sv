@@ -125,6 +125,7 @@ module amb_sched
   over_event_t                                 over_event;
   logic                                        withdraw;
   logic        [  WAIT_W-1:0]                  age;
+  logic        [  HOLD_W-1:0]                  hold;
 
   amb_sched_core #(
     .TILES      (TILES),
@@ -138,6 +139,7 @@ module amb_sched
     .units_i      (units),
     .limit_i      (limit_q),
     .age_i        (age),
+    .hold_i       (hold),
     .grant_o      (grant),
     .charged_sum_o(charged_sum),
     .granted_sum_o(granted_sum),
@@ -182,6 +184,7 @@ module amb_sched
     .withdraw_i   (withdraw),
     .cap_o        (cap),
     .age_o        (age),
+    .hold_o       (hold),
     .irq_o        (irq_o)
   );
 

@@ -8,49 +8,50 @@ module amb_sched_core
   import amb_pkg::PWR_UNITS_W;
   import amb_sched_pkg::*;
 #(
-  parameter int unsigned TILES       = 8,
-  parameter int unsigned COST_LIMIT  = 255,
-  parameter int unsigned SYNC_STAGES = 2
+    parameter int unsigned TILES       = 8,
+    parameter int unsigned COST_LIMIT  = 255,
+    parameter int unsigned SYNC_STAGES = 2
 ) (
-  input logic clk_i,
-  // Reset also gates the assertions, which Verilator takes for a synchronous use
-  /* verilator lint_off SYNCASYNCNET */
-  input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // Reset also gates the assertions, which Verilator takes for a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // Synchronized tile inputs
-  input logic [TILES-1:0]                  req_i,
-  input logic [TILES-1:0]                  active_i,
-  input logic [TILES-1:0][PWR_UNITS_W-1:0] units_i,
+    // Synchronized tile inputs
+    input logic [TILES-1:0]                  req_i,
+    input logic [TILES-1:0]                  active_i,
+    input logic [TILES-1:0][PWR_UNITS_W-1:0] units_i,
 
-  // Settings
-  input logic [BUDGET_W-1:0] limit_i,
-  input logic [  WAIT_W-1:0] age_i,
+    // Settings
+    input logic [BUDGET_W-1:0] limit_i,
+    input logic [  WAIT_W-1:0] age_i,
+    input logic [  HOLD_W-1:0] hold_i,
 
-  // Grants and state
-  output logic        [       TILES-1:0]                  grant_o,
-  output logic        [    BUDGET_W-1:0]                  charged_sum_o,
-  output logic        [    BUDGET_W-1:0]                  granted_sum_o,
-  output tile_flags_t [       TILES-1:0]                  flags_o,
-  output logic        [       TILES-1:0][PWR_UNITS_W-1:0] cost_o,
-  output logic        [       TILES-1:0][     WAIT_W-1:0] wait_o,
-  output over_event_t                                     over_event_o,
-  output logic                                            withdraw_o
+    // Grants and state
+    output logic        [   TILES-1:0]                  grant_o,
+    output logic        [BUDGET_W-1:0]                  charged_sum_o,
+    output logic        [BUDGET_W-1:0]                  granted_sum_o,
+    output tile_flags_t [   TILES-1:0]                  flags_o,
+    output logic        [   TILES-1:0][PWR_UNITS_W-1:0] cost_o,
+    output logic        [   TILES-1:0][     WAIT_W-1:0] wait_o,
+    output over_event_t                                 over_event_o,
+    output logic                                        withdraw_o
 );
 
-  localparam int unsigned COST_W  = PWR_UNITS_W;
-  localparam int unsigned READY_W = $clog2(SYNC_STAGES + 1);
+  localparam int unsigned COST_W = PWR_UNITS_W;
+  localparam int unsigned READY_W = $clog2(SYNC_STAGES + 2);
 
   // ==========================================================================
   // Start after reset
   // ==========================================================================
 
-  // The synchronizers hold reset values for SYNC_STAGES cycles, so the
-  // servers and decisions wait until every input has been sampled
+  // The first synchronized sample shows in cycle SYNC_STAGES-1 after reset.
+  // The servers start one cycle later, once the costs have been loaded.
   logic [READY_W-1:0] ready_count_q;
   logic               running;
 
-  assign running = ready_count_q == READY_W'(SYNC_STAGES);
+  assign running = ready_count_q == READY_W'(SYNC_STAGES + 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,24 +61,40 @@ module amb_sched_core
     end
   end
 
+  // A tile that saw its grant just before the reset may still raise its
+  // active level, so decisions also wait for the hold time
+  logic [HOLD_W-1:0] settle_q;
+  logic              settled;
+
+  assign settled = running && settle_q >= hold_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (settle_q != '1) begin
+      settle_q <= settle_q + HOLD_W'(1);
+    end
+  end
+
   // ==========================================================================
   // Tile state
   // ==========================================================================
 
-  logic [TILES-1:0]                         taken_q;
-  logic [TILES-1:0]                         over_q;
-  logic [TILES-1:0]                         grant_q;
-  logic [TILES-1:0]                         charged_q;
-  logic [TILES-1:0]                         withdrawn_q;
-  logic [TILES-1:0][COST_W-1:0]             cost_q;
-  logic [TILES-1:0][WAIT_W-1:0]             wait_q;
-  logic [BUDGET_W-1:0]                      charged_sum_q;
-  logic [BUDGET_W-1:0]                      granted_sum_q;
+  logic [   TILES-1:0]             taken_q;
+  logic [   TILES-1:0]             over_q;
+  logic [   TILES-1:0]             grant_q;
+  logic [   TILES-1:0]             charged_q;
+  logic [   TILES-1:0]             withdrawn_q;
+  logic [   TILES-1:0][COST_W-1:0] cost_q;
+  logic [   TILES-1:0][WAIT_W-1:0] wait_q;
+  logic [   TILES-1:0][HOLD_W-1:0] hold_q;
+  logic [BUDGET_W-1:0]             charged_sum_q;
+  logic [BUDGET_W-1:0]             granted_sum_q;
 
-  logic [TILES-1:0]                         free;
-  logic [TILES-1:0]                         take;
-  logic [TILES-1:0]                         over_take;
-  logic [TILES-1:0]                         waiting;
+  logic [   TILES-1:0]             free;
+  logic [   TILES-1:0]             take;
+  logic [   TILES-1:0]             over_take;
+  logic [   TILES-1:0]             waiting;
 
   assign free    = ~taken_q & ~charged_q;
   assign take    = req_i & free;
@@ -149,31 +166,40 @@ module amb_sched_core
   // ==========================================================================
 
   logic [TILES-1:0] need_drop;
+  logic [TILES-1:0] holding;
   logic [TILES-1:0] need_charge;
   logic [TILES-1:0] drop_pick;
   logic [TILES-1:0] charge_pick;
 
+  // A withdrawn tile may start a load on the grant it saw before the
+  // withdrawal reached it, so its charge is held for hold_i cycles
+  always_comb begin
+    for (int t = 0; t < TILES; t++) begin
+      holding[t] = hold_q[t] != '0;
+    end
+  end
+
   assign need_drop   = grant_q & ~req_i;
-  assign need_charge = charged_q ^ (grant_q | active_i);
+  assign need_charge = charged_q ^ (grant_q | active_i | holding);
 
   amb_sched_rr #(
-    .WIDTH(TILES)
+      .WIDTH(TILES)
   ) u_drop_server (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .enable_i(running),
-    .need_i  (need_drop),
-    .pick_o  (drop_pick)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(running),
+      .need_i  (need_drop),
+      .pick_o  (drop_pick)
   );
 
   amb_sched_rr #(
-    .WIDTH(TILES)
+      .WIDTH(TILES)
   ) u_charge_server (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .enable_i(running),
-    .need_i  (need_charge),
-    .pick_o  (charge_pick)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(running),
+      .need_i  (need_charge),
+      .pick_o  (charge_pick)
   );
 
   // ==========================================================================
@@ -191,9 +217,8 @@ module amb_sched_core
   logic             unbooked;
   logic             grant_barred;
 
-  assign unbooked     = (active_i & ~charged_q) != '0;
-  assign barred       = !running || pick_q != '0 || withdraw_q != '0 || drop_q != '0 ||
-      charge_q != '0;
+  assign unbooked = (active_i & ~charged_q) != '0;
+  assign barred = !settled || pick_q != '0 || withdraw_q != '0 || drop_q != '0 || charge_q != '0;
   assign grant_barred = barred || unbooked;
 
   // ==========================================================================
@@ -221,11 +246,11 @@ module amb_sched_core
   // ==========================================================================
 
   logic [BUDGET_W:0] headroom;
-  logic [TILES-1:0]  fits;
-  logic [TILES-1:0]  aged;
-  logic [TILES-1:0]  blocked;
-  logic [TILES-1:0]  eligible;
-  logic [TILES-1:0]  winner;
+  logic [ TILES-1:0] fits;
+  logic [ TILES-1:0] aged;
+  logic [ TILES-1:0] blocked;
+  logic [ TILES-1:0] eligible;
+  logic [ TILES-1:0] winner;
 
   assign headroom = {1'b0, limit_i} - {1'b0, charged_sum_q};
 
@@ -265,6 +290,7 @@ module amb_sched_core
       withdrawn_q <= '0;
       cost_q      <= '0;
       wait_q      <= '0;
+      hold_q      <= '0;
     end else begin
       taken_q     <= req_i & (taken_q | take);
       over_q      <= req_i & (over_q | over_take);
@@ -275,6 +301,8 @@ module amb_sched_core
         if (free[t]) cost_q[t] <= units_i[t];
         if (take[t]) wait_q[t] <= '0;
         else if (waiting[t] && wait_q[t] != '1) wait_q[t] <= wait_q[t] + WAIT_W'(1);
+        if (withdraw_pick[t]) hold_q[t] <= hold_i;
+        else if (holding[t]) hold_q[t] <= hold_q[t] - HOLD_W'(1);
       end
     end
   end
@@ -322,7 +350,7 @@ module amb_sched_core
   logic [BUDGET_W-1:0] charged_sum_d;
   logic [BUDGET_W-1:0] granted_sum_d;
 
-  assign charge_step   = charge_add_q ? BUDGET_W'(charge_cost) : -BUDGET_W'(charge_cost);
+  assign charge_step = charge_add_q ? BUDGET_W'(charge_cost) : -BUDGET_W'(charge_cost);
   assign charged_sum_d = charged_sum_q + BUDGET_W'(pick_cost) + charge_step;
   assign granted_sum_d = granted_sum_q + BUDGET_W'(pick_cost) - BUDGET_W'(withdraw_cost) -
       BUDGET_W'(drop_cost);
@@ -342,10 +370,10 @@ module amb_sched_core
   // ==========================================================================
 
   // The lowest tile is reported, and several in one cycle set the flag
-  logic [TILES-1:0]        over_seen;
-  logic [TILES-1:0]        over_first;
+  logic [       TILES-1:0] over_seen;
+  logic [       TILES-1:0] over_first;
   logic [TILE_INDEX_W-1:0] over_tile;
-  logic [COST_W-1:0]       over_cost;
+  logic [      COST_W-1:0] over_cost;
 
   always_comb begin
     over_seen = over_take;
@@ -376,12 +404,12 @@ module amb_sched_core
   // Outputs
   // ==========================================================================
 
-  assign grant_o       = grant_q;
+  assign grant_o = grant_q;
   assign charged_sum_o = charged_sum_q;
   assign granted_sum_o = granted_sum_q;
-  assign cost_o        = cost_q;
-  assign wait_o        = wait_q;
-  assign withdraw_o    = withdraw_pick != '0;
+  assign cost_o = cost_q;
+  assign wait_o = wait_q;
+  assign withdraw_o = withdraw_pick != '0;
 
   always_comb begin
     for (int t = 0; t < TILES; t++) begin
@@ -451,21 +479,22 @@ module amb_sched_core
   `AMB_ASSERT(withdraw_one_hot, $onehot0(withdraw_pick))
   `AMB_ASSERT(grant_to_waiting, (grant_pick & ~waiting) == '0)
   `AMB_ASSERT(grant_not_over_limit, (grant_pick & over_q) == '0)
-  `AMB_ASSERT(grant_within_limit,
-              grant_pick != '0 |-> total(charged_q) + picked_cost(grant_pick) <= 32'(limit_i))
+  `AMB_ASSERT(grant_within_limit, grant_pick != '0 |-> total(charged_q) + picked_cost(grant_pick
+                                  ) <= 32'(limit_i))
   `AMB_ASSERT(withdraw_over_limit, withdraw_pick != '0 |-> total(grant_q) > 32'(limit_i))
   `AMB_ASSERT(withdraw_granted, (withdraw_pick & ~grant_q) == '0)
-  `AMB_ASSERT(quiet_until_running,
-              !running |-> grant_pick == '0 && withdraw_pick == '0 && drop_pick == '0 &&
-              charge_pick == '0)
+  `AMB_ASSERT(
+      quiet_until_running,
+      !running |-> grant_pick == '0 && withdraw_pick == '0 && drop_pick == '0 && charge_pick == '0)
+  `AMB_ASSERT(no_decision_before_hold, !settled |-> grant_pick == '0 && withdraw_pick == '0)
+  `AMB_ASSERT(withdrawn_charge_held, (holding & ~charged_q) == '0)
   `AMB_ASSERT(server_exclusive, (drop_pick & charge_pick) == '0)
 
   // Grant handshake
   `AMB_ASSERT(grant_rises_on_request, (grant_q & ~$past(grant_q) & ~$past(req_i)) == '0)
-  `AMB_ASSERT(grant_falls_by_rule,
-              (~grant_q & $past(grant_q) & $past(req_i) & ~$past(withdraw_pick)) == '0)
-  `AMB_ASSERT(withdrawn_stays_low,
-              (withdrawn_q & grant_q) == '0)
+  `AMB_ASSERT(grant_falls_by_rule, (~grant_q & $past(grant_q) & $past(req_i) & ~$past
+              (withdraw_pick)) == '0)
+  `AMB_ASSERT(withdrawn_stays_low, (withdrawn_q & grant_q) == '0)
 
   `AMB_COVER(withdrawal, withdraw_pick != '0)
   `AMB_COVER(age_bypass, passed_older)

@@ -8,45 +8,46 @@ module amb_sched_regs
   import amb_pkg::PWR_UNITS_W;
   import amb_sched_pkg::*;
 #(
-  parameter int unsigned TILES       = 8,
-  parameter int unsigned COST_LIMIT  = 255,
-  parameter int unsigned SYNC_STAGES = 2
+    parameter int unsigned TILES       = 8,
+    parameter int unsigned COST_LIMIT  = 255,
+    parameter int unsigned SYNC_STAGES = 2
 ) (
-  input logic clk_i,
-  // Reset also gates the assertions, which Verilator takes for a synchronous use
-  /* verilator lint_off SYNCASYNCNET */
-  input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // Reset also gates the assertions, which Verilator takes for a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // APB4, PADDR[1:0] and PPROT ignored
-  input  logic                psel_i,
-  input  logic                penable_i,
-  input  logic                pwrite_i,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [SCHED_AW-1:0] paddr_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [SCHED_DW-1:0] pwdata_i,
-  input  logic [         3:0] pstrb_i,
-  output logic                pready_o,
-  output logic [SCHED_DW-1:0] prdata_o,
-  output logic                pslverr_o,
+    // APB4, PADDR[1:0] and PPROT ignored
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [SCHED_AW-1:0] paddr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [SCHED_DW-1:0] pwdata_i,
+    input  logic [         3:0] pstrb_i,
+    output logic                pready_o,
+    output logic [SCHED_DW-1:0] prdata_o,
+    output logic                pslverr_o,
 
-  // Scheduler state
-  input logic        [BUDGET_W-1:0]                  budget_i,
-  input logic        [BUDGET_W-1:0]                  limit_i,
-  input logic        [BUDGET_W-1:0]                  charged_sum_i,
-  input logic        [BUDGET_W-1:0]                  granted_sum_i,
-  input logic        [   TILES-1:0]                  grant_i,
-  input tile_flags_t [   TILES-1:0]                  flags_i,
-  input logic        [   TILES-1:0][PWR_UNITS_W-1:0] cost_i,
-  input logic        [   TILES-1:0][     WAIT_W-1:0] wait_i,
-  input over_event_t                                 over_event_i,
-  input logic                                        withdraw_i,
+    // Scheduler state
+    input logic        [BUDGET_W-1:0]                  budget_i,
+    input logic        [BUDGET_W-1:0]                  limit_i,
+    input logic        [BUDGET_W-1:0]                  charged_sum_i,
+    input logic        [BUDGET_W-1:0]                  granted_sum_i,
+    input logic        [   TILES-1:0]                  grant_i,
+    input tile_flags_t [   TILES-1:0]                  flags_i,
+    input logic        [   TILES-1:0][PWR_UNITS_W-1:0] cost_i,
+    input logic        [   TILES-1:0][     WAIT_W-1:0] wait_i,
+    input over_event_t                                 over_event_i,
+    input logic                                        withdraw_i,
 
-  // Settings and interrupt
-  output logic [BUDGET_W-1:0] cap_o,
-  output logic [  WAIT_W-1:0] age_o,
-  output logic                irq_o
+    // Settings and interrupt
+    output logic [BUDGET_W-1:0] cap_o,
+    output logic [  WAIT_W-1:0] age_o,
+    output logic [  HOLD_W-1:0] hold_o,
+    output logic                irq_o
 );
 
   localparam int unsigned TILE_W = (TILES > 1) ? $clog2(TILES) : 1;
@@ -135,16 +136,16 @@ module amb_sched_regs
   logic                fixed_mapped;
   logic                writable;
 
-  assign address     = {addr_q, 2'b00};
+  assign address = {addr_q, 2'b00};
   assign tile_region = address[SCHED_AW-1:8] == SCHED_TILE_BASE[SCHED_AW-1:8];
   assign tile_mapped = tile_region && 32'(address[7:3]) < TILES;
-  assign tile_index  = TILE_W'(address[7:3]);
+  assign tile_index = TILE_W'(address[7:3]);
 
   assign fixed_mapped = address inside {SCHED_ID, SCHED_BUILD, SCHED_CAP, SCHED_AGE, SCHED_LIMIT,
                                         SCHED_CHARGED, SCHED_GRANTS, SCHED_ERR_LOG,
-                                        SCHED_IRQ_STATUS, SCHED_IRQ_ENABLE};
+                                        SCHED_IRQ_STATUS, SCHED_IRQ_ENABLE, SCHED_HOLD};
   assign writable = address inside {SCHED_CAP, SCHED_AGE, SCHED_ERR_LOG, SCHED_IRQ_STATUS,
-                                    SCHED_IRQ_ENABLE};
+                                    SCHED_IRQ_ENABLE, SCHED_HOLD};
 
   assign access_error = !(fixed_mapped || tile_mapped) || (write_q && !writable);
 
@@ -154,12 +155,14 @@ module amb_sched_regs
 
   logic [BUDGET_W-1:0] cap_q;
   logic [  WAIT_W-1:0] age_q;
+  logic [  HOLD_W-1:0] hold_q;
   logic [IRQ_BITS-1:0] irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_q        <= CAP_RESET;
       age_q        <= AGE_RESET;
+      hold_q       <= HOLD_RESET;
       irq_enable_q <= '0;
     end else if (commit) begin
       if (address == SCHED_CAP) begin
@@ -173,11 +176,15 @@ module amb_sched_regs
       if (address == SCHED_IRQ_ENABLE && strb_q[0]) begin
         irq_enable_q <= wdata_q[IRQ_BITS-1:0];
       end
+      if (address == SCHED_HOLD && strb_q[0]) begin
+        hold_q <= wdata_q[HOLD_W-1:0];
+      end
     end
   end
 
-  assign cap_o = cap_q;
-  assign age_o = age_q;
+  assign cap_o  = cap_q;
+  assign age_o  = age_q;
+  assign hold_o = hold_q;
 
   // ==========================================================================
   // Over-limit log
@@ -223,7 +230,7 @@ module amb_sched_regs
   logic                irq_q;
 
   assign irq_events[IRQ_OVER_LIMIT] = over_event_i.valid;
-  assign irq_events[IRQ_WITHDRAW]   = withdraw_i;
+  assign irq_events[IRQ_WITHDRAW] = withdraw_i;
   assign irq_clear = (commit && address == SCHED_IRQ_STATUS && strb_q[0]) ?
       wdata_q[IRQ_BITS-1:0] : '0;
 
@@ -258,23 +265,23 @@ module amb_sched_regs
   always_comb begin
     read_data = '0;
     unique case (address)
-      SCHED_ID: read_data = SCHED_ID_VALUE;
+      SCHED_ID:         read_data = SCHED_ID_VALUE;
       SCHED_BUILD: begin
         read_data[5:0]   = 6'(TILES);
         read_data[15:8]  = 8'(COST_LIMIT);
         read_data[17:16] = 2'(SYNC_STAGES);
       end
-      SCHED_CAP: read_data[BUDGET_W-1:0] = cap_q;
-      SCHED_AGE: read_data[WAIT_W-1:0] = age_q;
+      SCHED_CAP:        read_data[BUDGET_W-1:0] = cap_q;
+      SCHED_AGE:        read_data[WAIT_W-1:0] = age_q;
       SCHED_LIMIT: begin
-        read_data[BUDGET_W-1:0]     = limit_i;
-        read_data[16+:BUDGET_W]     = budget_i;
+        read_data[BUDGET_W-1:0] = limit_i;
+        read_data[16+:BUDGET_W] = budget_i;
       end
       SCHED_CHARGED: begin
-        read_data[BUDGET_W-1:0]     = charged_sum_i;
-        read_data[16+:BUDGET_W]     = granted_sum_i;
+        read_data[BUDGET_W-1:0] = charged_sum_i;
+        read_data[16+:BUDGET_W] = granted_sum_i;
       end
-      SCHED_GRANTS: read_data[TILES-1:0] = grant_i;
+      SCHED_GRANTS:     read_data[TILES-1:0] = grant_i;
       SCHED_ERR_LOG: begin
         read_data[PWR_UNITS_W-1:0] = err_cost_q;
         read_data[12:8]            = err_tile_q;
@@ -283,7 +290,8 @@ module amb_sched_regs
       end
       SCHED_IRQ_STATUS: read_data[IRQ_BITS-1:0] = irq_status_q;
       SCHED_IRQ_ENABLE: read_data[IRQ_BITS-1:0] = irq_enable_q;
-      default: read_data = tile_mapped ? tile_word : '0;
+      SCHED_HOLD:       read_data[HOLD_W-1:0] = hold_q;
+      default:          read_data = tile_mapped ? tile_word : '0;
     endcase
   end
 
@@ -297,8 +305,7 @@ module amb_sched_regs
   `AMB_ASSERT(pready_one_cycle, pready_o |=> !pready_o)
   `AMB_ASSERT(pready_in_access, pready_o |-> psel_i && penable_i)
   `AMB_ASSERT(error_data_zero, pready_o && pslverr_o |-> prdata_o == '0)
-  `AMB_ASSERT(irq_follows_status,
-              irq_o == $past((irq_status_q & irq_enable_q) != '0))
+  `AMB_ASSERT(irq_follows_status, irq_o == $past((irq_status_q & irq_enable_q) != '0))
   `AMB_ASSERT_KNOWN(pready_known, pready_o)
   `AMB_ASSERT_KNOWN(pslverr_known, pslverr_o)
   `AMB_ASSERT_KNOWN(irq_known, irq_o)

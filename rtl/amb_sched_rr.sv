@@ -5,16 +5,16 @@
 `include "amb_assert.svh"
 
 module amb_sched_rr #(
-  parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8
 ) (
-  input  logic             clk_i,
-  // Reset also gates the assertions, which Verilator takes for a synchronous use
-  /* verilator lint_off SYNCASYNCNET */
-  input  logic             rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
-  input  logic             enable_i,
-  input  logic [WIDTH-1:0] need_i,
-  output logic [WIDTH-1:0] pick_o
+    input  logic             clk_i,
+    // Reset also gates the assertions, which Verilator takes for a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic             enable_i,
+    input  logic [WIDTH-1:0] need_i,
+    output logic [WIDTH-1:0] pick_o
 );
 
   // ==========================================================================

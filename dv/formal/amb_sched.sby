@@ -1,0 +1,31 @@
+[tasks]
+charged_within_limit
+grant_within_limit
+no_early_grant
+no_lost_grant
+one_grant
+oldest_progress
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+--pycode-begin--
+output("read_slang -DSYNTHESIS -DCHECK_%s amb_pkg.sv amb_sched_pkg.sv amb_sync.sv amb_sched_rr.sv amb_sched_core.sv amb_sched_regs.sv amb_sched.sv amb_sched_fv.sv --top amb_sched_fv" % task.upper())
+--pycode-end--
+prep -top amb_sched_fv
+
+[files]
+../../rtl/amb_assert.svh
+../../rtl/amb_pkg.sv
+../../rtl/amb_poly_table.svh
+../../rtl/amb_sched_pkg.sv
+../../rtl/amb_sync.sv
+../../rtl/amb_sched_rr.sv
+../../rtl/amb_sched_core.sv
+../../rtl/amb_sched_regs.sv
+../../rtl/amb_sched.sv
+amb_sched_fv.sv
