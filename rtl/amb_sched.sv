@@ -193,8 +193,8 @@ module amb_sched
   // ==========================================================================
 
   // Grants leave flops and follow the synchronized request
-  `AMB_ASSERT(grant_rises_after_sync, (tile_grant_o & ~$past(tile_grant_o) & ~$past(req_sync)
-              ) == '0)
+  `AMB_ASSERT(grant_rises_after_sync,
+              (tile_grant_o & ~$past(tile_grant_o) & ~$past(req_sync)) == '0)
   `AMB_ASSERT(limit_is_lower, limit_q <= $past(cap) && limit_q <= $past(budget_q))
   `AMB_ASSERT_KNOWN(grant_known, tile_grant_o)
   `AMB_ASSERT_KNOWN(irq_known, irq_o)
