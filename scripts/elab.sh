@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# elab.sh : Yosys elaboration check of the default and largest builds
+# elab.sh : Yosys elaboration of the default, largest and scheduler builds
 # ============================================================================
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -14,17 +14,21 @@ macro=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/fakeram7_256x32.sv
 command -v yosys >/dev/null || { echo "FAIL elab: yosys not found"; exit 1; }
 
 # Latches, loops, undriven and multiply driven nets all fail the check
-for build in default large; do
+for build in default large sched2 sched8 sched32; do
   row=$(awk -v name="$build" '$1 == name' syn/builds.txt)
   if [ -z "$row" ]; then
     echo "FAIL elab-$build (no row in syn/builds.txt)"
     continue
   fi
   params=$(echo "$row" | awk '{ for (i = 2; i <= NF; i++) printf " -G %s", $i }')
+  top=amb_top list=rtl/amb.f
+  case "$build" in
+    sched*) top=amb_sched list=rtl/amb_sched.f ;;
+  esac
   if yosys -q -l "$out/elab-$build.log" -p "
       read_verilog -sv -lib $macro
-      read_slang -DSYNTHESIS -F rtl/amb.f --top amb_top $params
-      hierarchy -check -top amb_top
+      read_slang -DSYNTHESIS -F $list --top $top $params
+      hierarchy -check -top $top
       proc
       flatten
       opt_clean

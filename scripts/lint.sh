@@ -15,11 +15,18 @@ done
 lint_one() {
   local name=$1; shift
   local vflags=() sflags=()
+  local top=amb_top list=rtl/amb.f waivers=()
   for param in "$@"; do
     vflags+=("-G$param")
     sflags+=("-G" "$param")
   done
-  if verilator --lint-only -Wall -F rtl/amb.f --top-module amb_top "${vflags[@]}" \
+
+  # The power scheduler rows are a block of their own
+  case "$name" in
+    sched*) top=amb_sched list=rtl/amb_sched.f waivers=(rtl/amb_sched.vlt) ;;
+  esac
+
+  if verilator --lint-only -Wall "${waivers[@]}" -F "$list" --top-module "$top" "${vflags[@]}" \
       >"$out/$name.verilator.log" 2>&1; then
     echo "PASS lint-verilator-$name"
   else
@@ -27,7 +34,7 @@ lint_one() {
   fi
 
   # slang exits 0 on warnings, so any warning fails the build here
-  if slang -F rtl/amb.f --top amb_top "${sflags[@]}" >"$out/$name.slang.log" 2>&1 &&
+  if slang -F "$list" --top "$top" "${sflags[@]}" >"$out/$name.slang.log" 2>&1 &&
       ! grep -q "warning:" "$out/$name.slang.log"; then
     echo "PASS lint-slang-$name"
   else
