@@ -146,16 +146,22 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--info", required=True)
     parser.add_argument("--dat", required=True)
-    parser.add_argument("--filelist", required=True)
+    parser.add_argument("--filelist", required=True, action="append",
+                        help="file list, once per block; files in several lists count once")
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--covers", required=True)
     parser.add_argument("--top", default="amb_top.sv")
     args = parser.parse_args()
 
-    rtl_dir = Path(args.filelist).parent
-    files = [line.strip() for line in Path(args.filelist).read_text().splitlines()
-             if line.strip().endswith(".sv")]
-    sources = {name: (rtl_dir / name).read_text().splitlines() for name in files}
+    files = []
+    sources = {}
+    for filelist in args.filelist:
+        rtl_dir = Path(filelist).parent
+        for line in Path(filelist).read_text().splitlines():
+            name = line.strip()
+            if name.endswith(".sv") and name not in sources:
+                files.append(name)
+                sources[name] = (rtl_dir / name).read_text().splitlines()
     units = [name for name in files if any(re.match(r"\s*module\s", line) for line in sources[name])]
 
     lines, branches = read_info(args.info)

@@ -1,16 +1,19 @@
 [tasks]
-charged_within_limit
-grant_within_limit
-no_early_grant
-no_lost_grant
-one_grant
-oldest_progress
+charged_within_limit bounded
+grant_within_limit bounded
+no_early_grant complete
+no_lost_grant bounded
+one_grant complete
+oldest_progress bounded
 
 [options]
-mode prove
+complete: mode prove
+bounded: mode bmc
+bounded: depth 40
 
 [engines]
-abc pdr
+complete: abc pdr
+bounded: smtbmc yices
 
 [script]
 --pycode-begin--

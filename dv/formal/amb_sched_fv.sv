@@ -10,7 +10,10 @@ module amb_sched_fv
     parameter int unsigned COST_LIMIT  = 200,
     parameter int unsigned SYNC_STAGES = 2,
     // Cycles from a grant falling at a tile to its active level falling
-    parameter int unsigned PAUSE       = 2
+    parameter int unsigned PAUSE       = 2,
+    // HOLD and AGE written after reset
+    parameter int unsigned HOLD        = 4,
+    parameter int unsigned AGE         = 3
 ) (
     input logic                                 clk_i,
     input logic [BUDGET_W-1:0]                  budget_i,
@@ -22,7 +25,7 @@ module amb_sched_fv
   localparam int unsigned N = TILES;
   localparam int unsigned S = SYNC_STAGES;
   localparam int unsigned RELEASE = S + 2 * N;
-  localparam int unsigned OVERSHOOT = 4 * N + S + 3 + PAUSE;
+  localparam int unsigned OVERSHOOT = 4 * N + 2 + ((HOLD > PAUSE + S) ? HOLD : PAUSE + S);
   localparam int unsigned PROGRESS = RELEASE + S + 6;
   localparam int unsigned HISTORY = S + 3;
   localparam int unsigned RUN_W = 6;
@@ -39,7 +42,27 @@ module amb_sched_fv
   assign rst_n = !init_q;
 
   // ==========================================================================
-  // Scheduler, APB idle
+  // HOLD and AGE writes after reset
+  // ==========================================================================
+
+  logic [ 2:0] apb_step_q;
+  logic        psel;
+  logic        penable;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) apb_step_q <= '0;
+    else if (apb_step_q != 3'd6) apb_step_q <= apb_step_q + 3'd1;
+  end
+
+  assign psel    = apb_step_q != 3'd6;
+  assign penable = apb_step_q inside {3'd1, 3'd2, 3'd4, 3'd5};
+  assign paddr   = (apb_step_q < 3'd3) ? SCHED_HOLD : SCHED_AGE;
+  assign pwdata  = (apb_step_q < 3'd3) ? 32'(HOLD) : 32'(AGE);
+
+  // ==========================================================================
+  // Scheduler
   // ==========================================================================
 
   logic [TILES-1:0] grant;
@@ -55,12 +78,12 @@ module amb_sched_fv
   ) u_sched (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .psel_i       (1'b0),
-      .penable_i    (1'b0),
-      .pwrite_i     (1'b0),
-      .paddr_i      ('0),
-      .pwdata_i     ('0),
-      .pstrb_i      ('0),
+      .psel_i       (psel),
+      .penable_i    (penable),
+      .pwrite_i     (1'b1),
+      .paddr_i      (paddr),
+      .pwdata_i     (pwdata),
+      .pstrb_i      (4'hF),
       .pprot_i      ('0),
       .pready_o     (pready),
       .prdata_o     (prdata),

@@ -112,3 +112,31 @@ gate-x: $(GATE_BUILD)/x/amb_gate_x_tb.vvp
 	   grep -q "^FAIL" $(GATE_BUILD)/x/run.log; then \
 	  echo "FAIL gate-x (log $(GATE_BUILD)/x/run.log)"; exit 1; \
 	fi
+
+# ============================================================================
+# Power scheduler netlist from unknown state (Icarus)
+# ============================================================================
+
+GATE_SCHED_BUILD   ?= sched32
+GATE_SCHED_RESULTS := $(or $(BUILD_DIR),$(GATE_ROOT)/build)/pnr/$(GATE_SCHED_BUILD)/results/asap7/amb/base
+GATE_SCHED_NETLIST ?= $(firstword $(wildcard $(GATE_SCHED_RESULTS)/6_final.v) $(GATE_SCHED_RESULTS)/1_2_yosys.v)
+
+.PHONY: gate-sched-x
+
+$(GATE_BUILD)/sched_x/amb_sched_gate_x_tb.vvp: $(GATE_SCHED_NETLIST) $(GATE_ROOT)/dv/gate/amb_sched_gate_x_tb.sv
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@test -f $(GATE_SCHED_NETLIST) || { echo "FAIL gate netlist $(GATE_SCHED_NETLIST) missing"; exit 1; }
+	iverilog -g2012 -o $@ -s amb_sched_gate_x_tb $(GATE_CELLS) $(GATE_SCHED_NETLIST) \
+	  $(GATE_ROOT)/dv/gate/amb_sched_gate_x_tb.sv > $(dir $@)build.log 2>&1 \
+	  || { tail -n 40 $(dir $@)build.log; echo "FAIL gate-sched-x build"; exit 1; }
+
+gate-sched-x: $(GATE_BUILD)/sched_x/amb_sched_gate_x_tb.vvp
+	@echo "netlist: $(GATE_SCHED_NETLIST)"
+	@timeout $(GATE_TIMEOUT) vvp -n $< > $(GATE_BUILD)/sched_x/run.log 2>&1; \
+	status=$$?; \
+	grep -E "^(PASS|FAIL|ERROR)" $(GATE_BUILD)/sched_x/run.log | head -n 40; \
+	if [ $$status -ne 0 ] || ! grep -q "^PASS gate_x_sched" $(GATE_BUILD)/sched_x/run.log || \
+	   grep -q "^FAIL" $(GATE_BUILD)/sched_x/run.log; then \
+	  echo "FAIL gate-sched-x (log $(GATE_BUILD)/sched_x/run.log)"; exit 1; \
+	fi
