@@ -111,6 +111,7 @@ poly-table:
 
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+-include dv/sched_int/sched_int.mk
 -include dv/fault/fault.mk
 -include dv/fault/diag.mk
 -include syn/syn.mk

@@ -8,11 +8,11 @@ out=${BUILD_DIR:-$root/build}/test
 mkdir -p "$out"
 cd "$root" || exit 2
 
-# Suites by name, all of them when none is given: unit cut model sweep galois top fault
-selected=${*:-unit cut model sweep galois top fault}
+# Suites by name, all of them when none is given: unit cut model sweep galois top fault sched-int
+selected=${*:-unit cut model sweep galois top fault sched-int}
 for choice in $selected; do
   case $choice in
-    unit | unit-* | cut | model | sweep | galois | top | fault) ;;
+    unit | unit-* | cut | model | sweep | galois | top | fault | sched-int) ;;
     *) echo "FAIL test (unknown suite $choice)"; exit 1 ;;
   esac
 done
@@ -55,6 +55,7 @@ long_units="amb_misr amb_seq amb_regs amb_occ amb_prpg amb_mem amb_hold"
 suites() {
   echo "top bash dv/scripts/run_tests.sh"
   echo "fault make -s fault-ci"
+  echo "sched-int make -s sched-int"
   echo "cut make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest"
   for unit in $long_units; do
     [ -f "dv/unit/$unit/run.sh" ] && echo "unit-$unit bash dv/unit/$unit/run.sh"
