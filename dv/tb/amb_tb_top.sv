@@ -307,6 +307,52 @@ module amb_tb_top;
   end
 
   // ==========================================================================
+  // Power cost and activity
+  // ==========================================================================
+
+  int unsigned pwr_units_changes;
+  int unsigned pwr_active_rises;
+  longint      pwr_active_rise_cycle = -1;
+  longint      pwr_active_fall_cycle = -1;
+  longint      last_tick_cycle = -1;
+  logic        pwr_active_q;
+  logic [PWR_UNITS_W-1:0] pwr_units_q;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      pwr_active_q = 1'b0;
+      pwr_units_q  = '0;
+    end else begin
+      if (|chain_shift_en) last_tick_cycle = cycle;
+      if (pwr_active && !pwr_active_q) begin
+        pwr_active_rises++;
+        pwr_active_rise_cycle = cycle;
+      end
+      if (!pwr_active && pwr_active_q) pwr_active_fall_cycle = cycle;
+      if (pwr_units != pwr_units_q) pwr_units_changes++;
+      pwr_active_q = pwr_active;
+      pwr_units_q  = pwr_units;
+    end
+  end
+
+  // The grant is seen two cycles after the port, so the handshake is
+  // complete only in the second cycle with the port low
+  property units_held;
+    @(posedge clk) disable iff (!rst_n)
+      ($past(pwr_req) || $past(pwr_grant) || $past(pwr_grant, 2)) |-> $stable(pwr_units);
+  endproperty
+
+  property units_ahead_of_request;
+    @(posedge clk) disable iff (!rst_n) $rose(pwr_req) |-> $past(pwr_units) == pwr_units;
+  endproperty
+
+  assert property (units_held)
+  else tb_error($sformatf("pwr_units_o changed to %0d in cycle %0d before the handshake was complete",
+                          pwr_units, cycle));
+  assert property (units_ahead_of_request)
+  else tb_error($sformatf("pwr_units_o changed in the cycle before pwr_req_o rose (cycle %0d)", cycle));
+
+  // ==========================================================================
   // TAP side of the test-data register
   // ==========================================================================
 
@@ -1434,6 +1480,7 @@ module amb_tb_top;
     `include "amb_tp_tests.sv"
     `include "amb_ijtag_tests.sv"
     `include "amb_map_tests.sv"
+    `include "amb_pwr_tests.sv"
   endclass
 
   amb_tb_runner runner;

@@ -2347,6 +2347,7 @@ task automatic run_test(string name);
         "ijtag_orders", "ijtag_resets", "ijtag_meet", "ijtag_starts", "ijtag_status",
         "ijtag_commands": run_ijtag_test(name);
     "register_map":       test_register_map();
+    "pwr_units_check":    run_pwr_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
