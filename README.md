@@ -131,7 +131,7 @@ The targets that CI runs are listed below.
 | `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` |
 | `make elab` | Yosys (`read_slang`) on the default and largest builds, failing on latches, loops, undriven or multiply driven nets |
 | `make formal-ci` | every SymbiYosys proof of `doc/formal.rst` except the four slowest (the signature word order, the 13-chain rotation and the two test-point proofs at four phases), which `make formal` adds |
-| `make test` | unit tests (`dv/unit`), the CUT self-test, the C model self-test, the top-up encoding sample (`make topup-sweep-ci`, 21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), all built with coverage. It also runs the kyupy cross-check, a 10,000-fault stuck-at sample at 4,096 patterns, a 2,000-fault transition sample of both launch modes checked against an independent tick-by-tick replay of the gate netlist (`make fault-transition-ci`), and the diagnosis of every tenth fault of the 208-fault table plus every undetected one |
+| `make test` | unit tests (`dv/unit`), the CUT self-test, the C model self-test, the top-up encoding sample (`make topup-sweep-ci`, 21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), all built with coverage. It also runs the kyupy cross-check, a 10,000-fault stuck-at sample at 4,096 patterns, a 2,000-fault transition sample of both launch modes checked against an independent tick-by-tick replay of the gate netlist (`make fault-transition-ci`), the diagnosis of every tenth fault of the 208-fault table plus every undetected one, and `make sched-int`, three small-build instances with clocks of their own under one `amb_sched` through real sessions and limit drops, with the charged sum asserted against the limit |
 | `make coverage` | line and branch coverage per RTL file (at least 90% each, exclusions in `dv/coverage/exclusions.txt` with their reasons), every `AMB_COVER` point, the top's port toggles and the top-level covergroups (`dv/scripts/fcov.py`). In CI it reports on the data of the test step |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` |
 
