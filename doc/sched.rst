@@ -397,8 +397,9 @@ tile is taken anew.
 5 Reset
 =======
 
-A low ``rst_ni`` clears every register of the scheduler, the synchronizers
-included: every grant falls at once, the charged and granted sums, the age
+``rst_ni`` must stay low across at least one rising edge of ``clk_i``, which
+a reset synchronizer guarantees. A low ``rst_ni`` clears every register of
+the scheduler, the synchronizers included: every grant falls at once, the charged and granted sums, the age
 order, the wait times, the error log and the interrupt status are cleared,
 CAP, AGE and IRQ_ENABLE return to their reset values, and ``irq_o`` is low.
 ``pready_o`` is low while ``rst_ni`` is low, so no APB transfer completes.

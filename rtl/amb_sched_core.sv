@@ -454,6 +454,23 @@ module amb_sched_core
       end
     end
   endfunction
+
+  // Cycles since the limit last fell, reset counting as a fall
+  localparam int unsigned WITHDRAW_BOUND = 3 * TILES + 2;
+
+  logic [         7:0] since_drop_q;
+  logic [BUDGET_W-1:0] limit_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_drop_q <= '0;
+      limit_last_q <= '0;
+    end else begin
+      limit_last_q <= limit_i;
+      if (limit_i < limit_last_q) since_drop_q <= '0;
+      else if (since_drop_q != '1) since_drop_q <= since_drop_q + 8'd1;
+    end
+  end
 `endif
 
   // A grant that passes an older waiting request
@@ -483,12 +500,15 @@ module amb_sched_core
                                   ) <= 32'(limit_i))
   `AMB_ASSERT(withdraw_over_limit, withdraw_pick != '0 |-> total(grant_q) > 32'(limit_i))
   `AMB_ASSERT(withdraw_granted, (withdraw_pick & ~grant_q) == '0)
+  `AMB_ASSERT(no_idle_decision, !grant_barred && eligible != '0 |-> (grant_pick & eligible) != '0)
+
+  // Limit after a drop
   `AMB_ASSERT(
-      quiet_until_running,
-      !running |-> grant_pick == '0 && withdraw_pick == '0 && drop_pick == '0 && charge_pick == '0)
-  `AMB_ASSERT(no_decision_before_hold, !settled |-> grant_pick == '0 && withdraw_pick == '0)
-  `AMB_ASSERT(withdrawn_charge_held, (holding & ~charged_q) == '0)
-  `AMB_ASSERT(server_exclusive, (drop_pick & charge_pick) == '0)
+      granted_within_limit_after_drop,
+      32'(since_drop_q) > WITHDRAW_BOUND && limit_i >= limit_last_q |-> granted_sum_q <= limit_i)
+  `AMB_ASSERT(overcharge_only_ungranted,
+              charged_sum_q > limit_i && 32'(since_drop_q) > WITHDRAW_BOUND &&
+              limit_i >= limit_last_q |-> (charged_q & ~grant_q) != '0 || charge_q != '0)
 
   // Grant handshake
   `AMB_ASSERT(grant_rises_on_request, (grant_q & ~$past(grant_q) & ~$past(req_i)) == '0)

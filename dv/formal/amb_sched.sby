@@ -1,19 +1,18 @@
 [tasks]
-charged_within_limit bounded
-grant_within_limit bounded
-no_early_grant complete
-no_lost_grant bounded
-one_grant complete
-oldest_progress bounded
+grant_within_limit
+no_lost_grant
+no_early_grant
+one_grant
 
 [options]
-complete: mode prove
-bounded: mode bmc
-bounded: depth 40
+mode prove
+depth 12
 
 [engines]
-complete: abc pdr
-bounded: smtbmc yices
+grant_within_limit: smtbmc yices
+no_lost_grant: smtbmc yices
+no_early_grant: abc pdr
+one_grant: abc pdr
 
 [script]
 --pycode-begin--

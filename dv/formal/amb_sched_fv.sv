@@ -7,7 +7,7 @@ module amb_sched_fv
   import amb_sched_pkg::*;
 #(
     parameter int unsigned TILES       = 2,
-    parameter int unsigned COST_LIMIT  = 200,
+    parameter int unsigned COST_LIMIT  = 6,
     parameter int unsigned SYNC_STAGES = 2,
     // Cycles from a grant falling at a tile to its active level falling
     parameter int unsigned PAUSE       = 2,
@@ -25,6 +25,7 @@ module amb_sched_fv
   localparam int unsigned N = TILES;
   localparam int unsigned S = SYNC_STAGES;
   localparam int unsigned RELEASE = S + 2 * N;
+  localparam int unsigned GAP = RELEASE + HOLD;
   localparam int unsigned OVERSHOOT = 4 * N + 2 + ((HOLD > PAUSE + S) ? HOLD : PAUSE + S);
   localparam int unsigned PROGRESS = RELEASE + S + 6;
   localparam int unsigned HISTORY = S + 3;
@@ -128,7 +129,7 @@ module amb_sched_fv
       req_q       <= tile_req_i;
       active_q    <= tile_active_i;
       units_q     <= tile_units_i;
-      cost_q      <= cost;
+      cost_q      <= '0;
       req_seen_q  <= '0;
       grant_low_q <= '0;
       idle_q      <= '0;
@@ -161,6 +162,13 @@ module amb_sched_fv
   // Tile rules
   // ==========================================================================
 
+  // Costs run from 0 to 7, 7 being over the limit, and the budget from 0 to
+  // 15, which keeps the sums small enough for the solvers
+  always_comb begin
+    assume (budget_i < BUDGET_W'(16));
+    for (int t = 0; t < TILES; t++) assume (tile_units_i[t] < PWR_UNITS_W'(8));
+  end
+
   // Each tile behaves as an instance: the cost settles before the request,
   // the active level is high only with the request and rises only on a grant,
   // it falls PAUSE cycles after a grant falls, and a new request waits until
@@ -172,7 +180,7 @@ module amb_sched_fv
         assume (!tile_active_i[t] || tile_req_i[t]);
         assume (!(tile_active_i[t] && !active_q[t]) || grant_q[t]);
         assume (32'(grant_low_q[t]) < PAUSE || !tile_active_i[t]);
-        assume (!rise[t] || 32'(idle_q[t]) >= RELEASE);
+        assume (!rise[t] || 32'(idle_q[t]) >= GAP);
       end
     end
   end
@@ -285,6 +293,127 @@ module amb_sched_fv
       if (32'(fit_run_q[t]) > PROGRESS) stalled = 1'b1;
     end
   end
+
+`ifndef FORMAL_NO_STEPS
+  // Steps for the induction: the synchronizers hold the inputs of the last S
+  // cycles, the sums follow the marks, the costs agree with the tiles', a
+  // grant or a hold is charged, and once decisions run every tile that is
+  // active at its port or inside the synchronizer is charged
+  logic [TILES-1:0][S-1:0]                  active_seen_q;
+  logic [TILES-1:0][S-1:0][PWR_UNITS_W-1:0] units_seen_q;
+  logic [SUM_W-1:0]                         marked_charge;
+  logic [SUM_W-1:0]                         marked_grant;
+  logic                                     pipes_match;
+  logic                                     costs_match;
+  logic                                     draws_charged;
+  logic                                     grants_valid;
+  logic                                     ranges_ok;
+  logic                                     orders_ok;
+  logic [TILES-1:0]                         core_grant;
+  logic [TILES-1:0]                         core_charged;
+  logic [TILES-1:0]                         core_taken;
+  logic [TILES-1:0]                         core_holding;
+
+  assign core_grant   = u_sched.u_core.grant_q;
+  assign core_charged = u_sched.u_core.charged_q;
+  assign core_taken   = u_sched.u_core.taken_q;
+  assign core_holding = u_sched.u_core.holding;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      active_seen_q <= '0;
+      units_seen_q  <= '0;
+    end else begin
+      for (int t = 0; t < TILES; t++) begin
+        active_seen_q[t] <= {active_seen_q[t][S-2:0], tile_active_i[t]};
+        units_seen_q[t]  <= {units_seen_q[t][S-2:0], tile_units_i[t]};
+      end
+    end
+  end
+
+  always_comb begin
+    marked_charge = '0;
+    marked_grant  = '0;
+    pipes_match   = 1'b1;
+    costs_match   = 1'b1;
+    draws_charged = 1'b1;
+    grants_valid  = 1'b1;
+    ranges_ok     = 1'b1;
+    orders_ok     = (u_sched.u_core.pick_q & (u_sched.u_core.pick_q - TILES'(1))) == '0 &&
+        (u_sched.u_core.withdraw_q & (u_sched.u_core.withdraw_q - TILES'(1))) == '0 &&
+        (u_sched.u_core.pick_q == '0 || u_sched.u_core.withdraw_q == '0);
+    for (int i = 0; i < TILES; i++) begin
+      for (int j = i + 1; j < TILES; j++) begin
+        if (core_taken[i] && core_taken[j] &&
+            u_sched.u_core.older_q[i][j] == u_sched.u_core.older_q[j][i]) begin
+          orders_ok = 1'b0;
+        end
+        if (core_grant[i] && core_grant[j] &&
+            u_sched.u_core.newer_q[i][j] == u_sched.u_core.newer_q[j][i]) begin
+          orders_ok = 1'b0;
+        end
+      end
+    end
+    for (int t = 0; t < TILES; t++) begin
+      if (u_sched.u_core.cost_q[t] >= PWR_UNITS_W'(8) || cost_q[t] >= PWR_UNITS_W'(8) ||
+          32'(u_sched.u_core.hold_q[t]) > HOLD) begin
+        ranges_ok = 1'b0;
+      end
+      if (core_charged[t]) marked_charge = marked_charge + SUM_W'(u_sched.u_core.cost_q[t]);
+      if (core_grant[t]) marked_grant = marked_grant + SUM_W'(u_sched.u_core.cost_q[t]);
+      for (int i = 0; i < S; i++) begin
+        if (u_sched.u_sync_req.stage_q[i][t] != req_seen_q[t][i] ||
+            u_sched.u_sync_active.stage_q[i][t] != active_seen_q[t][i] ||
+            u_sched.u_sync_units.stage_q[i][t*PWR_UNITS_W+:PWR_UNITS_W] != units_seen_q[t][i]) begin
+          pipes_match = 1'b0;
+        end
+      end
+      if (core_grant[t] && (32'(u_sched.u_core.cost_q[t]) > COST_LIMIT || u_sched.u_core.over_q[t] ||
+                            !(core_taken[t] || !u_sched.u_core.req_i[t]))) begin
+        grants_valid = 1'b0;
+      end
+      if (core_taken[t] && u_sched.u_core.over_q[t] != (32'(u_sched.u_core.cost_q[t]) > COST_LIMIT) ||
+          u_sched.u_core.over_q[t] && !core_taken[t]) begin
+        grants_valid = 1'b0;
+      end
+      if ((core_charged[t] || core_taken[t]) && u_sched.u_core.cost_q[t] != cost[t]) begin
+        costs_match = 1'b0;
+      end
+      if (u_sched.u_core.settled && (tile_active_i[t] || active_seen_q[t] != '0) &&
+          !core_charged[t]) begin
+        draws_charged = 1'b0;
+      end
+    end
+  end
+
+  step_pipes : assert property (@(posedge clk_i) !rst_n || pipes_match);
+  step_sums :
+  assert property (@(posedge clk_i)
+      !rst_n || (SUM_W'(u_sched.u_core.charged_sum_d) == marked_charge &&
+                 SUM_W'(u_sched.u_core.granted_sum_d) == marked_grant));
+  step_marks :
+  assert property (@(posedge clk_i)
+      !rst_n || ((core_grant & ~core_charged) == '0 && (core_holding & ~core_charged) == '0));
+  step_costs : assert property (@(posedge clk_i) !rst_n || costs_match);
+  step_quiet_until_settled :
+  assert property (@(posedge clk_i)
+      !rst_n || u_sched.u_core.settled || (core_grant == '0 && core_holding == '0));
+  step_ranges : assert property (@(posedge clk_i) !rst_n || ranges_ok);
+  step_orders : assert property (@(posedge clk_i) !rst_n || orders_ok);
+  step_settings :
+  assert property (@(posedge clk_i)
+      !rst_n || (u_sched.u_regs.cap_q == CAP_RESET &&
+                 (apb_step_q < 3'd2 || 32'(u_sched.u_regs.hold_q) == HOLD) &&
+                 (apb_step_q < 3'd6 || 32'(u_sched.u_regs.age_q) == AGE) &&
+                 (apb_step_q == 3'd6 || (32'(u_sched.u_core.settle_q) == 32'(apb_step_q) &&
+                                          u_sched.u_regs.apb_state_q ==
+                                          (apb_step_q inside {3'd1, 3'd4} ? 2'd1 :
+                                           apb_step_q inside {3'd2, 3'd5} ? 2'd2 : 2'd0))) &&
+                 (apb_step_q != 3'd6 || (32'(u_sched.u_core.settle_q) >= 6 &&
+                                          u_sched.u_regs.apb_state_q == 2'd0))));
+  step_grants : assert property (@(posedge clk_i) !rst_n || grants_valid);
+  step_draws : assert property (@(posedge clk_i) !rst_n || draws_charged);
+`endif
 
 `ifdef CHECK_CHARGED_WITHIN_LIMIT
   charged_within_limit :

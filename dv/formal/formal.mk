@@ -46,14 +46,23 @@ FORMAL_PROOFS := \
   amb_tp:switch_rule_p4 \
   amb_ijtag:no_command_before_capture \
   amb_ijtag:one_command_per_update \
-  amb_ijtag:closed_segment_one_bit
+  amb_ijtag:closed_segment_one_bit \
+  amb_sched:grant_within_limit \
+  amb_sched:no_lost_grant \
+  amb_sched:no_early_grant \
+  amb_sched:one_grant \
+  amb_sched_bounded:charged_within_limit \
+  amb_sched_bounded:oldest_progress
 
 # The signature word-order proof takes two to six minutes, the 13-chain
 # rotation proof one to twelve and the test-point proofs at four phases about
 # one each, so they run in formal only. The 8-chain rotation proof and the
 # test-point proofs at one and three phases stay in the sample.
+# The two bounded scheduler proofs take four to five minutes each, so they
+# also run in formal only.
 FORMAL_CI_PROOFS ?= $(filter-out amb_misr:word_order amb_hold:shift_within_chains_c13 \
-                      amb_tp:enables_follow_table_p4 amb_tp:switch_rule_p4,$(FORMAL_PROOFS))
+                      amb_tp:enables_follow_table_p4 amb_tp:switch_rule_p4 \
+                      amb_sched_bounded:%,$(FORMAL_PROOFS))
 
 .PHONY: formal formal-ci formal-mutants
 

@@ -140,3 +140,49 @@ gate-sched-x: $(GATE_BUILD)/sched_x/amb_sched_gate_x_tb.vvp
 	   grep -q "^FAIL" $(GATE_BUILD)/sched_x/run.log; then \
 	  echo "FAIL gate-sched-x (log $(GATE_BUILD)/sched_x/run.log)"; exit 1; \
 	fi
+
+# ============================================================================
+# Scheduler unit test on the netlist (Verilator)
+# ============================================================================
+
+# The unit testbench runs one seed of its directed cases and a short random
+# run on the sched32 netlist, whose build fixes COST_LIMIT 255 and two stages
+GATE_SCHED_TB_DIR ?= $(GATE_ROOT)/dv/sched
+GATE_SCHED_CYCLES ?= 5000
+GATE_SCHED_SEED   ?= 1
+
+.PHONY: gate-sched-sim
+
+$(GATE_BUILD)/sched_netlist.v: gate-netlist-check
+	@mkdir -p $(dir $@)
+	@test -f $(GATE_SCHED_NETLIST) || { echo "FAIL gate netlist $(GATE_SCHED_NETLIST) missing"; exit 1; }
+	@sed 's/^module amb_sched\([ (]\)/module amb_sched_netlist\1/' $(GATE_SCHED_NETLIST) > $@.tmp
+	@grep -q '^module amb_sched_netlist[ (]' $@.tmp || \
+	  { echo "FAIL no amb_sched module in $(GATE_SCHED_NETLIST)"; rm -f $@.tmp; exit 1; }
+	@if cmp -s $@.tmp $@; then rm -f $@.tmp; else mv $@.tmp $@; fi
+	@echo "$(GATE_SCHED_NETLIST)" > $(GATE_BUILD)/sched_netlist_source.txt
+
+$(GATE_BUILD)/sched_sim/sim: $(GATE_MK) $(GATE_BUILD)/sched_netlist.v $(GATE_ROOT)/dv/gate/amb_sched_gate.sv \
+                             $(wildcard $(GATE_SCHED_TB_DIR)/*.sv)
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@test -f $(GATE_SCHED_TB_DIR)/tb_amb_sched.sv || { echo "FAIL no scheduler testbench in $(GATE_SCHED_TB_DIR)"; exit 1; }
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  --timescale-override 1ps/1ps --no-sched-zero-delay -j $(GATE_JOBS) -Mdir $(dir $@) -o sim \
+	  +incdir+$(GATE_ROOT)/rtl +incdir+$(GATE_ROOT)/dv/unit \
+	  $(GATE_ROOT)/rtl/amb_pkg.sv $(GATE_ROOT)/rtl/amb_sched_pkg.sv $(GATE_CELLS_2STATE) \
+	  $(GATE_BUILD)/sched_netlist.v $(GATE_ROOT)/dv/gate/amb_sched_gate.sv \
+	  $(GATE_SCHED_TB_DIR)/amb_sched_model.sv $(GATE_SCHED_TB_DIR)/amb_sched_requester.sv \
+	  $(GATE_SCHED_TB_DIR)/tb_amb_sched.sv --top-module tb_amb_sched \
+	  -GTILES=32 -GCOST_LIMIT=255 -GSYNC_STAGES=2 -GCYCLES=$(GATE_SCHED_CYCLES) \
+	  > $(dir $@)build.log 2>&1 || { tail -n 40 $(dir $@)build.log; echo "FAIL gate-sched-sim build"; exit 1; }
+
+gate-sched-sim: $(GATE_BUILD)/sched_sim/sim
+	@echo "netlist: $$(cat $(GATE_BUILD)/sched_netlist_source.txt)"
+	@log=$(GATE_BUILD)/sched_sim/run.$(GATE_SCHED_SEED).log; \
+	timeout $(GATE_TIMEOUT) $< +SEED=$(GATE_SCHED_SEED) > $$log 2>&1; \
+	if grep -q "^PASS tb_amb_sched" $$log && ! grep -qE "^FAIL|Assertion failed|%Error" $$log; then \
+	  echo "PASS gate.sched"; \
+	else \
+	  echo "FAIL gate.sched (log $$log)"; exit 1; \
+	fi

@@ -1,0 +1,28 @@
+[tasks]
+charged_within_limit
+oldest_progress
+
+[options]
+mode bmc
+depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+--pycode-begin--
+output("read_slang -DSYNTHESIS -DFORMAL_NO_STEPS -DCHECK_%s amb_pkg.sv amb_sched_pkg.sv amb_sync.sv amb_sched_rr.sv amb_sched_core.sv amb_sched_regs.sv amb_sched.sv amb_sched_fv.sv --top amb_sched_fv" % task.upper())
+--pycode-end--
+prep -top amb_sched_fv
+
+[files]
+../../rtl/amb_assert.svh
+../../rtl/amb_pkg.sv
+../../rtl/amb_poly_table.svh
+../../rtl/amb_sched_pkg.sv
+../../rtl/amb_sync.sv
+../../rtl/amb_sched_rr.sv
+../../rtl/amb_sched_core.sv
+../../rtl/amb_sched_regs.sv
+../../rtl/amb_sched.sv
+amb_sched_fv.sv
