@@ -289,13 +289,25 @@ module amb_sched_int_tile
   // Sessions
   // ==========================================================================
 
+  // Inside load 0 or the final unload of a session with held chains
+  function automatic bit in_split_load();
+    if (split_ticks == 0 || first_tick < 0) return 0;
+    return ticks < first_tick + split_ticks || ticks >= final_unload_tick;
+  endfunction
+
+  bit split_now;
+
+  always @(posedge clk) split_now <= in_split_load();
+
   int unsigned done_rises;
   logic        done_q;
 
   // Ticks of every session so far, and the first tick of the final unload
   // of the session in progress
   longint      ticks;
+  longint      first_tick = -1;
   longint      final_unload_tick = -1;
+  int unsigned split_ticks;
 
   always @(posedge clk) begin
     if (rst_n && (|chain_shift_en)) ticks <= ticks + 1;
@@ -487,8 +499,10 @@ module amb_sched_int_tile
       wait (rst_n);
       prepare_session(session, units);
       load_cycles = longint'(session.length * session.shift_period() + session.window() + 6);
+      first_tick        = ticks;
       final_unload_tick = ticks + longint'((session.patterns() + (session.split_loads() ? 1 : 0)) *
                                            session.length);
+      split_ticks       = session.split_loads() ? 2 * session.length : 0;
       apb.write_ok(REG_CTRL, 32'h4);
       rises = done_rises;
       apb.write_ok(REG_CTRL, 32'h1);

@@ -97,6 +97,7 @@ module amb_sched_int_top;
   job_t        jobs[TILES][$];
   int unsigned jobs_done[TILES];
   int unsigned jobs_passed[TILES];
+  logic [TILES-1:0] split_load;
   int unsigned pauses[TILES];
   int unsigned resumes[TILES];
   longint      load_ps[TILES];
@@ -128,9 +129,10 @@ module amb_sched_int_top;
       end
     end
 
-    assign pauses[t]  = u_tile.pauses;
-    assign resumes[t] = u_tile.resumes;
-    assign load_ps[t] = u_tile.load_cycles * longint'(TILE_PS[t]);
+    assign pauses[t]     = u_tile.pauses;
+    assign resumes[t]    = u_tile.resumes;
+    assign split_load[t] = u_tile.split_now;
+    assign load_ps[t]    = u_tile.load_cycles * longint'(TILE_PS[t]);
   end
 
   // ==========================================================================
@@ -207,9 +209,9 @@ module amb_sched_int_top;
   assert property (charged_within_limit)
   else begin
     overshoots++;
-    tb_error($sformatf("charged sum %0d above the limit %0d in cycle %0d, %0d cycles after the last drop, bound %0d (grants %b, active %b)",
+    tb_error($sformatf("charged sum %0d above the limit %0d in cycle %0d, %0d cycles after the last drop, bound %0d (grants %b, active %b, in a split load %b)",
                        charged, limit, cycle, drop_cycle < 0 ? -1 : cycle - drop_cycle, drop_bound,
-                       tile_grant, tile_active));
+                       tile_grant, tile_active, split_load));
   end
 
   // ==========================================================================
