@@ -538,9 +538,8 @@ module amb_sched_int_tile
       if (pwr_active_o) fail($sformatf("%s: pwr_active_o high after the result", name()));
       passed = faults == 0;
       if (passed) sessions_passed++;
-      tb_note($sformatf("%s: cost %0d, %0d x %0d patterns at d=%0d, %s, %0d pauses so far", name(),
-                        units, intervals, interval_length, 1 << divider, passed ? "pass" : "FAILED",
-                        pauses));
+      tb_note($sformatf("%s: cost %0d, %0d x %0d patterns at d=%0d, %0d errors, %0d pauses so far",
+                        name(), units, intervals, interval_length, 1 << divider, faults, pauses));
     endtask
 
   endclass
