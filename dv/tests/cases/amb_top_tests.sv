@@ -2355,6 +2355,7 @@ task automatic run_test(string name);
     "bisect_found", "bisect_table", "bisect_config", "bisect_ends", "bisect_reseed", "bisect_hold",
         "bisect_modes", "bisect_tp", "bisect_abort", "bisect_grant", "bisect_sources",
         "bisect_locked", "bisect_reset": run_bisect_test(name);
+    "pwr_units_check":    run_pwr_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
