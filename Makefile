@@ -76,6 +76,7 @@ coverage:
 	else \
 	  echo "FAIL fcov"; status=1; \
 	fi; \
+	$(MAKE) --no-print-directory -s sched-coverage COVERAGE_RUN=0 || status=1; \
 	exit $$status
 
 ci:
@@ -116,6 +117,7 @@ poly-table:
 -include syn/syn.mk
 -include dv/formal/formal.mk
 -include dv/gate/gate.mk
+-include dv/sched/sched.mk
 
 # Stuck-at sample, transition sample and diagnosis sample side by side, once
 # the fault flow's shared inputs are built

@@ -59,6 +59,7 @@ suites() {
   for unit in $long_units; do
     [ -f "dv/unit/$unit/run.sh" ] && echo "unit-$unit bash dv/unit/$unit/run.sh"
   done
+  echo "unit-amb_sched bash dv/sched/run.sh"
   echo "galois make -s galois"
   for script in dv/unit/*/run.sh; do
     unit=$(basename "$(dirname "$script")")

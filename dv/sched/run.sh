@@ -28,6 +28,7 @@ run_build() {
   local name=$1 tiles=$2 limit=$3 stages=$4
   # shellcheck disable=SC2086
   unit_build "sched_$name" "$out/$name" 900 "$seeds" "Assertion failed|%Error" \
+    ${AMB_COVERAGE_DIR:+--coverage-toggle} \
     --binary --timing --assert --timescale 1ps/1ps -Wno-fatal --no-sched-zero-delay -j 2 \
     -Irtl -Idv/unit $sources --top-module tb_amb_sched \
     -GTILES="$tiles" -GCOST_LIMIT="$limit" -GSYNC_STAGES="$stages" -GCYCLES="$cycles"

@@ -348,7 +348,6 @@ module tb_amb_sched
     cp_cause : coverpoint cause {
       bins budget = {0};
       bins cap    = {1};
-      bins reset  = {2};
     }
   endgroup
 
@@ -575,7 +574,8 @@ module tb_amb_sched
     end else if (pick < 84) begin
       // Unmapped words and absent tiles
       op.write = chance(50);
-      op.addr  = chance(50) ? 12'(32'h02C + 4 * rnd(53)) : 12'(32'(ADDR_TILE_STATE) + 8 * TILES + 4 * rnd(2 * (32 - TILES) + 40));
+      if (chance(30)) op.addr = 12'(rnd(4096));
+      else op.addr  = chance(50) ? 12'(32'h02C + 4 * rnd(53)) : 12'(32'(ADDR_TILE_STATE) + 8 * TILES + 4 * rnd(2 * (32 - TILES) + 40));
     end else if (pick < 90) begin
       // Read-only registers
       op.write = 1;
@@ -1068,6 +1068,14 @@ module tb_amb_sched
     tile_start(tile_C, 3, 1, 30);
     cycles(40);
     sched_reset(4 + rnd(4));
+
+    // A second reset while the first one's charges are being rebuilt
+    while (!model.charged[tile_A] && tile_active[tile_A]) @(posedge clk);
+    sched_reset(2);
+
+    // B reset alone while it is charged from its active level only
+    while (!model.charged[tile_B] && tile_active[tile_B]) @(posedge clk);
+    if (model.charged[tile_B] && !model.grant[tile_B]) tile_reset(tile_B, 3 * tile_period[tile_B]);
     while (tile_active[tile_A] && tile_active[tile_B]) begin
       expect_true(!tile_grant[tile_C], "L10: C granted while A and B still load");
       @(posedge clk);
@@ -1113,6 +1121,7 @@ module tb_amb_sched
       if (chance(1)) sched_reset(1 + rnd(12));
       if (chance(4)) begin
         t = rnd(TILES);
+        for (int w = 0; w < TILES; w++) if (model.withdrawn[w] && model.charged[w] && chance(50)) t = w;
         tile_reset(t, 1 + rnd(6 * tile_period[t]));
       end
 

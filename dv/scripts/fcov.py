@@ -46,6 +46,28 @@ PLAN += (
 )
 
 
+# Covergroups and bins of the power scheduler's unit testbench
+SCHED_GROUPS = ("cg_sched_limit", "cg_sched_withdraw", "cg_sched_age", "cg_sched_reset",
+                "cg_sched_apb")
+SCHED_STATES = ("idle", "waiting", "granted", "withdrawn", "charged", "over")
+SCHED_PLAN = (
+    [f"cg_sched_limit.state_x_change.{s}_x_{c}" for s in SCHED_STATES
+     for c in ("rise", "fall_fits", "fall_over")]
+    + [f"cg_sched_withdraw.cp_active.{a}" for a in ("loading", "before_load")]
+    + [f"cg_sched_withdraw.cp_count.{c}" for c in ("one", "two", "more")]
+    + [f"cg_sched_withdraw.cp_cause.{c}" for c in ("budget", "cap")]
+    + [f"cg_sched_age.cp_kind.{k}" for k in ("bypass", "bypass_last", "block_at", "block_past",
+                                             "strict")]
+    + [f"cg_sched_reset.domain_x_state.{d}_x_{s}" for d in ("scheduler", "tile")
+       for s in SCHED_STATES]
+    + [f"cg_sched_apb.cp_kind.{k}" for k in ("read", "write", "unmapped", "read_only",
+                                             "tile_absent", "during_reset", "after_sched_reset",
+                                             "after_tile_reset", "partial_strobe")]
+)
+
+BENCHES = {"top": (GROUPS, PLAN), "sched": (SCHED_GROUPS, SCHED_PLAN)}
+
+
 def read_points(path, hits, errors):
     """Adds the covergroup bins of one file to hits, returns the count of other points."""
     others = 0
@@ -113,6 +135,8 @@ def read_unreached(path, errors):
 def main():
     parser = argparse.ArgumentParser(description="covergroup bins of Verilator coverage files")
     parser.add_argument("--unreached", required=True, help="bins known unreachable, with reasons")
+    parser.add_argument("--bench", choices=sorted(BENCHES), default="top",
+                        help="testbench whose covergroups and plan are checked")
     parser.add_argument("files", nargs="+", help="Verilator coverage data files")
     args = parser.parse_args()
 
@@ -125,12 +149,13 @@ def main():
 
     if not hits:
         errors.append("no covergroup bin in " + " ".join(args.files))
-    for group in GROUPS:
+    groups, plan = BENCHES[args.bench]
+    for group in groups:
         if not any(name.startswith(group + ".") for name in hits):
             errors.append(f"covergroup {group} has no bin in the data")
-    for name in PLAN:
+    for name in plan:
         if name not in hits:
-            errors.append(f"bin {name} of the capture-mode plan is not in the data")
+            errors.append(f"bin {name} of the {args.bench} plan is not in the data")
 
     # Report
     missed = []
