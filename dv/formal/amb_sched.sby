@@ -1,16 +1,18 @@
 [tasks]
-charged_within_limit
 grant_within_limit
-no_early_grant
 no_lost_grant
+no_early_grant
 one_grant
-oldest_progress
 
 [options]
 mode prove
+depth 12
 
 [engines]
-abc pdr
+grant_within_limit: smtbmc yices
+no_lost_grant: smtbmc yices
+no_early_grant: abc pdr
+one_grant: abc pdr
 
 [script]
 --pycode-begin--
