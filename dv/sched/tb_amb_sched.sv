@@ -417,7 +417,6 @@ module tb_amb_sched
   bit          a_view [TILES];
   int unsigned u_view [TILES];
   apb_in_t     apb_now;
-  logic [31:0] expected_late;
   longint      grants_made = 0;
   longint      withdrawals_made = 0;
   longint      bypasses = 0;
@@ -848,7 +847,6 @@ module tb_amb_sched
   endtask
 
   task automatic tile_reset(int t, int unsigned picoseconds, bit access_after = 1);
-    logic [31:0] data;
     reset_cg.sample(RD_TILE, tile_state(t));
     #(2 * rnd(CLK_PS / 2) + 1);
     tile_rst_n[t] = 1'b0;
@@ -1014,7 +1012,6 @@ module tb_amb_sched
 
   // A (6) loads, B (6) and C (3) wait, the budget rises when W of B is target
   task automatic age_probe(int unsigned age_limit, int unsigned target, bit bypass);
-    logic [31:0] data;
     $display("case age: AGE %0d, W of the older request %0d at the decision, bypass %0d", age_limit,
              target, bypass);
     apb_write(ADDR_AGE, 32'(age_limit));
@@ -1117,7 +1114,9 @@ module tb_amb_sched
     apb_random    = 1;
     while (tick - start < length) begin
       cycles(200);
-      if ((tick - start) % 5000 < 200) $display("random traffic: cycle %0d, grants %0d, APB %0d", tick - start, grants_made, apb_done);
+      if ((tick - start) % 5000 < 200) begin
+        $display("random traffic: cycle %0d, grants %0d, APB %0d", tick - start, grants_made, apb_done);
+      end
       if (chance(1)) sched_reset(1 + rnd(12));
       if (chance(4)) begin
         t = rnd(TILES);
