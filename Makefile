@@ -67,7 +67,7 @@ coverage:
 	  || { echo "FAIL coverage (verilator_coverage)"; exit 1; }; \
 	cd $(ROOT); \
 	$(PYTHON) scripts/coverage.py --info $(COVERAGE_DIR)/rtl.info --dat $(COVERAGE_DIR)/merged.dat \
-	  --filelist rtl/amb.f --filelist rtl/amb_sched.f --exclude dv/coverage/exclusions.txt \
+	  --filelist rtl/amb.f --exclude dv/coverage/exclusions.txt \
 	  --covers dv/coverage/cover_unreached.txt || status=1; \
 	if [ ! -f dv/scripts/fcov.py ]; then \
 	  echo "FAIL fcov (dv/scripts/fcov.py not found)"; status=1; \

@@ -19,7 +19,8 @@ task. The RTL is read through ``read_slang`` with ``SYNTHESIS`` defined, so
 the concurrent assertions of the RTL are left out of the proof models and
 the harness states each property as a clocked assertion of one expression.
 
-Every proof is complete. The engine is either ``abc pdr``, which ends with a
+Every proof is complete except the two proofs of ``amb_sched_bounded``,
+which are bounded (section 4.10). The engine is either ``abc pdr``, which ends with a
 counterexample or an inductive invariant, or k-induction with ``smtbmc`` and
 yices. A proof by k-induction carries step assertions in its harness, named
 ``step_*`` or ``abort_step_*``, which state the invariants that the
@@ -60,6 +61,9 @@ The builds used are listed below.
        ``_p4``), ``TP_CTRL = 2``, ``TP_OBS = 3``
    * - amb_ijtag
      - ``SYNC_STAGES = 2`` (the build of amb_top)
+   * - amb_sched, amb_sched_bounded
+     - ``TILES = 2``, ``COST_LIMIT = 6``, ``SYNC_STAGES = 2``, with HOLD 4
+       and AGE 3 written through APB after reset
 
 2 Running
 =========
@@ -96,7 +100,9 @@ twelve amb_occ proofs alone, one at a time (54 s), the new amb_seq
 proofs as section 4.7 states, the amb_tp rows in a run of the five
 amb_tp proofs alone, two at a time, and the amb_ijtag rows in a run of its
 three proofs alone, one at a time (4 s). ``make formal-ci`` leaves out the
-two amb_tp proofs at four phases.
+two amb_tp proofs at four phases. The amb_sched rows were timed in a run of
+the six scheduler proofs alone, two at a time, while a layout ran on the
+same machine, and ``make formal-ci`` leaves out the two bounded ones.
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +403,49 @@ two amb_tp proofs at four phases.
      - inductive invariant
      - proved
      - 1 s
+   * - amb_sched
+     - ``grant_within_limit``
+     - ``grant_within_limit``, ``charged_sum_exact``
+     - smtbmc yices
+     - k-induction, k = 12
+     - proved
+     - 11 s
+   * - amb_sched
+     - ``no_lost_grant``
+     - ``grant_falls_by_rule``, ``withdraw_over_limit``, ``granted_sum_exact``
+     - smtbmc yices
+     - k-induction, k = 12
+     - proved
+     - 10 s
+   * - amb_sched
+     - ``no_early_grant``
+     - ``grant_rises_after_sync``, ``grant_not_over_limit``,
+       ``no_decision_before_hold``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 81 s
+   * - amb_sched
+     - ``one_grant``
+     - ``grant_one_hot``, ``one_decision``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 80 s
+   * - amb_sched_bounded
+     - ``charged_within_limit``
+     - ``granted_within_limit_after_drop``, ``overcharge_only_ungranted``
+     - smtbmc yices
+     - BMC, 30 cycles
+     - no counterexample
+     - CHARGED_TIME
+   * - amb_sched_bounded
+     - ``oldest_progress``
+     - ``no_idle_decision``, ``order_total``
+     - smtbmc yices
+     - BMC, 30 cycles
+     - no counterexample
+     - 259 s
 
 4 Environments and abstractions
 ===============================
@@ -670,6 +719,49 @@ which it acts on the edge, and a client reset between the two edges ends the
 check. A lost or a borrowed bit fails it. The proof works in whole
 ``clk_i`` cycles, so the sampling window of section 18.3 is covered by the
 unit test, which delays each TCK edge at the client by up to 200 ps.
+
+4.10 amb_sched
+--------------
+
+The scheduler is checked at its ports, with amb_sched whole, its
+synchronizers included, and numbers that cite the Amble-LBIST Power
+Scheduler Specification. Each of the two tiles follows the rules of an
+instance: its cost settles a cycle before its request rises and holds while
+the request is high, its active level is high only with its request and
+rises only in the cycle after a cycle with its grant high, it falls within 2
+cycles of the grant falling (``PAUSE``), and a new request rises only after
+the tile has been idle for ``S + 2N + HOLD`` cycles, so that the scheduler
+has released its last charge and takes requests in the order in which they
+rise. Costs run from 0 to 7, 7 being over the limit, and the budget from 0
+to 15, because the solvers do not finish on 8-bit costs and a 13-bit budget.
+CAP keeps its reset value, so the limit is the budget two cycles late. A
+tile draws its cost while its grant or its active level is high at the
+ports.
+
+``grant_within_limit`` checks that at every rising grant the cost plus the
+draw of the cycle of the decision is within that cycle's limit.
+``no_lost_grant`` checks that a grant falls while its synchronized request
+is still high only when the granted costs exceed the limit (a withdrawal).
+``no_early_grant`` checks that a grant rises only after its request has
+been high at the port ``S + 1`` and ``S + 2`` cycles before, and never for
+a cost above ``COST_LIMIT``. ``one_grant`` checks that at most one grant
+rises per cycle. The step assertions of the two proofs by induction state
+that the synchronizers hold the last ``S`` port values, that the running
+sums equal the sums over the marks, that the recorded costs are the tiles'
+costs, that the age and grant orders are total, that the settings equal
+their written values, and that once decisions run every tile active at its
+port or inside its synchronizer is charged.
+
+``charged_within_limit`` checks that the draw is within the limit whenever
+the limit has not fallen for ``T_over`` cycles, here (4N + 2) + max(HOLD,
+PAUSE + S) = 14, with reset counted as a fall. ``oldest_progress`` checks
+that the oldest waiting request that fits the draw is granted within
+``S + 2N + S + 6`` = 14 cycles. Neither was proved complete. ``abc pdr``
+ran past seven minutes without an invariant, and an induction on the
+counters needs invariants that were not written, so both are bounded
+proofs by BMC to 30 cycles from reset. That depth covers the six cycles of
+the APB writes, the hold after reset, a grant, a drop and the 14-cycle
+window, but no scenario longer than 30 cycles.
 
 5 Fault injection
 =================
@@ -974,6 +1066,48 @@ RTL before the fix of section 6 and failed there.
      - ``sib_shift_d = port.si;``
      - -
      - fails ``closed_segment_one_bit``
+   * - amb_sched
+     - ``grant_within_limit``
+     - amb_sched_core.sv
+     - ``assign headroom = {1'b0, limit_i} - {1'b0, charged_sum_q};``
+     - ``assign headroom = {1'b0, limit_i};``
+     - 30
+     - RESULT_GWL
+   * - amb_sched
+     - ``no_lost_grant``
+     - amb_sched_core.sv
+     - ``assign withdraw_due = !barred && over_granted && need_drop == '0;``
+     - ``assign withdraw_due = !barred && need_drop == '0;``
+     - 30
+     - RESULT_NLG
+   * - amb_sched
+     - ``no_early_grant``
+     - amb_sched.sv
+     - ``.req_i        (req_sync),``
+     - ``.req_i        (tile_req_i),``
+     - 30
+     - RESULT_NEG
+   * - amb_sched
+     - ``one_grant``
+     - amb_sched_core.sv
+     - ``winner[t] = eligible[t] && (eligible & older_by[t]) == '0;``
+     - ``winner[t] = eligible[t];``
+     - 30
+     - RESULT_OG
+   * - amb_sched_bounded
+     - ``charged_within_limit``
+     - amb_sched_core.sv
+     - ``assign withdraw_pick = withdraw_due ? newest : '0;``
+     - ``assign withdraw_pick = '0;``
+     - -
+     - RESULT_CWL
+   * - amb_sched_bounded
+     - ``oldest_progress``
+     - amb_sched_core.sv
+     - ``assign need_charge = charged_q ^ (grant_q | active_i | holding);``
+     - ``assign need_charge = ~charged_q & (grant_q | active_i | holding);``
+     - -
+     - RESULT_OP
 
 6 Findings
 ==========
@@ -1000,6 +1134,12 @@ fixed in amb_hold, which now keeps the empty block at chain 0 when HOLD is
        that should hold none (every chain in the counterexample), so the
        signatures are wrong.
      - The rotation keeps the start at chain 0 while HOLD is 0.
+
+Writing the harness of amb_sched showed that a tile may start a load on a
+grant that the scheduler has just withdrawn, because the withdrawal reaches
+the tile through its synchronizer, and that the scheduler then released the
+charge before the active level had passed its own synchronizer. The
+scheduler now holds a withdrawn tile's charge for HOLD cycles.
 
 Writing the harness of amb_seq also showed that the sequencer acted on an
 abort in the drain after the final unload, which section 3.6 of the

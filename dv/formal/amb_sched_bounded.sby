@@ -11,7 +11,7 @@ smtbmc yices
 
 [script]
 --pycode-begin--
-output("read_slang -DSYNTHESIS -DFORMAL_NO_STEPS -DCHECK_%s amb_pkg.sv amb_sched_pkg.sv amb_sync.sv amb_sched_rr.sv amb_sched_core.sv amb_sched_regs.sv amb_sched.sv amb_sched_fv.sv --top amb_sched_fv" % task.upper())
+output("read_slang -DSYNTHESIS -DCHECK_%s amb_pkg.sv amb_sched_pkg.sv amb_sync.sv amb_sched_rr.sv amb_sched_core.sv amb_sched_regs.sv amb_sched.sv amb_sched_fv.sv --top amb_sched_fv" % task.upper())
 --pycode-end--
 prep -top amb_sched_fv
 
