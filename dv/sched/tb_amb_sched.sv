@@ -817,6 +817,8 @@ module tb_amb_sched
       first_grant = -1;
       reset_hold_limit = HOLD_RESET;
     end else begin
+      // HOLD may be written after the reset, so the lowest value since counts
+      if (model.hold_limit < reset_hold_limit) reset_hold_limit = model.hold_limit;
       if (model.cycle == {32'b0, S + 1}) begin
         active_at_start = 0;
         for (int t = 0; t < TILES; t++) active_at_start += a_view[t];
