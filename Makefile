@@ -67,7 +67,7 @@ coverage:
 	  || { echo "FAIL coverage (verilator_coverage)"; exit 1; }; \
 	cd $(ROOT); \
 	$(PYTHON) scripts/coverage.py --info $(COVERAGE_DIR)/rtl.info --dat $(COVERAGE_DIR)/merged.dat \
-	  --filelist rtl/amb.f --filelist rtl/amb_sched.f --exclude dv/coverage/exclusions.txt \
+	  --filelist rtl/amb.f --exclude dv/coverage/exclusions.txt \
 	  --covers dv/coverage/cover_unreached.txt || status=1; \
 	if [ ! -f dv/scripts/fcov.py ]; then \
 	  echo "FAIL fcov (dv/scripts/fcov.py not found)"; status=1; \
@@ -76,6 +76,7 @@ coverage:
 	else \
 	  echo "FAIL fcov"; status=1; \
 	fi; \
+	$(MAKE) --no-print-directory -s sched-coverage COVERAGE_RUN=0 || status=1; \
 	exit $$status
 
 ci:
@@ -117,6 +118,7 @@ poly-table:
 -include syn/syn.mk
 -include dv/formal/formal.mk
 -include dv/gate/gate.mk
+-include dv/sched/sched.mk
 
 # Stuck-at sample, transition sample and diagnosis sample side by side, once
 # the fault flow's shared inputs are built. The bisection sample follows the
