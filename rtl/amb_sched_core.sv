@@ -471,6 +471,10 @@ module amb_sched_core
       else if (since_drop_q != '1) since_drop_q <= since_drop_q + 8'd1;
     end
   end
+
+  logic withdrawals_done;
+
+  assign withdrawals_done = 32'(since_drop_q) > WITHDRAW_BOUND && limit_i >= limit_last_q;
 `endif
 
   // A grant that passes an older waiting request
@@ -501,14 +505,18 @@ module amb_sched_core
   `AMB_ASSERT(withdraw_over_limit, withdraw_pick != '0 |-> total(grant_q) > 32'(limit_i))
   `AMB_ASSERT(withdraw_granted, (withdraw_pick & ~grant_q) == '0)
   `AMB_ASSERT(no_idle_decision, !grant_barred && eligible != '0 |-> (grant_pick & eligible) != '0)
+  `AMB_ASSERT(
+      quiet_until_running,
+      !running |-> grant_pick == '0 && withdraw_pick == '0 && drop_pick == '0 && charge_pick == '0)
+  `AMB_ASSERT(no_decision_before_hold, !settled |-> grant_pick == '0 && withdraw_pick == '0)
+  `AMB_ASSERT(withdrawn_charge_held, (holding & ~charged_q) == '0)
+  `AMB_ASSERT(server_exclusive, (drop_pick & charge_pick) == '0)
 
   // Limit after a drop
+  `AMB_ASSERT(granted_within_limit_after_drop, withdrawals_done |-> granted_sum_q <= limit_i)
   `AMB_ASSERT(
-      granted_within_limit_after_drop,
-      32'(since_drop_q) > WITHDRAW_BOUND && limit_i >= limit_last_q |-> granted_sum_q <= limit_i)
-  `AMB_ASSERT(overcharge_only_ungranted,
-              charged_sum_q > limit_i && 32'(since_drop_q) > WITHDRAW_BOUND &&
-              limit_i >= limit_last_q |-> (charged_q & ~grant_q) != '0 || charge_q != '0)
+      overcharge_only_ungranted,
+      withdrawals_done && charged_sum_q > limit_i |-> ((charged_q & ~grant_q) | charge_q) != '0)
 
   // Grant handshake
   `AMB_ASSERT(grant_rises_on_request, (grant_q & ~$past(grant_q) & ~$past(req_i)) == '0)
