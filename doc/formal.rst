@@ -20,9 +20,9 @@ the concurrent assertions of the RTL are left out of the proof models and
 the harness states each property as a clocked assertion of one expression.
 
 Every proof is complete except the two proofs of ``amb_sched_bounded``,
-which are bounded (section 4.10). The engine is either ``abc pdr``, which ends with a
-counterexample or an inductive invariant, or k-induction with ``smtbmc`` and
-yices. A proof by k-induction carries step assertions in its harness, named
+which are bounded (section 4.10). The engine is either ``abc pdr``, which
+ends with a counterexample or an inductive invariant, or k-induction with
+``smtbmc`` and yices. A proof by k-induction carries step assertions in its harness, named
 ``step_*`` or ``abort_step_*``, which state the invariants that the
 induction needs and are proved together with the property. ``rst_ni`` is low
 in the first cycle only. Because every flop of the units and of the
@@ -438,7 +438,7 @@ same machine, and ``make formal-ci`` leaves out the two bounded ones.
      - smtbmc yices
      - BMC, 30 cycles
      - no counterexample
-     - CHARGED_TIME
+     - 155 s
    * - amb_sched_bounded
      - ``oldest_progress``
      - ``no_idle_decision``, ``order_total``
@@ -1072,42 +1072,42 @@ RTL before the fix of section 6 and failed there.
      - ``assign headroom = {1'b0, limit_i} - {1'b0, charged_sum_q};``
      - ``assign headroom = {1'b0, limit_i};``
      - 30
-     - RESULT_GWL
+     - fails ``grant_within_limit``
    * - amb_sched
      - ``no_lost_grant``
      - amb_sched_core.sv
      - ``assign withdraw_due = !barred && over_granted && need_drop == '0;``
      - ``assign withdraw_due = !barred && need_drop == '0;``
      - 30
-     - RESULT_NLG
+     - fails ``no_lost_grant``
    * - amb_sched
      - ``no_early_grant``
      - amb_sched.sv
      - ``.req_i        (req_sync),``
      - ``.req_i        (tile_req_i),``
      - 30
-     - RESULT_NEG
+     - fails ``no_early_grant``
    * - amb_sched
      - ``one_grant``
      - amb_sched_core.sv
      - ``winner[t] = eligible[t] && (eligible & older_by[t]) == '0;``
      - ``winner[t] = eligible[t];``
      - 30
-     - RESULT_OG
+     - fails ``one_grant``
    * - amb_sched_bounded
      - ``charged_within_limit``
      - amb_sched_core.sv
      - ``assign withdraw_pick = withdraw_due ? newest : '0;``
      - ``assign withdraw_pick = '0;``
      - -
-     - RESULT_CWL
+     - fails ``charged_within_limit``
    * - amb_sched_bounded
      - ``oldest_progress``
      - amb_sched_core.sv
      - ``assign need_charge = charged_q ^ (grant_q | active_i | holding);``
      - ``assign need_charge = ~charged_q & (grant_q | active_i | holding);``
      - -
-     - RESULT_OP
+     - fails ``step_costs`` first (charges never end, so a new request is recorded against the old charge)
 
 6 Findings
 ==========
