@@ -102,7 +102,7 @@ amb_tp proofs alone, two at a time, and the amb_ijtag rows in a run of its
 three proofs alone, one at a time (4 s). ``make formal-ci`` leaves out the
 two amb_tp proofs at four phases. The amb_sched rows were timed in a run of
 the six scheduler proofs alone, two at a time, while a layout ran on the
-same machine, and ``make formal-ci`` leaves out the two bounded ones.
+same machine, and ``make formal-ci`` leaves out ``charged_within_limit``.
 
 .. list-table::
    :header-rows: 1
@@ -445,7 +445,7 @@ same machine, and ``make formal-ci`` leaves out the two bounded ones.
      - smtbmc yices
      - BMC, 30 cycles
      - no counterexample
-     - 259 s
+     - 31 s
 
 4 Environments and abstractions
 ===============================
@@ -759,7 +759,8 @@ that the oldest waiting request that fits the draw is granted within
 ``S + 2N + S + 6`` = 14 cycles. Neither was proved complete. ``abc pdr``
 ran past seven minutes without an invariant, and an induction on the
 counters needs invariants that were not written, so both are bounded
-proofs by BMC to 30 cycles from reset. That depth covers the six cycles of
+proofs by BMC to 30 cycles from reset, with the step assertions of the
+proofs by induction checked alongside. That depth covers the six cycles of
 the APB writes, the hold after reset, a grant, a drop and the 14-cycle
 window, but no scenario longer than 30 cycles.
 

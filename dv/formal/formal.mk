@@ -58,11 +58,11 @@ FORMAL_PROOFS := \
 # rotation proof one to twelve and the test-point proofs at four phases about
 # one each, so they run in formal only. The 8-chain rotation proof and the
 # test-point proofs at one and three phases stay in the sample.
-# The two bounded scheduler proofs take four to five minutes each, so they
-# also run in formal only.
+# The bounded charged-sum proof of the scheduler takes two to three
+# minutes, so it also runs in formal only.
 FORMAL_CI_PROOFS ?= $(filter-out amb_misr:word_order amb_hold:shift_within_chains_c13 \
                       amb_tp:enables_follow_table_p4 amb_tp:switch_rule_p4 \
-                      amb_sched_bounded:%,$(FORMAL_PROOFS))
+                      amb_sched_bounded:charged_within_limit,$(FORMAL_PROOFS))
 
 .PHONY: formal formal-ci formal-mutants
 
