@@ -347,9 +347,13 @@ Grants are checked against the charged sum, so the charged sum exceeds the
 limit only after the limit falls, and only while withdrawn tiles finish their
 load. Let ``P[t]`` be the longest time from ``pwr_grant_i`` falling at
 instance ``t`` to its ``pwr_active_o`` falling. For an Amble-LBIST instance
-this is its grant synchronizer plus one pattern period at its slowest shift
-divider, because it pauses before its next load (Amble-LBIST Interface
-Specification, section 3.6). After the limit falls in cycle ``b``, the last
+this is its grant synchronizer plus its longest load period, because it
+checks the grant only before a load and pauses before its next one
+(Amble-LBIST Interface Specification, section 3.6). The longest load period
+is one pattern period (``L*d`` cycles plus the capture window and the
+overhead), or, in a session with held chains, the split load 0 or final
+unload of two passes (``2*L*d`` cycles plus the capture window and the
+overhead), both at the slowest shift divider in use. After the limit falls in cycle ``b``, the last
 withdrawn grant falls by cycle ``b + D``, its active level is seen low by
 cycle ``b + D + S`` plus ``P[t]``, its hold has run out by cycle
 ``b + D + H``, and the charge server and the sum update take ``N`` more

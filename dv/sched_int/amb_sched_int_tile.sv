@@ -498,7 +498,9 @@ module amb_sched_int_tile
       session = session_cfg(intervals, interval_length, divider);
       wait (rst_n);
       prepare_session(session, units);
-      load_cycles = longint'(session.length * session.shift_period() + session.window() + 6);
+      // The longest load is a split load of two passes when chains are held
+      load_cycles = longint'((session.split_loads() ? 2 : 1) * session.length * session.shift_period() +
+                             session.window() + 6);
       first_tick        = ticks;
       final_unload_tick = ticks + longint'((session.patterns() + (session.split_loads() ? 1 : 0)) *
                                            session.length);

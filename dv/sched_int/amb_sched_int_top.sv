@@ -170,8 +170,8 @@ module amb_sched_int_top;
   end
 
   // Overshoot bound after a limit drop, (4N + 2) T + max(H T, max P + S T),
-  // where P is the tile's grant synchronizer plus one pattern period of its
-  // session. The active level's fall is seen up to one cycle after it
+  // where P is the tile's grant synchronizer plus the longest load period of
+  // its session (a split load of two passes when chains are held). The active level's fall is seen up to one cycle after it
   // happens, and the bench's limit leads LIMIT by the budget register and
   // the limit register, so three cycles are added.
   int unsigned hold_cycles = 32;
