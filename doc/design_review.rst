@@ -513,9 +513,9 @@ timing of section 18.3 and covered by the network tests.
 ===============================
 
 The power-budget scheduler adds a companion block and two outputs of the
-instance, so its plan was reviewed in the same way before its design. The
-finding below is fixed in the instance. The scheduler's own findings are
-listed with its specification.
+instance, so its plan was reviewed in the same way before its design. L9 is
+fixed in the instance and the others in the scheduler (Amble-LBIST Power
+Scheduler Specification). The findings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -526,6 +526,47 @@ listed with its specification.
      - Severity
      - Fix
      - Test or run
+   * - L1
+     - Budget 10: A (cost 4) and B (cost 6) granted, C (cost 3) waiting.
+       The budget drops to 8, B's grant is withdrawn and C is granted at
+       once while B shifts on to its next pattern boundary, so 13 units are
+       drawn against 8.
+     - high
+     - Each instance reports ``pwr_active_o``. The scheduler charges a tile
+       while its grant or its active level is high, grants only against the
+       charged sum and keeps a withdrawn tile charged until its active level
+       falls. The overshoot after a drop is bounded in section 4.2 of the
+       scheduler's specification by the instance's longest load (a split
+       load of two passes when chains are held).
+     - scheduler unit test ``case_drop`` with the charged-sum bound checked
+       in every random run, and the integration test ``sched_int`` (three
+       instances under one scheduler, the L1 case directed, the charged sum
+       asserted against the limit in every cycle)
+   * - L3
+     - A budget of 0 at key-on, or a brief dip, made every pending request
+       "above the budget", logged and never granted, and once past the age
+       limit it blocked every later request until its tile timed out.
+     - high
+     - A request above the current limit waits. Only a cost above
+       ``COST_LIMIT`` is an error, and such a request is never granted and
+       leaves the age order.
+     - scheduler unit test ``case_key_on`` (budget 0 at key-on, then
+       raised, every request granted within the stated bound, an over-limit
+       request logged while the others are served, its tile recovered by
+       its reset)
+   * - L10
+     - The scheduler is reset alone while two tiles run. Its grants fall,
+       and for the synchronizer depth after the reset every active level
+       reads low, so a waiting request is granted against a charged sum of
+       zero while both tiles still shift.
+     - high
+     - After a reset the scheduler grants nothing until every input has
+       been sampled through its synchronizer and the servers have charged
+       every active tile, so the charged sum is rebuilt first.
+     - scheduler unit test ``case_sched_reset`` (reset alone with tiles
+       active and requests waiting, a second reset during the rebuild, an
+       APB access in the first cycle after the reset), random scheduler and
+       tile resets in every random run, and the proof ``no_early_grant``
    * - L9
      - A request whose cost is above the scheduler's limit is never
        granted. Under the instance's 4-phase rule ``pwr_req_o`` then stays
@@ -542,7 +583,49 @@ listed with its specification.
        refused with check 23, nothing raised at the ports), the zero cost
        in ``config_errors``, and check 23 in the ``amb_seq`` unit test
 
-7 Status
+7 Bisection review
+==================
+
+On-chip bisection changes the sequencer and the MISR, so its plan was
+reviewed in the same way before its design. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L7
+     - A bisection run made as a plain session cleared the failing
+       session's result and failing interval, overwrote its dumped
+       signatures, and had no legal result for "not reproduced".
+     - medium
+     - Replays make no interval compare and no dump. The safety-manager
+       outputs, the fail map, the failing interval and the dumps stay as
+       they were, and a run has result registers and an interrupt bit of
+       its own, with the cause not reproduced (section 19 of the
+       specification). An assertion in ``amb_top`` holds the safety-manager
+       outputs stable during a run.
+     - top-level test ``bisect_found`` (a failing session, then a run whose
+       first failing pattern, signature and replay count match the model,
+       with the safety outputs, fail map, failing interval, error log and
+       every store word checked unchanged, and a run on a passing CUT ending
+       not reproduced after one replay), and ``make bisect``
+   * - L8
+     - The bisection table needs ``I*ceil(MISR_W/64)`` words (1,024 at
+       ``N`` = 4, ``P`` = 4,096, more than the default store), and a
+       watchdog sized for one session fires in the second replay.
+     - medium
+     - Checks 26 and 27 refuse a table that leaves the store or overlaps
+       another region, and the watchdog restarts with every replay.
+     - top-level tests ``bisect_table`` (505 entries accepted, 506 refused
+       with check 26, a run of 10 replays at the largest table with the
+       watchdog at its key-on value) and ``bisect_config``
+
+8 Status
 ========
 
 The status of every finding is listed below. A finding is closed when its
@@ -596,6 +679,9 @@ project's test targets.
    * - J7, J9, T5
      - closed
      - settled in the specification text only, with no test of their own
-   * - L9
-     - open
-     - closed once ``pwr_units_check`` passes in the fast suite
+   * - L1, L3, L9, L10
+     - closed
+     -
+   * - L7, L8
+     - closed
+     -

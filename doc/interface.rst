@@ -384,6 +384,10 @@ next load waits for a late prefetch it is every cycle of that wait. The cycles o
        two cycles after the check, and stays low through the pause
    * - last tick of the final unload
      - falls in the next cycle
+   * - last tick of the last load of a replay of a bisection run (section
+       19.3)
+     - falls in the next cycle, and rises again with the first tick of the
+       next replay's load 0
    * - abort or watchdog after ``isolate_o`` (section 3.6)
      - falls in the second cycle after the request, with the shift and
        capture enables

@@ -290,7 +290,10 @@ module amb_tb_checkers
 
       // Low from the cycle after the last tick of the final unload
       if (power_ended && pwr_active_i) tb_error("pwr_active_o high after the final unload");
-      if (run_mode && replays_ended > 0 && mon_state == MON_IDLE && pwr_active_i) begin
+      // Low between the replays of a bisection run, from the cycle after the
+      // last tick of a replay to the first tick of the next
+      if (window_checks && run_mode && replays_ended > 0 && mon_state == MON_IDLE && !tick &&
+          pwr_active_i) begin
         tb_error("pwr_active_o high after the last load of a replay");
       end
       if (tick && power_counting && !run_mode) begin

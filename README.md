@@ -40,14 +40,32 @@ lists each review finding with the test that covers it.
    │                          └────────► amb_status ─────────► sm_*, irq_o
    └──────────────────────────┘       phase table ─► amb_tp ─► tp_ctrl_en_o, tp_obs_en_o
                         POWER, amb_seq state, tick ─► amb_power ─► pwr_units_o, pwr_active_o
+   amb_seq ◄──► amb_bisect (search bounds, m, replay count, compare, results)
+                  ▲ replay signature and golden m from amb_misr
+```
+
+The companion block `amb_sched` sits between the PMU and up to 32 instances.
+
+```
+                 APB4 ─► amb_sched_regs (CAP, AGE, HOLD, tile state, error log, IRQ)
+                               │ cap, age, hold                 budget_i (PMU clock)
+                               ▼                                   │
+  pwr_req_o,   ─► amb_sync ─► amb_sched_core ◄─────────────────────┘
+  pwr_units_o,                 (charge and drop servers, amb_sched_rr,
+  pwr_active_o                  running sums, age order, decisions)
+  of each tile                 │
+                               └──► tile_grant_o ─► pwr_grant_i of each tile
 ```
 
 ## Features
 
-The status of each feature is listed below. This is release 1.4, which the
+The status of each feature is listed below. This is release 1.5, which the
 ID register reports in its revision field. Release 1.2 added the test-point
-enables, release 1.3 the 1687 client and release 1.4 the session cost and
-activity outputs for a power scheduler.
+enables, release 1.3 the 1687 client, release 1.4 the session cost and
+activity outputs for a power scheduler and release 1.5 on-chip bisection.
+The power-budget scheduler `amb_sched` is a companion block with its own
+top, specification (`doc/sched.rst`, the Amble-LBIST Power Scheduler
+Specification) and register header (`sw/amb_sched_regs.h`).
 
 | Feature | Status |
 |---|---|
@@ -65,6 +83,8 @@ activity outputs for a power scheduler.
 | Channel outputs: top-up slices and interval signature unload through a two-signature queue | built, tested, queue order proved on the unit |
 | Test-point enables per phase: up to `PHASES` (1 to 8) phases from a locked, shadowed phase table in registers, `TP_CTRL` and `TP_OBS` (1 to 64) enables switched only at the first tick of a load, phase 0 in top-up sessions, configuration check 22 | built, tested at the top level at `PHASES` 1, 3, 4 and 8 and enable counts 1 to 64, switching rule proved on the unit |
 | IEEE 1687 client: SIB, command register in the TDR's format and a status register, rising-edge segment timing, own reset, ICL (`rtl/amb_ijtag.icl`) and PDL (`rtl/amb_ijtag.pdl`) | built, tested in a network with plain segments before and after it at the TCK limits, PDL run by a retargeting script (`dv/ijtag/amb_retarget.tcl`), update and closed-segment rules proved on the unit |
+| On-chip bisection to the first failing pattern of a failing interval: CTRL `bisect` from APB, the TDR and the 1687 client, replays of the session from pattern 0 under one grant, quiesce and isolation, a binary search over prefix goldens from a table in the store, result registers and an interrupt bit of its own, the failing session's results untouched, checks 24 to 27 (`amb_bisect`, specification section 19) | built, tested at the top level (`bisect_*`, every scan-in bit of every replay, the result, the replay gap and the run length against the model), search proofs on `amb_bisect`, 208-fault run `make bisect` |
+| Power-budget scheduler `amb_sched` for 2 to 32 tiles on the PMU's clock: synchronized requests, costs and active levels, a charged sum kept incrementally, grants within the lower of the PMU budget and a software cap, withdrawal of the newest grants after a drop, oldest first with an age bypass, over-limit costs logged and never granted, no grant after its reset until every input has been sampled, APB4 registers | built, tested by its own unit testbench against a transaction-level model at `TILES` 2, 8 and 32 and by three small-build instances under one scheduler (`make sched-int`), proofs at `TILES` 2 |
 | Session cost and activity for a power scheduler shared across tiles: `pwr_units_o` from the locked, shadowed POWER register, held through the power handshake, `pwr_active_o` over the granted loads, `PWR_LIMIT` (1 to 255) in BUILD3 and configuration check 23 | built; port rules checked by the top-level checkers in every top-level test and by assertions in `amb_power`, check 23 tested in `config_errors` and the `amb_seq` unit test |
 
 ## Build and test
