@@ -24,8 +24,12 @@ proc append_line { file line } {
 # Endpoints by unit
 # ============================================================================
 
-# A flat netlist keeps the instance path in the name of every flop and macro
+# A flat netlist keeps the instance path in the name of every flop and macro.
+# The bisection datapath sits inside u_seq and is listed as a unit of its own.
 proc unit_of { name } {
+  if { [regexp {[./](u_bisect)[./]} $name -> unit] } {
+    return $unit
+  }
   if { [regexp {^\\?(u_[a-z_]+)[./]} $name -> unit] } {
     return $unit
   }
