@@ -221,7 +221,7 @@ that measured it.
 | kyupy and SystemVerilog CUT models agree | equal responses over 64 patterns | 264,540 and 261,260 known scan-out bits agree (k = 1 and plain), and the session with phased test points agrees too, X flags equal | `make test` (`make fault-coverage-ci`) |
 | Transition-fault coverage, 4,096 patterns, whole list of 188,142 faults of the CUT netlist before the test points were added (design review L6) | reported | launch-on-capture 95.62% (plain), 95.39% (k = 1, 0% non-shift), 95.49% (k = 1, 20% non-shift); launch-on-shift 98.11%, 97.78% and 97.88%; 33 minutes on two cores. Not measured again on the netlist with test points | `make fault-transition` |
 | Same, sampled in CI | reported | sample of 2,000 faults drawn on seed 1: launch-on-capture 95.35% (plain), 94.85% (k = 1, 0% non-shift), 95.15% (k = 1, 20% non-shift); launch-on-shift 98.35%, 97.85% and 98.00% | `make test` (`make fault-transition-ci`) |
-| Diagnosis: dumped signatures against the C model | at least 98% of detected faults | 200 of 200 detected faults match (100%), failing interval and fail map as predicted, 8 of 8 undetected faults pass | `make diag` (gate-level CUT with the faulty net forced) |
+| Diagnosis: dumped signatures against the C model | at least 98% of detected faults | 200 of 200 detected faults match (100%), failing interval and fail map as predicted, 8 of 8 undetected faults pass, in a run before the test points were added to the CUT. Entries 43 and 201 of the table miss on the CUT with test points (see the known issues), which would give 198 of 200 (99%); the whole table was not run again | `make diag` (gate-level CUT with the faulty net forced) |
 | Same, sampled in CI | at least 98% | every tenth fault of the table and every undetected fault | `make test` (`make diag-ci`) |
 | Top-up encoding, 80% care-bit fill, across the parameter range | at least 95% of cubes | every one of 587 rows passes (CHAINS 8 to 1,024, PRPG_W 24 to 128, every C from 1 to 16 within the channel limit, L 16 to 4,096, separations 0 and 1 included). Worst row 97.0% (8 chains, PRPG_W 128, 16 channels, C = 1, L = 4,096). 19 minutes with 3 jobs | `make topup-sweep` |
 | Same, sampled in CI | at least 95% | 21 rows, among them the formerly failing builds, worst 97.0% | `make test` (`make topup-sweep-ci`) |
@@ -230,18 +230,30 @@ that measured it.
 | Invariants of the requirements | hold in every test | checked at the ports in every top-level test by `amb_invariant_check`; chains that are held, masked or outside a tick return random bits instead of the CUT response, and every signature still matches | `make test` |
 | Test-point enables (specification section 17.2) | change only at the first tick of a load, equal the masks of the pattern's phase, low outside test mode and after an abort | held in every top-level test, checked at the ports by `amb_tp_check`, and every interval signature matched with the test points switching | `make test`, tests `tp_*` and every session test |
 | 1687 client at the TCK limits (specification section 18.3) | every bit of the network correct at the limits | no bit lost or borrowed at 2 high and 2 low `clk_i` cycles with a plain segment after the client and at 4 high and 2 low, the TCK phase swept over 1.25 `clk_i` periods, the neighbouring segments' bits checked. The 4 and 2 limit straight into a falling-edge TDO flop is run by the unit test only | `make test`, test `ijtag_timing` and `bash scripts/test.sh unit-amb_ijtag` |
+| Bisection after a failing session (design review L7, specification section 19) | first failing pattern, its signature and the replay count match the model; safety-manager outputs, fail map, failing interval and dumps unchanged; a passing CUT gives not reproduced after one replay | every one matches in the 15 `bisect_*` lines of the fast suite (small, mixed and default builds): every scan-in bit of every replay checked, the results against the model, the safety outputs every cycle, every store word after the run | `make test`, tests `bisect_found`, `bisect_ends` and the other `bisect_*` tests |
+| Bisection table and watchdog (design review L8) | an oversized table refused; the largest table that fits runs with the key-on watchdog | 505 entries at word 7 of the small build's store accepted, 506 refused with check 26; the run at 505 entries takes 10 replays and 272,585 cycles with the watchdog at the key-on session's 31 units | `make test`, test `bisect_table` |
+| Bisection run length (specification section 19.7) | the gap between replays stated and the run length given by a formula | gap 96 cycles; every timed run's length from the first tick to the last equals the formula (for example 745 cycles for 3 replays and 5,947 for 4) | `make test`, tests `bisect_found`, `bisect_ends`, `bisect_modes` |
+| Per-pattern overhead inside a replay | at most 6 cycles | 2 cycles at every boundary of the sessions and replays of the bisection tests | `make test`, checker `amb_tb_checkers` in the `bisect_*` tests |
+| Bisection on a faulty CUT | every run of a failing session matches the model | 208 diagnosis-table faults injected into the gate-level CUT: 198 failing sessions give cause found with the model's first failing pattern, signature and replay count (94 runs of four replays, 104 of five), the 10 passing sessions give not reproduced after one replay, 0 misses; the expectation comes from kyupy's faulty-circuit responses through the C model | `make bisect` |
+| Same, sampled in CI | every run matches | the first 6 faults of the table, 6 of 6 match | `make test` (`make bisect-ci`) |
+| Scheduler against its reference model (`amb_sched`, Amble-LBIST Power Scheduler Specification) | every grant and withdrawal as the model predicts; the charged sum within the limit except within the stated bound after a drop | every cycle matches at `TILES` 2, 8 and 32 (seeds 1 and 2 of 40,000 cycles each in CI, seeds 1 to 10 once), with random costs, sessions, pauses, budget and cap changes, APB errors and wait states and resets of the scheduler and of tiles; the directed cases of design review L1, L3 and L10, the age bypass at AGE - 1, AGE and AGE + 1 and the cap lowered in mid-traffic | `make test` (suite `unit-amb_sched`), `make sched-long` |
+| Scheduler with real instances (design review L1) | every session passes; the charged sum within the limit except within the stated bound after a drop | three small-build instances with clocks of 3,125, 2,903 and 3,571 ps under a scheduler at 4,013 ps: every session passes with matching signatures and dumps, the L1 case and a drop inside a split final unload directed, the charged sum asserted in every scheduler cycle | `make test` (`make sched-int`) |
+| Scheduler grant latency (specification section 4.1) | stated and measured | `S + 1` scheduler cycles from the edge that first samples the request (3 at two synchronizer stages), checked cycle by cycle against the model | `make test` (suite `unit-amb_sched`) |
+| Session cost check (design review L9) | a zero and an over-limit cost refused | refused with check 23 on the small (`PWR_LIMIT` 1), mixed (100) and default (255) builds, nothing raised at the ports, legal costs run passing sessions | `make test`, test `pwr_units_check` |
+| 320 MHz on ASAP7, `amb_sched` before placement | no negative slack | `TILES` 8: +1,902.7 ps, 4,829 cells; `TILES` 32: +1,644.3 ps, 22,632 cells | `make synth PNR_BUILD=sched8` and `sched32`, `make synth-timing` |
+| `amb_sched` netlist (`TILES` 32, synthesized) | one unit test passes; every output known after reset from X | the unit testbench's seed 1 passes on the netlist; every output known and zero in reset and for 48 cycles after it in Icarus | `make gate-sched-sim`, `make gate-sched-x` |
 | Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.2%, all files 2,283 of 2,292 lines (99.6%) and 2,397 of 2,409 branches (99.5%); lowest `amb_seq_check` lines 96.2% and branches 96.5%, `amb_tp` 100% of lines and branches, `amb_ijtag` 100% of lines and 97.3% of branches. Every one of the 96 `AMB_COVER` points hit. 2,133 of 2,152 port toggles of `amb_top` seen | `make coverage` (the CI run of commit 64decec) |
 | Functional coverage at the top level | every bin hit or listed | 264 of 264 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit 64decec) |
-| Formal proofs | complete proofs of the unit invariants | 41 proofs by k-induction or abc pdr at small builds (`doc/formal.rst`), among them the test-point switching rule, the sequencer's load order that the test-point miter assumes, and the 1687 client's update and closed-segment rules, each also shown to fail on a broken copy. The CI run of commit 64decec proved the 37 of `make formal-ci`. The four slowest, which the later changes do not touch, were not run again | `make formal`, `make formal-ci`, `make formal-mutants` |
+| Formal proofs | complete proofs of the unit invariants | 52 proofs at small builds (`doc/formal.rst`), among them the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 47 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal` | `make formal`, `make formal-ci`, `make formal-mutants` |
 | Mutants | every one killed or proved equivalent, at most two waived | 130 rows, no waiver. In the CI run of commit 64decec every row ran: 117 killed and 9 proved equivalent by SymbiYosys miters in CI, and 4 whose proofs take minutes (M04, M11, M113, M117) left to `make mutants-proofs`, which was not run again on this revision | `make mutants`, `make mutants-proofs` |
-| 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,631 ps at the slow corner (`u_regs`), `u_tp` +2,110 ps, `u_ijtag` +2,098 ps; 101,732 cells and 32 macros (RTL of commit dc204ac) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
-| 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,622 ps at the slow corner (`u_regs`), `u_tp` +2,101 ps, `u_ijtag` +2,098 ps; 45,103 cells, 6,758 flip-flops and four macros (RTL of commit dc204ac). Before the register flops that the build cannot use were tied to zero (commit 7ab3dba) it had 53,167 cells and 7,814 flip-flops, the difference all in `u_regs` | `make synth`, `make synth-timing` |
+| 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,400.3 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,632.5 ps, `u_seq` +1,684.0 ps, `u_bisect` +1,735.6 ps, `u_power` +2,238.1 ps, `u_tp` +2,099.2 ps, `u_ijtag` +2,097.5 ps; 106,853 cells, 15,486 flip-flops and 32 macros (RTL of commit cd90952) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
+| 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` and `pwr_units_o` against their half-period output delay; inside the units `u_regs` +1,698.7 ps, `u_seq` +1,748.2 ps, `u_bisect` +1,732.2 ps, `u_power` +2,238.1 ps, `u_tp` +2,075.0 ps, `u_ijtag` +2,097.5 ps; 50,450 cells, 7,302 flip-flops and four macros (RTL of commit cd90952) | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build, routed (RTL of release 1.1, commit 0065ae5, before the test points and the 1687 client) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,280.1 ps (WC) and +1,845.6 ps (BC); hold slack +72.9 ps (WC) and +16.4 ps (BC); 924 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 15,808 um2 at 42.9% utilization, 44,116 cells and 4 macros, 8.8 mW (WC, default activity), 164 minutes and 15.0 GB | `make pnr`, `make pnr-report` |
 | 320 MHz on ASAP7, `amb_xmask` alone at full size (1,024 chains, MISR_W 128, 16 channels), routed (commit 0bbdbc4, whose `amb_xmask` RTL is that of this release) | the release rule of the routed row | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +687.2 ps (WC) and +958.7 ps (BC); hold slack +71.8 ps (WC) and +20.6 ps (BC); minimum and maximum delays on all 5,240 ports but the clock; no unconstrained endpoint. 21,439 um2 at 20.8% utilization (placed at 18%, because its 5,241 ports need a die perimeter of about 503 um), 35,538 cells, 6.6 mW (WC, default activity), 144 minutes and 16.8 GB | `make pnr PNR_BUILD=xmask_full`, `make pnr-report PNR_BUILD=xmask_full` |
 | Routed netlist simulation (commit 0065ae5, the routed row) | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
 | Routed netlist from X (commit 0065ae5, the routed row) | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
-| Synthesized netlist of release 1.3 from X | every output known and at its reset value after reset | pass in Icarus, the 1687 client and test-point outputs included (netlist of `make synth` at commit dc204ac) | `make gate-x` |
-| Synthesized netlist simulation of release 1.3 (netlist of `make synth` at commit dc204ac) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked | `make gate-sim` |
+| Synthesized netlist of release 1.5 from X | every output known and at its reset value after reset | pass in Icarus, the 1687 client, test-point and power outputs included (netlist of `make synth` at commit cd90952) | `make gate-x` |
+| Synthesized netlist simulation of release 1.5 (netlist of `make synth` at commit cd90952) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked | `make gate-sim` |
 
 Two reachable coverage holes are left, each in files above the limits:
 the grant withdrawn while a late prefetch is still pending (`amb_seq.sv`
@@ -268,7 +280,8 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 
 | Issue | Reason |
 |---|---|
-| Layout of releases 1.2 and 1.3 not run | the routed figures are of release 1.1 (commit 0065ae5), before the test points and the 1687 client. Releases 1.2 and 1.3 were synthesized and timed before placement only, and the synthesized netlist of release 1.3 was checked from X |
+| Layout of `amb_top` of releases 1.2 to 1.5 not run | the routed figures are of release 1.1 (commit 0065ae5), before the test points, the 1687 client, the power outputs and bisection. Releases 1.2 to 1.5 were synthesized and timed before placement only, and the synthesized netlist of release 1.5 was checked from X and simulated |
+| Diagnosis entries 43 and 201 miss on the gate-level CUT with test points | the gate-level CUT takes its observe cells from the behavioural CUT model, where a low enable holds the value, so a stuck-at fault on an observe cell's hold path (entry 43, `state_i[2919]` stuck-at 1, and entry 201, `_30013_` stuck-at 1) has no effect there while kyupy predicts one. Each misses in a `make diag` run of the two entries alone; `make diag-ci` samples neither, and `make bisect` drops differences held only in an observe cell from its expectation. The fix is to let the netlist drive the observe cells in the gate-level build |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
 | CI run time above the 25-minute target | a whole `.ci/run` of release 1.3 (commit 64decec) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 1,700 s (28 minutes) and ended with 681 passed, 0 failed and 5 known. The test step (1,575 s) is the critical path, with the fault samples (1,428 s) and the top-level suite (1,358 s) inside it, and `make formal-ci` runs about as long beside it. The limit of 120 minutes is met. This was the second attempt at the figure, so it is listed with this best figure |
