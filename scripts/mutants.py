@@ -12,6 +12,10 @@ draw   adds rows to dv/mutants/mutants.tsv until every file of rtl/ holds its
        With --since REV only the lines that git diff marks as added since REV
        are drawn, until every changed file holds its share of SINCE_TOTAL in
        proportion to its changed candidate lines, at least SINCE_MINIMUM.
+       --files NAME,... draws over these files of rtl/ only, --without
+       REV,... leaves out the lines that git blame gives to these commits,
+       and --tests SET gives the rows the tests of SET in TEST_SETS, so that
+       two features landed in the same range are drawn apart.
 run    applies each row to a copy of the tree in $BUILD_DIR/mutants/<id> and
        runs the row's test there. A killed mutant prints PASS, a survivor
        FAIL, a waived survivor KNOWN. A row proved equivalent re-runs its
@@ -63,11 +67,13 @@ CONTROL = ["amb_seq", "amb_seq_loop", "amb_seq_check", "amb_seq_wait", "amb_seq_
            "amb_seq_cmd", "amb_bisect",
            "amb_hs4", "amb_occ", "amb_hold", "amb_regs", "amb_regfile", "amb_status", "amb_mem",
            "amb_mem_arb", "amb_mask_fetch", "amb_decomp", "amb_tdr", "amb_sync", "amb_top",
-           "amb_tp", "amb_ijtag", "amb_bus_port", "amb_regfile_tp"]
+           "amb_tp", "amb_ijtag", "amb_bus_port", "amb_regfile_tp", "amb_power",
+           "amb_sched", "amb_sched_core", "amb_sched_regs", "amb_sched_rr"]
 DATA = ["amb_prpg", "amb_shape", "amb_xmask", "amb_misr", "amb_pkg", "amb_xor_tree",
         "amb_sram_sp"]
 
-# amb_poly_table.svh is generated and amb_assert.svh holds only check macros
+# amb_poly_table.svh is generated, amb_assert.svh holds only check macros and
+# amb_sched_pkg.sv no line that an operator applies to
 DRAWN_TOTAL = 80
 MINIMUM = 3
 
@@ -90,6 +96,10 @@ REGS = f"{UNIT} amb_regs -GPRPG_W=40 -GGROUPS=3 -GSTORE_WORDS=1024 -GINTERVALS=4
 REGS_TP = (f"{UNIT} amb_regs -GPRPG_W=40 -GGROUPS=3 -GSTORE_WORDS=1024 -GINTERVALS=40 "
            "-GSE_PIPE=1 -GPHASES=3 -GTP_CTRL=40 -GTP_OBS=33 +SEED=1")
 MEM = f"{UNIT} amb_mem -GSTORE_WORDS=512 +SEED=1"
+SCHED = (f"{UNIT} amb_sched -GTILES=8 -GCOST_LIMIT=200 -GSYNC_STAGES=2 -GCYCLES=40000 "
+         "+verilator+seed+1")
+TOP_POWER = "bash dv/scripts/run_tests.sh dv/mutants/top_power.cfg"
+TOP_BISECT = "bash dv/scripts/run_tests.sh dv/mutants/top_bisect.cfg"
 
 # Test of each file, one build of its unit testbench
 TESTS = {
@@ -123,6 +133,19 @@ TESTS = {
     "amb_ijtag": f"{UNIT} amb_ijtag -GTCK_HIGH=2 -GTCK_LOW=2 -GAFTER_BITS=2 +verilator+seed+1",
     "amb_bus_port": REGS_TP,
     "amb_regfile_tp": REGS_TP,
+    "amb_power": TOP_POWER,
+    "amb_sched": SCHED,
+    "amb_sched_core": SCHED,
+    "amb_sched_regs": SCHED,
+    "amb_sched_rr": SCHED,
+}
+
+# Tests of the files that a feature's rows run in place of TESTS
+TEST_SETS = {
+    "power": {"amb_top": TOP_POWER},
+    "bisect": {name: TOP_BISECT for name in ("amb_seq", "amb_seq_cmd", "amb_seq_loop",
+                                              "amb_seq_check", "amb_seq_report",
+                                              "amb_seq_wait", "amb_top")},
 }
 
 # Package functions by the unit whose testbench checks them independently
@@ -311,6 +334,32 @@ def quotas():
             for name, size in sizes.items()}
 
 
+def blamed_lines(name, revision, commits):
+    """Line numbers of rtl/<name>.sv that git blame gives to one of commits."""
+    result = subprocess.run(["git", "blame", "-l", "-s", "-n", f"{revision}..", "--",
+                             f"rtl/{name}.sv"], cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"git blame of rtl/{name}.sv failed: {result.stderr.strip()}")
+    found = set()
+    # Each line reads: commit, line in that commit, line now, then the text.
+    # A boundary commit loses its last digit to the caret.
+    for text in result.stdout.splitlines():
+        match = re.match(r"\^?([0-9a-f]{39,40})\s+\d+\s+(\d+)\)", text)
+        if not match:
+            sys.exit(f"unparsed git blame line of rtl/{name}.sv: {text}")
+        if match.group(1) in commits:
+            found.add(int(match.group(2)))
+    return found
+
+
+def full_commits(revisions):
+    result = subprocess.run(["git", "rev-parse", *revisions], cwd=ROOT, capture_output=True,
+                            text=True)
+    if result.returncode != 0:
+        sys.exit(f"git rev-parse failed: {result.stderr.strip()}")
+    return set(result.stdout.split())
+
+
 def changed_lines(revision):
     """Line numbers of each file of rtl/ that git diff marks as added since revision.
 
@@ -355,7 +404,7 @@ def since_quotas(pools):
             for name, pool in pools.items() if pool}
 
 
-def draw_lines(rows, taken, name, count, pool):
+def draw_lines(rows, taken, name, count, pool, tests):
     """Appends up to count rows drawn with shuf from the candidate lines in pool."""
     lines = (ROOT / "rtl" / f"{name}.sv").read_text().splitlines()
     resets = reset_lines(lines)
@@ -369,7 +418,7 @@ def draw_lines(rows, taken, name, count, pool):
             kind = "reset"
         elif kind is None:
             kind = "control" if name in CONTROL else "data"
-        test = package_test(lines, int(line)) if name == "amb_pkg" else TESTS[name]
+        test = package_test(lines, int(line)) if name == "amb_pkg" else tests[name]
         next_id = max((int(row["id"][1:]) for row in rows + read_table(DROPPED)),
                       default=0) + 1
         rows.append({
@@ -379,14 +428,20 @@ def draw_lines(rows, taken, name, count, pool):
         taken.add((file_name, line))
 
 
-def draw(since=None):
+def draw(since=None, files=None, without=(), test_set=None):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows + read_table(DROPPED)}
+    tests = dict(TESTS, **TEST_SETS[test_set]) if test_set else TESTS
     if since:
         changed = changed_lines(since)
+        names = [name for name in CONTROL + DATA if not files or name in files]
+        if without:
+            commits = full_commits(without)
+            for name in names:
+                changed[name] = changed.get(name, set()) - blamed_lines(name, since, commits)
         every = {name: [item for item in candidates(name)
                         if int(item.split(":")[1]) in changed.get(name, set())]
-                 for name in CONTROL + DATA}
+                 for name in names}
         limits = since_quotas(every)
     else:
         every = {name: candidates(name) for name in CONTROL + DATA}
@@ -399,7 +454,7 @@ def draw(since=None):
         if have >= quota:
             continue
         pool = [item for item in every[name] if tuple(item.split(":")) not in taken]
-        draw_lines(rows, taken, name, quota - have, pool)
+        draw_lines(rows, taken, name, quota - have, pool, tests)
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
@@ -610,15 +665,26 @@ def prove_rows(arguments):
 
 if __name__ == "__main__":
     if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "prove", "drop"):
-        sys.exit("usage: mutants.py draw [--since REV] | run [ID ...] | prove [ID [SCRIPT]] | "
+        sys.exit("usage: mutants.py draw [--since REV [--files NAME,...] [--without REV,...] "
+                 "[--tests SET]] | run [ID ...] | prove [ID [SCRIPT]] | "
                  "drop REASON ID ...")
     if sys.argv[1] == "draw":
-        if sys.argv[2:3] == ["--since"] and len(sys.argv) == 4:
-            draw(sys.argv[3])
-        elif len(sys.argv) == 2:
-            draw()
-        else:
-            sys.exit("usage: mutants.py draw [--since REV]")
+        usage = "usage: mutants.py draw [--since REV [--files NAME,...] [--without REV,...] " \
+                "[--tests SET]]"
+        options = dict(zip(sys.argv[2::2], sys.argv[3::2]))
+        if len(sys.argv) % 2 or not set(options) <= {"--since", "--files", "--without", "--tests"}:
+            sys.exit(usage)
+        if options and "--since" not in options:
+            sys.exit(usage)
+        if options.get("--tests") not in (None, *TEST_SETS):
+            sys.exit(f"unknown test set {options['--tests']}, known: {' '.join(TEST_SETS)}")
+        files = options["--files"].split(",") if "--files" in options else None
+        unknown = [name for name in files or [] if name not in CONTROL + DATA]
+        if unknown:
+            sys.exit(f"no drawn file {' '.join(unknown)}")
+        draw(options.get("--since"), files,
+             options["--without"].split(",") if "--without" in options else (),
+             options.get("--tests"))
     elif sys.argv[1] == "drop":
         drop(sys.argv[3:], sys.argv[2])
     elif sys.argv[1] == "prove":

@@ -46,6 +46,10 @@ case $unit in
   amb_seq)
     sources="rtl/amb_hs4.sv rtl/amb_seq_cmd.sv rtl/amb_seq_wait.sv rtl/amb_seq_check.sv rtl/amb_bisect.sv rtl/amb_seq_report.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
     ;;
+  amb_sched)
+    sources="rtl/amb_sched_pkg.sv rtl/amb_sync.sv rtl/amb_sched_rr.sv rtl/amb_sched_core.sv rtl/amb_sched_regs.sv rtl/amb_sched.sv rtl/amb_sched.vlt dv/sched/amb_sched_model.sv dv/sched/amb_sched_requester.sv"
+    flags+=(--timescale 1ps/1ps --no-sched-zero-delay)
+    ;;
   amb_tdr)
     sources="rtl/amb_sync.sv rtl/amb_tdr.sv"
     flags+=(--timescale 1ps/1ps --no-sched-zero-delay)
@@ -57,6 +61,8 @@ case $unit in
   *) echo "FAIL $unit (no such unit)"; exit 1 ;;
 esac
 bench=${unit%_macro}
+testbench=dv/unit/$bench/tb_$bench.sv
+[ "$unit" = amb_sched ] && testbench=dv/sched/tb_amb_sched.sv
 
 params=()
 plusargs=()
@@ -77,7 +83,7 @@ dir=${BUILD_DIR:-$root/build}/unit/$name
 mkdir -p "$dir"
 
 # shellcheck disable=SC2086
-if ! verilator "${flags[@]}" -j 2 -Irtl -Idv/unit rtl/amb_pkg.sv $sources "dv/unit/$bench/tb_$bench.sv" \
+if ! verilator "${flags[@]}" -j 2 -Irtl -Idv/unit rtl/amb_pkg.sv $sources "$testbench" \
     ${AMB_UNIT_VFLAGS:-} --top-module "tb_$bench" "${params[@]}" \
     --Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
   echo "FAIL $name (build, see $dir/build.log)"
