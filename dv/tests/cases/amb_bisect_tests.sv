@@ -209,7 +209,9 @@ task automatic test_bisect_config();
       continue;
     end
 
-    // Every region the table may meet, and the ones ignored when disabled
+    // Every region the table may meet, and the ones ignored when disabled.
+    // Dumps are off for the golden region, because a table longer than it
+    // would also reach into the dump region.
     for (int unsigned region = 0; region < 5; region++) begin
       broken = session.copy();
       broken.static_mask_enable  = 1;
@@ -217,7 +219,10 @@ task automatic test_bisect_config();
       broken.pmask_count         = 1;
       case (region)
         0: broken.bisect_base = broken.seed_base + SW * broken.seed_count - 1;
-        1: broken.bisect_base = broken.gold_base;
+        1: begin
+          broken.dump_enable = 0;
+          broken.bisect_base = broken.gold_base;
+        end
         2: broken.bisect_base = broken.dump_base + broken.intervals * MW - 1;
         3: broken.bisect_base = broken.smask_base;
         default: broken.bisect_base = broken.pmask_base + CW;
