@@ -164,7 +164,7 @@ The runs below stay outside CI because of their length.
 |---|---|
 | `make coverage` alone | runs the unit tests and the fast suite with coverage, then reports |
 | `make formal` | all 41 proofs; `make formal-mutants` shows that each proof fails on a broken copy of its unit |
-| `make mutants-proofs` | the equivalence proofs of the mutants that take minutes (M04, M11, M113, M117) |
+| `make mutants-proofs` | the equivalence proofs of the mutants that take minutes (M04, M11, M113, M117, M167, M168, M169) |
 | `make tb-checker-mutants` | deliberate one-line bugs in copies of the testbench (`dv/tb/checker_mutants.tsv`), each of which the port checkers must catch, in each capture mode |
 | `make topup-sweep` | the whole top-up encoding sweep, 587 rows |
 | `make tb-long` | the long top-level tests on the largest builds and the 4,096-pattern launch-on-shift key-on session |
@@ -174,7 +174,7 @@ The runs below stay outside CI because of their length.
 | `make gate-sim`, `make gate-x` | `smoke` and `keyon_short` on the default build's netlist under Verilator, and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state |
 | `make ps-separation` | the measured phase-shifter separation of every tested build |
 
-The mutant table holds 130 deliberate one-line test bugs. The first 94 were
+The mutant table holds 171 deliberate one-line test bugs. The first 94 were
 drawn with shuf by `scripts/mutants.py draw` over every file of `rtl/`
 except the generated
 polynomial table and the assertion macros, at least three in each file (two
@@ -196,7 +196,7 @@ Mutants that no test can kill are proved equivalent by SymbiYosys miters
 `make mutants`, the others in `make mutants-proofs`. The miters of amb_hold
 and amb_tp assume the load order of the sequencer, which each states. The
 assumption of the amb_tp miter is proved on amb_seq by
-`amb_seq:no_shift_before_load`. No waiver is used.
+`amb_seq:no_shift_before_load`. Rows M142 to M164 were drawn over the lines that the power scheduler and the power outputs added or changed (23 rows: amb_power 2, amb_regfile 2, amb_sched 3, amb_sched_core 6, amb_sched_regs 4, amb_sched_rr 2, amb_seq_check 2, amb_top 2), and rows M165 to M184 over the lines of bisection runs (20 rows: amb_bisect 4, amb_misr 2, amb_regfile 2, amb_regs 1, amb_seq 1, amb_seq_check 2, amb_seq_cmd 2, amb_seq_loop 2, amb_status 2, amb_top 2). Both features landed in one range of commits, so each draw ran `scripts/mutants.py draw --since 40db39e~1` over its own files (`--files`) without the lines that git blame gives to the other feature's commits (`--without`). Scheduler rows run the scheduler's unit testbench at `TILES` 8, the others the `amb_bisect` unit test or the top-level tests of `dv/mutants/top_power.cfg` and `dv/mutants/top_bisect.cfg`. The miter of amb_misr (M169) also assumes the sequencer's load order, which is not proved. One row is waived: M179, a reset value in amb_seq_loop that every session and replay start overwrites before it is read, whose miter proof was stopped undecided.
 
 ## Measured results
 
@@ -245,7 +245,7 @@ that measured it.
 | Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.2%, all files 2,283 of 2,292 lines (99.6%) and 2,397 of 2,409 branches (99.5%); lowest `amb_seq_check` lines 96.2% and branches 96.5%, `amb_tp` 100% of lines and branches, `amb_ijtag` 100% of lines and 97.3% of branches. Every one of the 96 `AMB_COVER` points hit. 2,133 of 2,152 port toggles of `amb_top` seen | `make coverage` (the CI run of commit 64decec) |
 | Functional coverage at the top level | every bin hit or listed | 264 of 264 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit 64decec) |
 | Formal proofs | complete proofs of the unit invariants | 52 proofs at small builds (`doc/formal.rst`), among them the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 47 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal` | `make formal`, `make formal-ci`, `make formal-mutants` |
-| Mutants | every one killed or proved equivalent, at most two waived | 130 rows, no waiver. In the CI run of commit 64decec every row ran: 117 killed and 9 proved equivalent by SymbiYosys miters in CI, and 4 whose proofs take minutes (M04, M11, M113, M117) left to `make mutants-proofs`, which was not run again on this revision | `make mutants`, `make mutants-proofs` |
+| Mutants | every one killed or proved equivalent, at most two waived | 171 rows, one waived (M179). Of the 43 rows of this release, 38 killed, M157 proved equivalent in `make mutants`, M167 to M169 proved in `make mutants-proofs`, M179 waived. The CI run of commit 64decec ran the 130 earlier rows: 117 killed and 9 proved in CI, and M04, M11, M113 and M117 left to `make mutants-proofs`; of those four only M04 was proved again after the sequencer changes | `make mutants`, `make mutants-proofs` |
 | 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,400.3 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,632.5 ps, `u_seq` +1,684.0 ps, `u_bisect` +1,735.6 ps, `u_power` +2,238.1 ps, `u_tp` +2,099.2 ps, `u_ijtag` +2,097.5 ps; 106,853 cells, 15,486 flip-flops and 32 macros (RTL of commit cd90952) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
 | 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` and `pwr_units_o` against their half-period output delay; inside the units `u_regs` +1,698.7 ps, `u_seq` +1,748.2 ps, `u_bisect` +1,732.2 ps, `u_power` +2,238.1 ps, `u_tp` +2,075.0 ps, `u_ijtag` +2,097.5 ps; 50,450 cells, 7,302 flip-flops and four macros (RTL of commit cd90952) | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build, routed (RTL of release 1.1, commit 0065ae5, before the test points and the 1687 client) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,280.1 ps (WC) and +1,845.6 ps (BC); hold slack +72.9 ps (WC) and +16.4 ps (BC); 924 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 15,808 um2 at 42.9% utilization, 44,116 cells and 4 macros, 8.8 mW (WC, default activity), 164 minutes and 15.0 GB | `make pnr`, `make pnr-report` |
