@@ -187,7 +187,8 @@ the tile's registers (section 6).
    * - wait ``W[t]``
      - cycles spent waiting, 16 bits, saturating at 65,535
    * - withdrawn
-     - the last grant of the current request was withdrawn
+     - the last grant of the current request was withdrawn, cleared when
+       the tile is granted again
    * - hold
      - cycles left of the charge held after a withdrawal, 8 bits
 
@@ -435,7 +436,8 @@ at the back of the age order.
 
 Registers are 32 bits at word-aligned byte addresses in a 4 KiB window
 (``paddr_i[1:0]`` is ignored). A transfer has one wait state: ``pready_o``
-is high in the second cycle of the access phase. A write takes effect at the
+is high in the second cycle of the access phase. A read returns the state of
+the first cycle of the access phase. A write takes effect at the
 end of the first cycle of the access phase. A write applies only the bytes
 whose ``pstrb_i`` bit is set. An access to an unmapped address or a write to
 a read-only register ends with PSLVERR, has no effect and reads zero.
