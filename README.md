@@ -242,6 +242,7 @@ that measured it.
 | Session cost check (design review L9) | a zero and an over-limit cost refused | refused with check 23 on the small (`PWR_LIMIT` 1), mixed (100) and default (255) builds, nothing raised at the ports, legal costs run passing sessions | `make test`, test `pwr_units_check` |
 | 320 MHz on ASAP7, `amb_sched` before placement | no negative slack | `TILES` 8: +1,902.7 ps, 4,829 cells; `TILES` 32: +1,644.3 ps, 22,632 cells | `make synth PNR_BUILD=sched8` and `sched32`, `make synth-timing` |
 | `amb_sched` netlist (`TILES` 32, synthesized) | one unit test passes; every output known after reset from X | the unit testbench's seed 1 passes on the netlist; every output known and zero in reset and for 48 cycles after it in Icarus | `make gate-sched-sim`, `make gate-sched-x` |
+| 320 MHz on ASAP7, `amb_sched` at `TILES` 32, routed | the release rule of the routed rows | not met: the layout did not reach the end of detailed routing (known issues). After global routing (RTL of commit 39fb130, whose synthesized logic is that of this release): 28,632 cells at 42% utilization, no routing overflow, setup slack +1,055.4 ps and hold slack +25.1 ps at the slow corner, no slew, capacitance or fanout violation, 1,676 hold buffers from clock-tree repair | `make pnr PNR_BUILD=sched32` (stopped in detailed routing) |
 | Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.2%, all files 2,283 of 2,292 lines (99.6%) and 2,397 of 2,409 branches (99.5%); lowest `amb_seq_check` lines 96.2% and branches 96.5%, `amb_tp` 100% of lines and branches, `amb_ijtag` 100% of lines and 97.3% of branches. Every one of the 96 `AMB_COVER` points hit. 2,133 of 2,152 port toggles of `amb_top` seen | `make coverage` (the CI run of commit 64decec) |
 | Functional coverage at the top level | every bin hit or listed | 264 of 264 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit 64decec) |
 | Formal proofs | complete proofs of the unit invariants | 52 proofs at small builds (`doc/formal.rst`), among them the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 47 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal` | `make formal`, `make formal-ci`, `make formal-mutants` |
@@ -281,6 +282,7 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 | Issue | Reason |
 |---|---|
 | Layout of `amb_top` of releases 1.2 to 1.5 not run | the routed figures are of release 1.1 (commit 0065ae5), before the test points, the 1687 client, the power outputs and bisection. Releases 1.2 to 1.5 were synthesized and timed before placement only, and the synthesized netlist of release 1.5 was checked from X and simulated |
+| Layout of `amb_sched` at `TILES` 32 not finished | two attempts. The first ran from synthesis through global routing and stopped in the first detailed-routing iteration when its process group ended. The second resumed from the global-route database and was stopped at 60% of the first detailed-routing iteration, because detailed routing at the lowest priority beside the CI run would not have finished in the time left and its 8.5 GB left the CI run short of memory. The best figures are those after global routing (the `amb_sched` routed row of the results). The synthesized netlist passes a unit test and the check from X, but no routed netlist was simulated |
 | Diagnosis entries 43 and 201 miss on the gate-level CUT with test points | the gate-level CUT takes its observe cells from the behavioural CUT model, where a low enable holds the value, so a stuck-at fault on an observe cell's hold path (entry 43, `state_i[2919]` stuck-at 1, and entry 201, `_30013_` stuck-at 1) has no effect there while kyupy predicts one. Each misses in a `make diag` run of the two entries alone; `make diag-ci` samples neither, and `make bisect` drops differences held only in an observe cell from its expectation. The fix is to let the netlist drive the observe cells in the gate-level build |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
