@@ -349,7 +349,7 @@ endfunction
 
 // Abort in replay r (0 for between replays r and r+1 when negative) of the
 // run of expected, with the idle bound, the enables, the cause and the log
-task automatic abort_in_run(bisect_outcome_t expected, int replay, source_e source);
+task automatic abort_in_run(bisect_outcome_t expected, int replay, source_e source, bit at_end = 0);
   longint          request_cycle;
   bit              posted;
   kept_state_t     earlier;
@@ -363,12 +363,17 @@ task automatic abort_in_run(bisect_outcome_t expected, int replay, source_e sour
   if (post_lag < 0) tb_error("posting lag of irq_o not measured before the abort");
   read_kept(earlier, 0);
   start_bisect(SRC_APB, request_cycle);
-  while (run_busy && (replay_log.size() < target || (replay < 0 && replay_log[$].verdict < 0))) begin
-    @(negedge clk);
+  if (at_end) begin
+    // Right after the last load of the replay, before its verdict
+    while (run_busy && checkers.replays_ended < target) @(negedge clk);
+  end else begin
+    while (run_busy && (replay_log.size() < target || (replay < 0 && replay_log[$].verdict < 0))) begin
+      @(negedge clk);
+    end
+    // Loads 0 to kI of a replay take at least L cycles each
+    if (replay > 0) wait_cycles(rng.below(cfg.length * (cfg.bisect_interval * cfg.interval_length + 1)));
+    else wait_cycles(rng.below(24));
   end
-  // Loads 0 to kI of a replay take at least L cycles each
-  if (replay > 0) wait_cycles(rng.below(cfg.length * (cfg.bisect_interval * cfg.interval_length + 1)));
-  else wait_cycles(rng.below(24));
   if (!run_busy || (replay < 0 && replay_log.size() > target)) begin
     tb_note("the run went past the point of the abort");
   end
@@ -451,6 +456,7 @@ task automatic test_bisect_abort();
   run_bisect(SRC_APB, expected, seen);
   for (int r = 1; r <= expected.replays; r++) abort_in_run(expected, r, sources[r%2]);
   for (int r = 1; r < expected.replays; r++) abort_in_run(expected, -r, sources[r%2]);
+  abort_in_run(expected, 1, SRC_SM, 1);
 
   // TDR abort, and abort with the request in one write
   abort_in_run(expected, 1, SRC_TDR);
@@ -640,6 +646,7 @@ task automatic test_bisect_sources();
   end
   apb.write_ok(REG_CTRL, 32'h1);
   apb.write_ok(REG_CTRL, 32'h8);
+  apb.write_ok(REG_CTRL, 32'h9);
   wait_cycles(4);
   if (refused_pulses - pulses != 1) tb_error($sformatf("%0d sm_refused_o pulses for an sm_start_i in a run",
                                                        refused_pulses - pulses));
@@ -647,6 +654,7 @@ task automatic test_bisect_sources();
   seen = run_model.bisect_result();
   check_bisect_registers(seen);
   refusals = log_entry(ERR_START_REFUSED, 0, SRC_SM);
+  refusals.push_back('{ERR_START_REFUSED, 0, SRC_APB});
   refusals.push_back('{ERR_START_REFUSED, 0, SRC_APB});
   refusals.push_back('{ERR_START_REFUSED, 0, SRC_APB});
   check_kept(earlier, refusals);

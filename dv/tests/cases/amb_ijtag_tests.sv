@@ -526,17 +526,23 @@ task automatic test_ijtag_orders();
   string orders[9] = '{"", "-capture 0", "-shift 0", "-update 0", "-shift 0 -update 0",
                        "-capture 0 -shift 0", "-capture 0 -update 0", "short", "long"};
   bit [31:0] old_length;
+  string     read_id;
+  string     command;
   max_cycles = 3_000_000;
   ijtag_begin();
 
-  // Every order in both SIB states, with a read of ID as the command
+  // Every order in both SIB states, with a read of ID as the command. The
+  // command is built before the call, because Verilator 5.052 frees a string
+  // temporary of a conditional argument twice in a task that waits.
+  read_id = $sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID);
   for (int unsigned open = 0; open < 2; open++) begin
     int unsigned length = IJTAG_BEFORE + IJTAG_AFTER + (open ? IJTAG_OPEN : 1);
     foreach (orders[i]) begin
       string order = orders[i];
       if (order == "short") order = $sformatf("-shift %0d", length - 1);
       if (order == "long") order = $sformatf("-shift %0d", length + 2);
-      ijtag_do(open ? $sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID) : "iCall client.close_segment");
+      command = open ? read_id : "iCall client.close_segment";
+      ijtag_do(command);
       ijtag_do({"iApply ", order});
     end
   end

@@ -274,7 +274,7 @@ module tb_amb_ijtag
     status.pattern          = 24'($urandom);
     status.interval         = 8'($urandom);
     status.stalls           = 16'($urandom);
-    status.irq_status       = 4'($urandom);
+    status.irq_status       = IRQS'($urandom);
     status.err_count        = 4'($urandom_range(0, 8));
     status.err_overflow     = 1'($urandom);
     for (int e = 0; e < ERR_DEPTH; e++) status.err_log[e] = $urandom;

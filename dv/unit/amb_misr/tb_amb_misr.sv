@@ -864,7 +864,7 @@ module tb_amb_misr;
   // One replay of a bisection run: golden m read from the table, no report,
   // dump or signature word, and exactly one replay signature unless an
   // abort cut it short
-  task automatic run_replay(bit cut_by_abort, bit fail, output bit cut_hit);
+  task automatic run_replay(bit cut_by_abort, bit fail, output bit cut_hit, input int end_back = -1);
     int unsigned table_base;
     int          intervals = $urandom_range(1, (INTERVALS < 8) ? INTERVALS : 8);
     int          interval_length = $urandom_range(1, 6);
@@ -919,7 +919,8 @@ module tb_amb_misr;
     // An abort anywhere in the replay, its last slices included
     span = 0;
     foreach (loads[p]) span += loads[p].lead + loads[p].length * divider + loads[p].slack;
-    run_loads(cut_by_abort ? CUT_ABORT_AT : CUT_NONE, $urandom_range(2, span + misr_latency), 0,
+    run_loads(cut_by_abort ? CUT_ABORT_AT : CUT_NONE,
+              (end_back >= 0) ? span + misr_latency - end_back : $urandom_range(2, span + misr_latency), 0,
               1'b0, cut_hit);
 
     // Drain
@@ -1041,6 +1042,12 @@ module tb_amb_misr;
       end else begin
         run_session(SESSION_RANDOM, CUT_NONE, 0, hit);
       end
+    end
+
+    // Aborts in the last cycles of a replay, where they meet its last slice
+    for (int back = 0; back < 6; back++) begin
+      bit hit;
+      run_replay(1'b1, 1'b0, hit, back);
     end
 
     $display("sessions %0d, aborts %0d, resets %0d, failures %0d, late goldens %0d", sessions_done,
