@@ -108,7 +108,11 @@ otherwise idle 8-core machine, took 28 minutes (1,700 s) and ended with 681
 passed, 0 failed and 5 known. Its steps took 1,575 s (test, 7,023 CPU s),
 1,479 s (formal-ci), 801 s (lint), 756 s (mutants, 4,429 CPU s), 421 s
 (elab) and 121 s (coverage), side by side. Within the test step the fault
-samples took 1,428 s and the top-level suite 1,358 s. The fault
+samples took 1,428 s and the top-level suite 1,358 s. A whole `.ci/run` of
+release 1.5 (commit 5a8fe35) in the same conditions took 34 minutes (2,034 s)
+and ended with 781 passed, 0 failed and 9 known (`reset_short_pulse` and
+the eight mutant proofs that run outside CI or are waived); its step times
+are in the known issues. The fault
 step shares the kyupy netlist with the diagnosis build, compiles the
 gate-level testbench at `-O1` and runs its three samples side by side.
 
@@ -243,8 +247,9 @@ that measured it.
 | 320 MHz on ASAP7, `amb_sched` before placement | no negative slack | `TILES` 8: +1,902.7 ps, 4,829 cells; `TILES` 32: +1,644.3 ps, 22,632 cells | `make synth PNR_BUILD=sched8` and `sched32`, `make synth-timing` |
 | `amb_sched` netlist (`TILES` 32, synthesized) | one unit test passes; every output known after reset from X | the unit testbench's seed 1 passes on the netlist; every output known and zero in reset and for 48 cycles after it in Icarus | `make gate-sched-sim`, `make gate-sched-x` |
 | 320 MHz on ASAP7, `amb_sched` at `TILES` 32, routed | the release rule of the routed rows | not met: the layout did not reach the end of detailed routing (known issues). After global routing (RTL of commit 39fb130, whose synthesized logic is that of this release): 28,632 cells at 42% utilization, no routing overflow, setup slack +1,055.4 ps and hold slack +25.1 ps at the slow corner, no slew, capacitance or fanout violation, 1,676 hold buffers from clock-tree repair | `make pnr PNR_BUILD=sched32` (stopped in detailed routing) |
-| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.2%, all files 2,283 of 2,292 lines (99.6%) and 2,397 of 2,409 branches (99.5%); lowest `amb_seq_check` lines 96.2% and branches 96.5%, `amb_tp` 100% of lines and branches, `amb_ijtag` 100% of lines and 97.3% of branches. Every one of the 96 `AMB_COVER` points hit. 2,133 of 2,152 port toggles of `amb_top` seen | `make coverage` (the CI run of commit 64decec) |
-| Functional coverage at the top level | every bin hit or listed | 264 of 264 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit 64decec) |
+| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.7% of lines and 97.0% of branches, all files 2,507 of 2,517 lines (99.6%) and 2,657 of 2,671 branches (99.5%); lowest `amb_seq_check`; `amb_bisect`, `amb_seq_cmd` and `amb_power` 100% of lines and branches. 120 of the 121 `AMB_COVER` points hit and `replay_golden_late` listed as unreachable with its reason. The scheduler's files, from its own testbench: `amb_sched_core` 100% of lines and 99.4% of branches, `amb_sched_regs` 99.1% and 99.2%, the others 100%, 11 of 11 cover points, every port toggle | `make coverage` (the CI run of commit 5a8fe35) |
+| Functional coverage at the top level | every bin hit or listed | 298 of 298 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit 5a8fe35) |
+| Functional coverage of the scheduler | every bin hit or listed | 68 of 68 bins hit: tile state x limit change, withdrawals, the age bypass, each reset | `make coverage` (`make sched-coverage`, the CI run of commit 5a8fe35) |
 | Formal proofs | complete proofs of the unit invariants | 51 proofs at small builds (`doc/formal.rst`), among them the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 46 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal` | `make formal`, `make formal-ci`, `make formal-mutants` |
 | Mutants | every one killed or proved equivalent, at most two waived | 171 rows, one waived (M179). Of the 43 rows of this release, 38 killed, M157 proved equivalent in `make mutants`, M167 to M169 proved in `make mutants-proofs`, M179 waived. The CI run of commit 64decec ran the 130 earlier rows: 117 killed and 9 proved in CI, and M04, M11, M113 and M117 left to `make mutants-proofs`; of those four only M04 was proved again after the sequencer changes | `make mutants`, `make mutants-proofs` |
 | 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,400.3 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,632.5 ps, `u_seq` +1,684.0 ps, `u_bisect` +1,735.6 ps, `u_power` +2,238.1 ps, `u_tp` +2,099.2 ps, `u_ijtag` +2,097.5 ps; 106,853 cells, 15,486 flip-flops and 32 macros (RTL of commit cd90952) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
@@ -286,5 +291,5 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 | Diagnosis entries 43 and 201 miss on the gate-level CUT with test points | the gate-level CUT takes its observe cells from the behavioural CUT model, where a low enable holds the value, so a stuck-at fault on an observe cell's hold path (entry 43, `state_i[2919]` stuck-at 1, and entry 201, `_30013_` stuck-at 1) has no effect there while kyupy predicts one. Each misses in a `make diag` run of the two entries alone; `make diag-ci` samples neither, and `make bisect` drops differences held only in an observe cell from its expectation. The fix is to let the netlist drive the observe cells in the gate-level build |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
-| CI run time above the 25-minute target | a whole `.ci/run` of release 1.3 (commit 64decec) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 1,700 s (28 minutes) and ended with 681 passed, 0 failed and 5 known. The test step (1,575 s) is the critical path, with the fault samples (1,428 s) and the top-level suite (1,358 s) inside it, and `make formal-ci` runs about as long beside it. The limit of 120 minutes is met. This was the second attempt at the figure, so it is listed with this best figure |
+| CI run time above the half hour | a whole `.ci/run` of release 1.5 (commit 5a8fe35) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 2,034 s (34 minutes) and ended with 781 passed, 0 failed and 9 known. Its steps took 1,902 s (test, 7,374 CPU s), 1,677 s (formal-ci), 1,128 s (mutants, 6,655 CPU s), 686 s (lint), 282 s (elab) and 128 s (coverage), side by side; within the test step the top-level suite took 1,657 s and the fault samples 1,679 s. The 43 mutant rows of this release more than doubled the CPU time of the mutant step. An earlier run of the same steps, with a layout run beside it for its first eleven minutes, took 2,343 s. These are the two attempts at the figure; the limit of 120 minutes is met |
 | Test `reset_short_pulse` fails | an `rst_ni` pulse that spans no rising edge is outside the reset contract of the specification. The flops clear, but the register file's assertion `locked_program_stable` compares with values sampled before the pulse |
