@@ -251,7 +251,7 @@ that measured it.
 | Functional coverage at the top level | every bin hit or listed | 298 of 298 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit 5a8fe35) |
 | Functional coverage of the scheduler | every bin hit or listed | 68 of 68 bins hit: tile state x limit change, withdrawals, the age bypass, each reset | `make coverage` (`make sched-coverage`, the CI run of commit 5a8fe35) |
 | Formal proofs | complete proofs of the unit invariants | 51 proofs at small builds (`doc/formal.rst`), among them the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 46 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal` | `make formal`, `make formal-ci`, `make formal-mutants` |
-| Mutants | every one killed or proved equivalent, at most two waived | 171 rows, one waived (M179). Of the 43 rows of this release, 38 killed, M157 proved equivalent in `make mutants`, M167 to M169 proved in `make mutants-proofs`, M179 waived. The CI run of commit 64decec ran the 130 earlier rows: 117 killed and 9 proved in CI, and M04, M11, M113 and M117 left to `make mutants-proofs`; of those four only M04 was proved again after the sequencer changes | `make mutants`, `make mutants-proofs` |
+| Mutants | every one killed or proved equivalent, at most two waived | 171 rows, one waived (M179). Of the 43 rows of this release, 38 killed, M157 proved equivalent in `make mutants`, M167 to M169 proved in `make mutants-proofs`, M179 waived. In the CI run of commit 5a8fe35 every row ran: 163 killed or proved by the fast miters, seven proofs left to `make mutants-proofs` (M04, M11, M113, M117, M167 to M169) and M179 waived. Of the four older slow proofs only M04 was proved again after the sequencer changes | `make mutants`, `make mutants-proofs` |
 | 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,400.3 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,632.5 ps, `u_seq` +1,684.0 ps, `u_bisect` +1,735.6 ps, `u_power` +2,238.1 ps, `u_tp` +2,099.2 ps, `u_ijtag` +2,097.5 ps; 106,853 cells, 15,486 flip-flops and 32 macros (RTL of commit cd90952) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
 | 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` and `pwr_units_o` against their half-period output delay; inside the units `u_regs` +1,698.7 ps, `u_seq` +1,748.2 ps, `u_bisect` +1,732.2 ps, `u_power` +2,238.1 ps, `u_tp` +2,075.0 ps, `u_ijtag` +2,097.5 ps; 50,450 cells, 7,302 flip-flops and four macros (RTL of commit cd90952) | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build, routed (RTL of release 1.1, commit 0065ae5, before the test points and the 1687 client) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,280.1 ps (WC) and +1,845.6 ps (BC); hold slack +72.9 ps (WC) and +16.4 ps (BC); 924 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 15,808 um2 at 42.9% utilization, 44,116 cells and 4 macros, 8.8 mW (WC, default activity), 164 minutes and 15.0 GB | `make pnr`, `make pnr-report` |
