@@ -51,7 +51,7 @@ The builds used are listed below.
    * - amb_mem_arb
      - ``REQUESTERS = 5``, ``APB_WAIT = 3`` (the build of amb_mem)
    * - amb_hs4
-     - none
+     - ``ACK_SYNC = 2``, with amb_sync in front for ``ack_sampled_after_reset``
    * - amb_seq
      - ``CHAINS = 8``, ``MAX_LEN = 16``, ``PRPG_W = 24``, ``MISR_W = 16``,
        ``GROUPS = 2``, ``CHANNELS = 2``, ``SEEDS = 1``, ``INTERVALS = 1``,
@@ -312,6 +312,13 @@ same machine, and ``make formal-ci`` leaves out ``charged_within_limit``.
    * - amb_hs4
      - ``req_held_until_ack``
      - ``hs4_req_held_until_ack``, ``hs4_req_falls_after_ack``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 1 s
+   * - amb_hs4
+     - ``ack_sampled_after_reset``
+     - ``hs4_idle_after_sampled_ack``, ``hs4_req_rises_after_ack_low``
      - abc pdr
      - inductive invariant
      - proved
@@ -631,6 +638,11 @@ not part of this proof.
 amb_hs4 is proved alone with free ``need_i`` and ``ack_i``, and inside
 amb_seq for its three instances. ``req_held_until_ack`` asserts that a
 request falls only after its acknowledge has been seen high since it rose.
+``ack_sampled_after_reset`` places amb_sync in front, as amb_top does, with
+the pin acknowledge free from the first cycle, and asserts that the first
+request after the reset rises only once a low acknowledge sampled after the
+reset has left the synchronizer. The harness follows the synchronizer's fill
+with a shift register of its own.
 
 The amb_seq proof uses a fixed legal configuration (16 ticks, one interval of
 one pattern, one seed, one test-point phase, power and quiesce timeouts of
@@ -1051,6 +1063,13 @@ RTL before the fix of section 6 and failed there.
      - ``if (ack_i || !need_i) begin``
      - -
      - fails ``req_held_until_ack``
+   * - amb_hs4
+     - ``ack_sampled_after_reset``
+     - amb_hs4.sv
+     - ``if (ack_sampled && !ack_i) begin``
+     - ``if (!ack_i) begin`` (the release 1.5 RTL)
+     - 20
+     - fails ``ack_sampled_after_reset``
    * - amb_seq
      - ``req_held_until_ack``
      - amb_hs4.sv

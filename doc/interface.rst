@@ -461,6 +461,15 @@ and returned to idle. A new session waits at step 3 until all three
 handshakes are complete, for at most the power timeout, and ends incomplete
 with ``ERR_HANDSHAKE_BUSY`` if they are not.
 
+Each acknowledge passes through a two-flop synchronizer, so in the first two
+cycles after ``rst_ni`` rises the block holds no sample of it. Every
+handshake leaves reset as one that is completing. Its request rises only
+after the acknowledge has been seen low in a sample taken after the reset,
+the earliest being the sample of the first rising edge of ``clk_i`` after
+``rst_ni`` rises. An acknowledge that is still high when ``rst_ni`` rises is
+therefore never taken for the next session's, and a session started while it
+stays high waits at step 3 as above.
+
 The power request carries the session's cost on ``pwr_units_o``, which
 stays on the port until the power handshake is complete (section 2.2).
 
@@ -1806,7 +1815,8 @@ TDR ignores the TAP. The tile's scan-enable stages are not cleared by
 ``scan_en_o`` for up to ``SE_PIPE`` cycles after ``rst_ni`` falls. Every
 shift and capture enable is low from the first cycle of the reset, so no
 chain is clocked in those cycles. Acknowledges that are high when ``rst_ni`` rises are
-treated as handshakes in progress (section 3.3). ``pwr_active_o`` is zero
+treated as handshakes in progress, and no request rises until its
+acknowledge has been sampled low after the reset (section 3.3). ``pwr_active_o`` is zero
 from the first cycle of the reset, and ``pwr_units_o`` stays zero afterwards
 until the next session loads its cost (section 2.2), which is only after a
 grant that was high when ``rst_ni`` rose has been seen low. The first APB access after

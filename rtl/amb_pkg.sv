@@ -43,6 +43,7 @@ package amb_pkg;
   localparam int unsigned APB_DW      = 32;
   localparam int unsigned ERR_DEPTH   = 8;
   localparam int unsigned MEM_LATENCY = 2;
+  localparam int unsigned ACK_SYNC    = 2;  // synchronizer flops of the handshake acknowledges
   localparam int unsigned TP_PHASE_W  = 4;
   localparam int unsigned SOURCE_W    = 3;
   localparam int unsigned PWR_UNITS_W = 8;

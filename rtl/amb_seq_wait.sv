@@ -70,7 +70,9 @@ module amb_seq_wait
   assign reset_need = (state_i inside {SEQ_TEST_OFF, SEQ_RESET_WAIT, SEQ_RESET_HALT}) &&
                       !reset_acked;
 
-  amb_hs4 u_pwr_hs (
+  amb_hs4 #(
+    .ACK_SYNC(ACK_SYNC)
+  ) u_pwr_hs (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .need_i (pwr_need),
@@ -80,7 +82,9 @@ module amb_seq_wait
     .idle_o (pwr_idle)
   );
 
-  amb_hs4 u_quiesce_hs (
+  amb_hs4 #(
+    .ACK_SYNC(ACK_SYNC)
+  ) u_quiesce_hs (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .need_i (quiesce_need),
@@ -90,7 +94,9 @@ module amb_seq_wait
     .idle_o (quiesce_idle)
   );
 
-  amb_hs4 u_reset_hs (
+  amb_hs4 #(
+    .ACK_SYNC(ACK_SYNC)
+  ) u_reset_hs (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .need_i (reset_need),

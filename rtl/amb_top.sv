@@ -233,7 +233,8 @@ module amb_top
   // ==========================================================================
 
   amb_sync #(
-    .WIDTH(3)
+    .WIDTH (3),
+    .STAGES(ACK_SYNC)
   ) u_ack_sync (
     .clk_i (clk_i),
     .rst_ni(rst_ni),

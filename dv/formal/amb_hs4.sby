@@ -1,5 +1,6 @@
 [tasks]
 req_held_until_ack
+ack_sampled_after_reset
 
 [options]
 mode prove
@@ -9,11 +10,14 @@ abc pdr
 
 [script]
 --pycode-begin--
-output("read_slang -DSYNTHESIS -DCHECK_%s amb_hs4.sv amb_hs4_fv.sv --top amb_hs4_fv" % task.upper())
+front = " -DSYNC_FRONT" if task == "ack_sampled_after_reset" else ""
+output("read_slang -DSYNTHESIS -DCHECK_%s%s amb_sync.sv amb_hs4.sv amb_hs4_fv.sv --top amb_hs4_fv"
+       % (task.upper(), front))
 --pycode-end--
 prep -top amb_hs4_fv
 
 [files]
 ../../rtl/amb_assert.svh
+../../rtl/amb_sync.sv
 ../../rtl/amb_hs4.sv
 amb_hs4_fv.sv

@@ -34,6 +34,7 @@ FORMAL_PROOFS := \
   amb_mem_arb:one_grant \
   amb_mem_arb:apb_wait_bound \
   amb_hs4:req_held_until_ack \
+  amb_hs4:ack_sampled_after_reset \
   amb_seq:req_held_until_ack \
   amb_seq:abort_to_idle \
   amb_seq:no_hold_after_close \
