@@ -623,6 +623,12 @@ module amb_tb_top;
   int             bisect_length;
   replay_record_t replay_log[$];
 
+  // Where the model's tick stream stands, for the load number of a logged
+  // watchdog or grant timeout: the first tick of each load of the session
+  // or replay in progress, and whether the last tick ended its load
+  longint         load_first_tick[int];
+  bit             sb_load_ended;
+
   // Shift-power statistics of the session
   longint      stat_shift_cycles;
   longint      stat_input_toggles;
@@ -674,6 +680,8 @@ module amb_tb_top;
     sb_index      = -1;
     sb_pass       = 0;
     sb_replay     = 0;
+    sb_load_ended = 0;
+    load_first_tick.delete();
     replay_log.delete();
     noise_first   = 1;
     noise_last    = -1;
@@ -750,12 +758,15 @@ module amb_tb_top;
           unload_mask        = '1;
           checkers.replay_end = noise_last;
           tp_check.replay_end = noise_last;
+          load_first_tick.delete();
           coverage.sample_replay(tick.prefix, bisect_length);
         end
         sb_ticks++;
         sb_load  = tick.load;
         sb_index = tick.index;
         sb_pass  = tick.pass;
+        sb_load_ended = tick.last;
+        if (tick.first) load_first_tick[tick.load] = cycle;
         if (tick.replay > 0) replay_log[$].last_tick = cycle;
         if (trace_ticks) tick_trace.push_back(scan_in);
         if (tick.interval_end) interval_end_cycle[tick.interval] = cycle;
@@ -1647,6 +1658,36 @@ module amb_tb_top;
     endfunction
 
 
+
+    // Load numbers of the error-log details, counted in the session or in
+    // the replay in progress from the model's ticks so far. A grant timeout
+    // names the load that waited, which after the last load of a replay is
+    // load 0 of the next.
+    function automatic int grant_load();
+      if (sb_load < 0 || (sb_replay > 0 && sb_load_ended && sb_load == noise_last)) return 0;
+      return (sb_load + 1) & 16'hFFFF;
+    endfunction
+
+    // Cycle in which a watchdog of the given units acts, from the cycle in
+    // which the request acted. Each low-order byte of the count that is zero
+    // adds one cycle.
+    function automatic longint watchdog_cycle(longint acted, int unsigned units);
+      int unsigned zero_bytes = 0;
+      while (zero_bytes < 3 && units[8*zero_bytes+:8] == 8'd0) zero_bytes++;
+      return acted + longint'(units) * WATCHDOG_UNIT + 2 + zero_bytes;
+    endfunction
+
+    // A watchdog that acts in some cycle from lo to hi names the load of the
+    // last tick before it, so a load whose first tick falls in that window
+    // allows two numbers
+    function automatic void watchdog_loads(longint lo, longint hi, output int low, output int high);
+      low  = 0;
+      high = 0;
+      foreach (load_first_tick[p]) begin
+        if (load_first_tick[p] < lo) low = p & 16'hFFFF;
+        if (load_first_tick[p] <= hi) high = p & 16'hFFFF;
+      end
+    endfunction
 
     // ------------------------------------------------------------------------
     // Bisection runs

@@ -406,7 +406,8 @@ task automatic abort_in_run(bisect_outcome_t expected, int replay, source_e sour
 endtask
 
 // The watchdog at one replay's length ends a run whose second replay is
-// paused by a withdrawn grant
+// paused by a withdrawn grant, so the entry names the load of the last tick
+// before the pause
 task automatic watchdog_in_run(bisect_outcome_t expected);
   longint          request_cycle;
   bit              posted;
@@ -436,7 +437,7 @@ task automatic watchdog_in_run(bisect_outcome_t expected);
   result.pattern   = -1;
   result.signature = '0;
   check_bisect_registers(result);
-  check_kept(earlier, log_entry(ERR_WATCHDOG, -1, SRC_APB), 0);
+  check_kept(earlier, log_entry(ERR_WATCHDOG, sb_load, SRC_APB), 0);
   wait (!pmu.withdrawn);
   wait_cycles(400);
   cfg.watchdog    = 0;
@@ -562,7 +563,7 @@ task automatic test_bisect_grant();
   expected.pattern   = -1;
   expected.signature = '0;
   check_bisect_registers(expected);
-  check_kept(earlier, log_entry(ERR_GRANT_TIMEOUT, -1, SRC_APB), 0);
+  check_kept(earlier, log_entry(ERR_GRANT_TIMEOUT, grant_load(), SRC_APB), 0);
   wait (!pmu.withdrawn);
   wait_cycles(500);
   flip_load = -1;

@@ -66,14 +66,17 @@ task automatic read_error_log(output int unsigned count, output bit [31:0] entri
   for (int unsigned i = 0; i < ERR_DEPTH; i++) apb.read_ok(16'(REG_ERR_LOG0 + 4 * i), entries[i]);
 endtask
 
-// Some entry holds the code (and the detail, when not negative)
-task automatic expect_logged(err_code_e code, int detail = -1, int source = -1);
+// Some entry holds the code (and the detail, when not negative, or a detail
+// from detail to detail_high when that is given)
+task automatic expect_logged(err_code_e code, int detail = -1, int source = -1, int detail_high = -1);
   int unsigned count;
   bit [31:0]   entries[ERR_DEPTH];
   bit          found = 0;
+  int          highest = detail_high < 0 ? detail : detail_high;
   read_error_log(count, entries);
   for (int unsigned i = 0; i < count && i < ERR_DEPTH; i++) begin
-    if (entries[i][7:0] == code && (detail < 0 || entries[i][31:16] == detail) &&
+    if (entries[i][7:0] == code &&
+        (detail < 0 || (int'(entries[i][31:16]) >= detail && int'(entries[i][31:16]) <= highest)) &&
         (source < 0 || entries[i][10:8] == source)) begin
       found = 1;
     end
@@ -81,8 +84,8 @@ task automatic expect_logged(err_code_e code, int detail = -1, int source = -1);
   if (!found) begin
     string text = "";
     for (int unsigned i = 0; i < count && i < ERR_DEPTH; i++) text = {text, $sformatf(" %08h", entries[i])};
-    tb_error($sformatf("error log lacks code %02h detail %0d source %0d, holds%s", code, detail,
-                       source, text));
+    tb_error($sformatf("error log lacks code %02h detail %0d%s source %0d, holds%s", code, detail,
+                       highest != detail ? $sformatf(" to %0d", highest) : "", source, text));
   end
 endtask
 
@@ -927,7 +930,7 @@ task automatic test_grant_withdraw();
   join_none
   wait_result(session_limit(session), posted);
   check_early_result(SRC_APB);
-  expect_logged(ERR_GRANT_TIMEOUT);
+  expect_logged(ERR_GRANT_TIMEOUT, grant_load());
   wait_cycles(500);
 endtask
 
@@ -1735,6 +1738,8 @@ task automatic test_watchdog();
   int unsigned    count;
   bit [31:0]      entries[ERR_DEPTH];
   longint         limit;
+  int             low;
+  int             high;
   max_cycles = 1_000_000;
   session.watchdog = 1;
   prepare_session(session);
@@ -1752,11 +1757,12 @@ task automatic test_watchdog();
   if (idle_cycle > limit + 64) tb_error($sformatf("idle %0d cycles after the watchdog expired", idle_cycle - limit));
   check_early_result(SRC_APB);
   read_error_log(count, entries);
+  watchdog_loads(watchdog_cycle(request_cycle + 1, 1), watchdog_cycle(request_cycle + 1, 1), low, high);
   if (count == 0 || entries[0][7:0] != ERR_WATCHDOG) begin
     tb_error($sformatf("watchdog not logged first, log %08h", entries[0]));
-  end else if (int'(entries[0][31:16]) > sb_load || int'(entries[0][31:16]) + 1 < sb_load) begin
-    tb_error($sformatf("watchdog logged load %0d, the last tick was in load %0d", entries[0][31:16],
-                       sb_load));
+  end else if (int'(entries[0][31:16]) < low || int'(entries[0][31:16]) > high) begin
+    tb_error($sformatf("watchdog logged load %0d, the last tick before it was in load %0d%s", entries[0][31:16],
+                       low, high != low ? $sformatf(" or %0d", high) : ""));
   end
   if (tile.reset_requests != 1) tb_error("the watchdog after isolation did not reset the tile");
 
@@ -1769,7 +1775,7 @@ task automatic test_watchdog();
   start_session(SRC_SM, request_cycle);
   wait_result(4 * WATCHDOG_UNIT, posted);
   check_early_result(SRC_SM);
-  expect_logged(ERR_WATCHDOG);
+  expect_logged(ERR_WATCHDOG, 0);
   if (tile.isolations != 0 || tile.reset_requests != 0) tb_error("watchdog before isolation touched the tile");
   if (!pwr_req) tb_error("pwr_req_o withdrawn before its grant");
   pmu.hold_off = 0;

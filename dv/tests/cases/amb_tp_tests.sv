@@ -301,6 +301,8 @@ task automatic test_tp_pause_watchdog();
   amb_session_cfg session = keyon_cfg(2, 4, 0);
   longint         request_cycle;
   longint         limit;
+  int             low;
+  int             high;
   bit             posted;
   bit             held_high = 0;
   max_cycles = 2_000_000;
@@ -336,7 +338,8 @@ task automatic test_tp_pause_watchdog();
   if (tp_ctrl_en != '0 || tp_obs_en != '0) tb_error("test-point enables high after the watchdog");
   wait_result(4 * WATCHDOG_UNIT, posted);
   check_early_result(SRC_APB);
-  expect_logged(ERR_WATCHDOG);
+  watchdog_loads(watchdog_cycle(request_cycle + 1, 1), watchdog_cycle(request_cycle + 1, 1), low, high);
+  expect_logged(ERR_WATCHDOG, low, SRC_APB, high);
   clear_results();
   tp_run(keyon_cfg(2, 2, 0));
 endtask
