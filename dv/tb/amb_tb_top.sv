@@ -1731,8 +1731,10 @@ module amb_tb_top;
     endfunction
 
     // Session results, interrupt bits, STALLS and store as before the run,
-    // and the error log grown by the entries given
-    task automatic check_kept(kept_state_t earlier, log_list_t entries, bit with_store = 1);
+    // and the error log grown by the entries given. The bisect interrupt bit
+    // is expected set unless a test has cleared it after the posting.
+    task automatic check_kept(kept_state_t earlier, log_list_t entries, bit with_store = 1,
+                              bit bisect_bit = 1);
       kept_state_t after;
       int          added;
       read_kept(after, with_store);
@@ -1746,9 +1748,9 @@ module amb_tb_top;
       end
       if (after.stalls != earlier.stalls) tb_error($sformatf("STALLS %0d after the run, %0d before",
                                                             after.stalls, earlier.stalls));
-      if (after.irq_status[1:0] != earlier.irq_status[1:0] || !after.irq_status[4]) begin
-        tb_error($sformatf("IRQ_STATUS %02h after the run, %02h before, bisect bit expected",
-                           after.irq_status, earlier.irq_status));
+      if (after.irq_status[1:0] != earlier.irq_status[1:0] || after.irq_status[4] != bisect_bit) begin
+        tb_error($sformatf("IRQ_STATUS %02h after the run, %02h before, bisect bit %0b expected",
+                           after.irq_status, earlier.irq_status, bisect_bit));
       end
       if (entries.size() > 0 && !after.irq_status[IRQ_ERROR]) tb_error("error interrupt bit not set by a logged entry");
       foreach (after.words[w]) begin

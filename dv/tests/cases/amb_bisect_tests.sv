@@ -570,6 +570,329 @@ task automatic test_bisect_grant();
 endtask
 
 // ============================================================================
+// Timeouts in a run
+// ============================================================================
+
+task automatic set_timeouts(int unsigned power, int unsigned quiesce, int unsigned reset);
+  cfg.pwr_timeout     = power;
+  cfg.quiesce_timeout = quiesce;
+  cfg.reset_timeout   = reset;
+  apb.write_ok(REG_TIMEOUT0, {16'(quiesce), 16'(power)});
+  apb.write_ok(REG_TIMEOUT1, 32'(reset));
+endtask
+
+function automatic bisect_outcome_t ended_outcome(bisect_cause_e cause, int replays);
+  bisect_outcome_t outcome;
+  outcome.cause     = cause;
+  outcome.replays   = replays;
+  outcome.pattern   = -1;
+  outcome.signature = '0;
+  return outcome;
+endfunction
+
+// A run that ends in the handshakes of step 3: cause timeout, no replay,
+// nothing isolated, one entry for the wait that ran out
+task automatic handshake_timeout_run(source_e source, err_code_e code);
+  kept_state_t earlier;
+  longint      request_cycle;
+  bit          posted;
+  read_kept(earlier, 0);
+  start_bisect(source, request_cycle);
+  wait_bisect(4000, posted);
+  run_model.bisect_stop(BISECT_TIMEOUT);
+  if (tile.isolations != 0 || isolate || test_mode) tb_error($sformatf("isolation in a run ended by code %02h", code));
+  if (code != ERR_QUIESCE_TIMEOUT && tile.quiesce_requests != 0) begin
+    tb_error($sformatf("quiesce_req_o rose in a run ended by code %02h", code));
+  end
+  if (code == ERR_HANDSHAKE_BUSY && pmu.requests != 0) tb_error("pwr_req_o rose with the handshakes busy");
+  check_bisect_registers(ended_outcome(BISECT_TIMEOUT, 0));
+  check_kept(earlier, log_entry(code, 0, source), 0);
+endtask
+
+// Power and quiesce timeouts, a busy handshake and the watchdog at the start
+// of a run, a grant withdrawn between two replays past the power timeout,
+// and a tile reset withheld after the last replay, each with its entry
+task automatic test_bisect_timeouts();
+  amb_session_cfg  session = bisect_cfg(3, 6);
+  bisect_outcome_t expected;
+  bisect_outcome_t seen;
+  kept_state_t     earlier;
+  longint          request_cycle;
+  longint          other_cycle;
+  bit              posted;
+  bit [31:0]       value;
+  bit [31:0]       bisect_status;
+  int unsigned     pulses;
+  int unsigned     rises;
+  sm_outputs_t     sm_before;
+  log_list_t       entries;
+  max_cycles = 6_000_000;
+  fail_at_pattern(session, rng.range(6, 11), expected);
+  ijtag_begin();
+
+  // Grant never given, then a request that finds the power handshake busy
+  set_timeouts(4, 4, cfg.reset_timeout);
+  pmu.hold_off = 1;
+  handshake_timeout_run(SRC_APB, ERR_PWR_TIMEOUT);
+  wait_cycles(20);
+  if (!pwr_req) tb_error("pwr_req_o withdrawn before its grant");
+  handshake_timeout_run(SRC_TDR, ERR_HANDSHAKE_BUSY);
+  pmu.hold_off = 0;
+  wait_cycles(100);
+  if (pwr_req || pwr_grant) tb_error("power handshake still open after the grant came");
+
+  // Watchdog while the grant is awaited, with the power timeout off
+  set_timeouts(0, 4, cfg.reset_timeout);
+  cfg.watchdog = 1;
+  apb.write_ok(REG_WATCHDOG, 1);
+  pmu.hold_off = 1;
+  handshake_timeout_run(SRC_APB, ERR_WATCHDOG);
+  pmu.hold_off = 0;
+  wait_cycles(100);
+  if (pwr_req || pwr_grant) tb_error("power handshake still open after the grant came");
+  cfg.watchdog = 0;
+  apb.write_ok(REG_WATCHDOG, 0);
+  set_timeouts(4, 4, cfg.reset_timeout);
+
+  // Quiesce acknowledge withheld
+  tile.withhold_quiesce = 1;
+  handshake_timeout_run(SRC_IJTAG, ERR_QUIESCE_TIMEOUT);
+  wait_cycles(20);
+  if (!quiesce_req) tb_error("quiesce_req_o withdrawn before its acknowledge");
+  tile.withhold_quiesce = 0;
+  wait_cycles(100);
+  if (quiesce_req || quiesce_ack || pwr_req) tb_error("handshakes still open after the acknowledge came");
+  set_timeouts(16'h0100, 16'h0100, cfg.reset_timeout);
+
+  // Grant taken away right after the last tick of replay 1. The pause comes
+  // at the check before load 0 of replay 2, after its seed load has begun.
+  set_timeouts(3, 16'h0100, cfg.reset_timeout);
+  read_kept(earlier, 0);
+  start_bisect(SRC_APB, request_cycle);
+  while (run_busy && checkers.replays_ended < 1) @(negedge clk);
+  checkers.window_checks = 0;
+  fork
+    pmu.withdraw(600);
+  join_none
+  wait_bisect(run_limit(cfg), posted);
+  run_model.bisect_stop(BISECT_TIMEOUT);
+  if (replay_log.size() != 1) tb_error($sformatf("%0d replays ticked, the grant was withdrawn after replay 1",
+                                                 replay_log.size()));
+  check_bisect_registers(ended_outcome(BISECT_TIMEOUT, 2));
+  check_kept(earlier, log_entry(ERR_GRANT_TIMEOUT, grant_load(), SRC_APB), 0);
+  wait (!pmu.withdrawn);
+  wait_cycles(200);
+  set_timeouts(16'h0100, 16'h0100, cfg.reset_timeout);
+
+  // Tile reset withheld after the last replay: the result is posted at once
+  // and the sequencer halts with the tile isolated
+  set_timeouts(16'h0100, 16'h0100, 8);
+  tile.withhold_reset = 1;
+  read_kept(earlier);
+  sm_before = sm_outputs;
+  rises     = done_rises;
+  start_bisect(SRC_TDR, request_cycle);
+  wait_bisect(run_limit(cfg), posted);
+  seen = run_model.bisect_result();
+  if (seen != expected) tb_error("model run differs from the prediction");
+  check_bisect_registers(ended_outcome(BISECT_TIMEOUT, expected.replays));
+  apb.read_ok(REG_STATUS, value);
+  if (!value[0] || !value[6] || value[16:12] != 14) begin
+    tb_error($sformatf("STATUS %08h after the tile-reset timeout of a run", value));
+  end
+  if (!isolate || !tile_reset_req || !quiesce_req || !pwr_req || test_mode) begin
+    tb_error($sformatf("in the halt isolate_o %0b tile_reset_req_o %0b quiesce_req_o %0b pwr_req_o %0b test_mode_o %0b",
+                       isolate, tile_reset_req, quiesce_req, pwr_req, test_mode));
+  end
+  expect_logged(ERR_RESET_TIMEOUT, 0, SRC_TDR);
+
+  // Requests while halted are refused
+  pulses = refused_pulses;
+  request_bisect(SRC_APB, other_cycle);
+  sm_pulse_start(other_cycle);
+  wait_cycles(4);
+  if (refused_pulses - pulses != 1) tb_error($sformatf("%0d sm_refused_o pulses for an sm_start_i while halted",
+                                                       refused_pulses - pulses));
+  apb.read_ok(REG_BISECT_STATUS, bisect_status);
+  check_bisect_registers(ended_outcome(BISECT_TIMEOUT, expected.replays));
+  apb.read_ok(REG_STATUS, value);
+  if (!value[6]) tb_error($sformatf("STATUS %08h, halt left after refused requests", value));
+  apb.write_ok(REG_IRQ_STATUS, 32'h18);
+
+  // A clear restarts the wait and clears no result, and the acknowledge
+  // then releases the tile without a second posting
+  apb.write_ok(REG_CTRL, 32'h4);
+  apb.read_ok(REG_STATUS, value);
+  if (value[16:12] != 13) tb_error($sformatf("STATUS %08h after a clear in the halt, RESET_WAIT expected", value));
+  tile.withhold_reset = 0;
+  while (isolate && cycle < request_cycle + run_limit(cfg)) begin
+    if (sm_busy || sm_outputs != sm_before) tb_error("safety-manager outputs changed in the halt of a run");
+    @(negedge clk);
+  end
+  wait_cycles(40);
+  if (sm_outputs != sm_before || done_rises != rises) tb_error("safety-manager outputs changed by the run");
+  apb.read_ok(REG_BISECT_STATUS, value);
+  if (value != bisect_status) tb_error($sformatf("BISECT_STATUS %08h after the halt, %08h in it", value,
+                                                 bisect_status));
+  entries = log_entry(ERR_RESET_TIMEOUT, 0, SRC_TDR);
+  entries.push_back('{ERR_START_REFUSED, 0, SRC_APB});
+  entries.push_back('{ERR_START_REFUSED, 0, SRC_SM});
+  check_kept(earlier, entries, 1, 0);
+  check_complete_run();
+  set_timeouts(16'h0100, 16'h0100, 16'h0100);
+
+  run_bisect(SRC_APB, expected, seen);
+  flip_load = -1;
+endtask
+
+// ============================================================================
+// Watchdog inside a replay
+// ============================================================================
+
+// Nominal cycles from the first tick of load 0 to the first tick of a load
+function automatic longint load_start(int unsigned load);
+  longint total = 0;
+  for (int unsigned p = 0; p < load; p++) total += cfg.scan_cycles(cfg.split_loads() && p == 0) + cfg.window() + 2;
+  return total;
+endfunction
+
+function automatic longint tick_span(int unsigned load);
+  return longint'(load_ticks(load) - 1) * cfg.shift_period();
+endfunction
+
+// The watchdog acts somewhere in cycles lo to hi. Replay r is paused on a
+// withdrawn grant before its load 2 for as long as moves that window into
+// the ticks of a later load, with room to spare. Returns the load aimed at,
+// -1 when no pause can do it.
+task automatic pause_for_expiry(int replay, longint lo, longint hi, output int target);
+  longint      middle = (lo + hi) / 2;
+  longint      delay = -1;
+  longint      resume;
+  int unsigned last;
+  target = -1;
+  while (run_busy && (replay_log.size() < replay || sb_load < 1 || sb_index < int'(cfg.length / 2))) begin
+    @(negedge clk);
+  end
+  if (!run_busy) return;
+  last = cfg.bisect_interval * cfg.interval_length + replay_log[replay-1].prefix;
+  for (int p = int'(last); p >= 2 && target < 0; p--) begin
+    longint shift = middle - (replay_log[replay-1].first_tick + load_start(p) + tick_span(p) / 2);
+    if (shift >= 16 && tick_span(p) >= hi - lo + 24) begin
+      target = p;
+      delay  = shift;
+    end
+  end
+  if (target < 0) return;
+
+  // The grant returns one cycle after the withdrawal ends, is seen two
+  // cycles later, and load 2 starts about two cycles after that
+  resume = replay_log[replay-1].first_tick + load_start(2) + delay - 4;
+  pmu.latency_min = 1;
+  pmu.latency_max = 1;
+  fork
+    pmu.withdraw(int'(resume - cycle - 3));
+  join_none
+endtask
+
+// Load whose ticks hold every cycle lo to hi, from the first tick of load 2
+// after the pause and the nominal load timing, -1 when none does
+function automatic int load_holding(int replay, longint lo, longint hi);
+  int unsigned last = cfg.bisect_interval * cfg.interval_length + replay_log[replay-1].prefix;
+  for (int unsigned p = 2; p <= last; p++) begin
+    longint first = load_first_tick[2] + load_start(p) - load_start(2);
+    if (first <= lo && hi <= first + tick_span(p)) return int'(p);
+  end
+  return -1;
+endfunction
+
+// Watchdog expiry in cycles lo to hi inside replay r of the run just
+// requested: enables low from two cycles after it, idle within 64 cycles,
+// cause timeout with r replays, and the load number in the log entry
+task automatic expiry_in_replay(int replay, longint lo, longint hi, source_e source, kept_state_t earlier);
+  int     target;
+  int     load;
+  bit     posted;
+  pause_for_expiry(replay, lo, hi, target);
+  if (target < 0) begin
+    tb_error($sformatf("no pause puts the watchdog at cycles %0d to %0d inside a load of replay %0d", lo, hi,
+                       replay));
+    wait_bisect(run_limit(cfg) + 4 * cfg.watchdog * WATCHDOG_UNIT, posted);
+    return;
+  end
+  while (run_busy && !(replay_log.size() == replay && load_first_tick.exists(2))) @(negedge clk);
+  checkers.window_checks = 0;
+  checkers.quiet_from    = hi + 2;
+  load = run_busy ? load_holding(replay, lo, hi) : -1;
+  if (load < 0) tb_error($sformatf("watchdog at cycles %0d to %0d is not inside the ticks of one load of replay %0d",
+                                   lo, hi, replay));
+  wait_bisect(run_limit(cfg) + 4 * cfg.watchdog * WATCHDOG_UNIT, posted);
+  run_model.bisect_stop(BISECT_TIMEOUT);
+  pmu.latency_min = 1;
+  pmu.latency_max = 8;
+  tb_note($sformatf("watchdog in cycles %0d to %0d, load %0d of replay %0d (aimed at %0d), last tick %0d, posted %0d",
+                    lo, hi, load, replay, target, last_tick_cycle, run_post_cycle));
+  if (last_tick_cycle < lo - cfg.shift_period() || last_tick_cycle > hi + 1) begin
+    tb_error($sformatf("last tick in cycle %0d, the watchdog acts in cycles %0d to %0d", last_tick_cycle, lo, hi));
+  end
+  if (run_post_cycle - hi > 64) tb_error($sformatf("idle %0d cycles after the watchdog", run_post_cycle - hi));
+  if (|capture_en || |chain_shift_en || scan_en) tb_error("enables high after the watchdog ended the run");
+  check_bisect_registers(ended_outcome(BISECT_TIMEOUT, replay));
+  check_kept(earlier, log_entry(ERR_WATCHDOG, load, source), 0);
+  checkers.quiet_from = -1;
+endtask
+
+// The watchdog acts in the ticks of replay 1, counted from the request, and
+// of replay 2, counted from its ISOLATE cycle somewhere in the gap
+task automatic test_bisect_watchdog_replay();
+  amb_session_cfg  session = bisect_cfg(2, 4);
+  bisect_outcome_t expected;
+  bisect_outcome_t seen;
+  kept_state_t     earlier;
+  longint          request_cycle;
+  int unsigned     units;
+  max_cycles = 4_000_000;
+  session.length  = MAX_LEN < 48 ? MAX_LEN : 48;
+  session.divider = 2;
+  place_or_fail(session);
+  fail_at_pattern(session, rng.range(4, 7), expected);
+  run_bisect(SRC_APB, expected, seen);
+  if (expected.replays < 2) tb_error($sformatf("model predicts %0d replays", expected.replays));
+  tile.reset_latency_min = 1;
+  tile.reset_latency_max = 12;
+  cfg.pwr_timeout = 0;
+  apb.write_ok(REG_TIMEOUT0, {16'(cfg.quiesce_timeout), 16'(cfg.pwr_timeout)});
+
+  // Replay 1, one or more units after the request
+  units = int'((400 + load_start(2)) / WATCHDOG_UNIT) + 1;
+  cfg.watchdog = units;
+  apb.write_ok(REG_WATCHDOG, units);
+  read_kept(earlier, 0);
+  start_bisect(SRC_APB, request_cycle);
+  expiry_in_replay(1, watchdog_cycle(request_cycle + 1, units), watchdog_cycle(request_cycle + 1, units),
+                   SRC_APB, earlier);
+
+  // Replay 2, with a watchdog that replay 1 and its gap do not reach
+  units = int'((400 + replay_cycles(cfg.bisect_interval * cfg.interval_length + cfg.interval_length) +
+                REPLAY_GAP) / WATCHDOG_UNIT) + 1;
+  cfg.watchdog = units;
+  apb.write_ok(REG_WATCHDOG, units);
+  read_kept(earlier, 0);
+  start_bisect(SRC_TDR, request_cycle);
+  while (run_busy && replay_log.size() < 2) @(negedge clk);
+  if (replay_log.size() < 2) tb_error("run ended before replay 2");
+  else expiry_in_replay(2, watchdog_cycle(replay_log[0].last_tick + 1, units),
+                        watchdog_cycle(replay_log[0].last_tick + REPLAY_GAP, units), SRC_TDR, earlier);
+
+  cfg.watchdog    = 0;
+  cfg.pwr_timeout = 16'h0100;
+  apb.write_ok(REG_WATCHDOG, 0);
+  apb.write_ok(REG_TIMEOUT0, {16'(cfg.quiesce_timeout), 16'(cfg.pwr_timeout)});
+  wait_cycles(200);
+  run_bisect(SRC_APB, expected, seen);
+  flip_load = -1;
+endtask
+
+// ============================================================================
 // Sources, locks and requests that meet
 // ============================================================================
 
@@ -820,6 +1143,8 @@ task automatic run_bisect_test(string name);
     "bisect_sources": test_bisect_sources();
     "bisect_locked":  test_bisect_locked();
     "bisect_reset":   test_bisect_reset();
+    "bisect_timeouts": test_bisect_timeouts();
+    "bisect_watchdog_replay": test_bisect_watchdog_replay();
     default:          tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
