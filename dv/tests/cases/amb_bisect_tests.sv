@@ -893,6 +893,340 @@ task automatic test_bisect_watchdog_replay();
 endtask
 
 // ============================================================================
+// Aborts at the posting of a run
+// ============================================================================
+
+// Cycles from the call at a falling edge to the last cycle of an APB write,
+// with no idle cycles before it
+task automatic apb_write_lag(output int unsigned lag);
+  longint call_cycle;
+  apb.idle_max = 0;
+  @(negedge clk);
+  call_cycle = cycle;
+  apb.write_ok(REG_IRQ_ENABLE, 32'h10);
+  lag = int'(apb.last_cycle - call_cycle);
+endtask
+
+// Abort from the safety manager or APB that acts in a given cycle
+task automatic abort_acting_in(source_e source, longint acting, int unsigned lag);
+  if (source == SRC_SM) begin
+    while (cycle < acting - 1) @(negedge clk);
+    sm_abort <= 1'b1;
+    wait_cycles(2);
+    sm_abort <= 1'b0;
+  end else begin
+    while (cycle < acting - 1 - longint'(lag)) @(negedge clk);
+    apb.write_ok(REG_CTRL, 32'h2);
+    if (apb.last_cycle != acting - 1) tb_error($sformatf("abort write ended in cycle %0d, aimed at %0d",
+                                                         apb.last_cycle, acting - 1));
+  end
+endtask
+
+// Run with nothing meeting its end, for the cycles from the request to the
+// posting cycle Q, in which irq_o rises three cycles later
+task automatic reference_posting(bisect_outcome_t expected, output longint post_offset);
+  kept_state_t     earlier;
+  bisect_outcome_t seen;
+  longint          request_cycle;
+  bit              posted;
+  read_kept(earlier, 0);
+  start_bisect(SRC_APB, request_cycle);
+  wait_bisect(run_limit(cfg), posted);
+  seen = run_model.bisect_result();
+  if (seen != expected) tb_error("model run differs from the prediction");
+  check_bisect_registers(seen);
+  check_kept(earlier, log_entry(-1, 0, SRC_APB), 0);
+  check_complete_run();
+  post_offset = irq_rise_cycle - 3 - request_cycle;
+  wait (!pwr_grant);
+  wait_cycles(20);
+endtask
+
+// Run with an abort or the watchdog acting at offset delta from the posting
+// cycle Q, which the reference gives from the request. The result stands
+// and nothing is logged.
+task automatic run_posting_meet(bisect_outcome_t expected, longint post_offset, int delta, source_e source,
+                                int unsigned lag, bit watchdog);
+  kept_state_t     earlier;
+  bisect_outcome_t seen;
+  longint          request_cycle;
+  bit              posted;
+  read_kept(earlier, 0);
+  start_bisect(SRC_APB, request_cycle);
+  if (!watchdog) abort_acting_in(source, request_cycle + post_offset + delta, lag);
+  wait_bisect(run_limit(cfg) + 2 * WATCHDOG_UNIT * cfg.watchdog, posted);
+  if (irq_rise_cycle - 3 != request_cycle + post_offset) begin
+    tb_error($sformatf("posting in cycle %0d, the reference run gives %0d", irq_rise_cycle - 3,
+                       request_cycle + post_offset));
+  end
+  seen = run_model.bisect_result();
+  if (seen != expected) tb_error("model run differs from the prediction");
+  tb_note($sformatf("%0s acting at Q%0s%0d: cause %0d after %0d replays", watchdog ? "watchdog" : "abort",
+                    delta < 0 ? "-" : "+", delta < 0 ? -delta : delta, seen.cause, seen.replays));
+  check_bisect_registers(seen);
+  check_kept(earlier, log_entry(-1, 0, SRC_APB), 0);
+  checkers.quiet_from = -1;
+  wait (!pwr_grant);
+  wait_cycles(20);
+endtask
+
+// Aborts from the safety manager and APB, and the watchdog, acting in the
+// cycle before the posting cycle Q of a run, in Q and in Q+1
+task automatic test_bisect_abort_post();
+  amb_session_cfg  session = bisect_cfg(2, 4);
+  bisect_outcome_t expected;
+  bisect_outcome_t seen;
+  longint          post_offset;
+  longint          expiry;
+  int unsigned     lag;
+  int unsigned     units;
+  int unsigned     shift;
+  max_cycles = 4_000_000;
+  tile.reset_latency_min   = 4;
+  tile.reset_latency_max   = 4;
+  tile.quiesce_latency_min = 4;
+  tile.quiesce_latency_max = 4;
+  pmu.latency_min          = 4;
+  pmu.latency_max          = 4;
+  fail_at_pattern(session, rng.range(4, 7), expected);
+  apb_write_lag(lag);
+
+  reference_posting(expected, post_offset);
+  for (int delta = -1; delta <= 1; delta++) begin
+    run_posting_meet(expected, post_offset, delta, SRC_SM, lag, 0);
+    run_posting_meet(expected, post_offset, delta, SRC_APB, lag, 0);
+  end
+
+  // The watchdog of a run of one replay counts from the request. A later
+  // grant moves the posting onto the cycle in which it acts.
+  flip_load = -1;
+  reference_posting(passing_outcome(), post_offset);
+  units = int'((post_offset + 2 + 64) / WATCHDOG_UNIT) + 1;
+  expiry = watchdog_cycle(1, units);
+  cfg.watchdog = units;
+  apb.write_ok(REG_WATCHDOG, units);
+  for (int delta = -1; delta <= 1; delta++) begin
+    shift = int'(expiry - delta - post_offset);
+    pmu.latency_min = 4 + shift;
+    pmu.latency_max = 4 + shift;
+    run_posting_meet(passing_outcome(), post_offset + shift, delta, SRC_APB, lag, 1);
+  end
+  pmu.latency_min = 1;
+  pmu.latency_max = 8;
+  cfg.watchdog = 0;
+  apb.write_ok(REG_WATCHDOG, 0);
+  run_bisect(SRC_APB, passing_outcome(), seen);
+endtask
+
+// ============================================================================
+// Requests that meet a bisect request
+// ============================================================================
+
+// sm_start_i first high delta cycles after the last cycle of an APB bisect
+// write. At delta 0 both act in one cycle and the session wins, so the
+// outcome is the one of a start that comes first.
+task automatic start_meets_request(amb_session_cfg session, int delta, int unsigned lag);
+  kept_state_t     earlier;
+  bisect_outcome_t seen;
+  int unsigned     pulses;
+  int unsigned     count;
+  int unsigned     later_count;
+  bit [31:0]       entries[ERR_DEPTH];
+  bit [31:0]       value;
+  bit [31:0]       bisect_status;
+  longint          call_cycle;
+  bit              posted;
+  bit              session_first = delta <= 0;
+  clear_results();
+  apb.write_ok(REG_IRQ_STATUS, 32'h1F);
+  if (session_first) begin
+    prepare_session(session);
+    arm_session();
+  end else begin
+    apb.write_ok(REG_IRQ_ENABLE, 32'h10);
+    read_kept(earlier, 0);
+    arm_bisect();
+    run_busy      = 1;
+    run_watch_irq = 1;
+  end
+  apb.read_ok(REG_BISECT_STATUS, bisect_status);
+  read_error_log(count, entries);
+  pulses = refused_pulses;
+  @(negedge clk);
+  call_cycle = cycle;
+  fork
+    apb.write_ok(REG_CTRL, 32'h8);
+    begin
+      while (cycle < call_cycle + longint'(lag) + longint'(delta)) @(negedge clk);
+      sm_start <= 1'b1;
+      wait_cycles(3);
+      sm_start <= 1'b0;
+    end
+  join
+  if (apb.last_cycle != call_cycle + lag) tb_error($sformatf("bisect write ended in cycle %0d, aimed at %0d",
+                                                             apb.last_cycle, call_cycle + lag));
+
+  if (session_first) begin
+    wait_result(session_limit(cfg), posted);
+    check_result(expected_result(0), SRC_SM);
+    check_complete_session();
+    if (refused_pulses != pulses) begin
+      tb_error($sformatf("sm_refused_o pulsed with sm_start_i %0d cycles from the bisect request", delta));
+    end
+    read_error_log(later_count, entries);
+    if (later_count != count + 1 || entries[count][7:0] != ERR_START_REFUSED || entries[count][10:8] != SRC_APB ||
+        entries[count][31:16] != 0) begin
+      tb_error($sformatf("sm_start_i %0d cycles from the bisect request: %0d entries added, entry %08h, ERR_START_REFUSED from APB expected",
+                         delta, later_count - count, entries[count]));
+    end
+    apb.read_ok(REG_IRQ_STATUS, value);
+    if (!value[IRQ_REFUSED]) tb_error("refused interrupt bit not set by the refused bisect request");
+    apb.read_ok(REG_BISECT_STATUS, value);
+    if (value != bisect_status) tb_error($sformatf("BISECT_STATUS %08h after a refused request, %08h before", value,
+                                                   bisect_status));
+  end else begin
+    wait_bisect(run_limit(cfg), posted);
+    seen = run_model.bisect_result();
+    if (refused_pulses != pulses + 1) tb_error($sformatf("%0d sm_refused_o pulses for an sm_start_i in a run",
+                                                         refused_pulses - pulses));
+    check_bisect_registers(seen);
+    check_kept(earlier, log_entry(ERR_START_REFUSED, 0, SRC_SM), 0);
+    check_complete_run();
+  end
+  tb_note($sformatf("sm_start_i %0d cycles after the bisect write: %0s", delta,
+                    session_first ? "session, request refused" : "run, start refused"));
+endtask
+
+// Bisect requests from the ports in the mask (bit 0 APB, 1 TDR, 2 the 1687
+// client). The TDR's and the client's updates share a falling edge of the
+// network's TCK and the APB write ends offset cycles after it. The run is
+// then aborted from the safety manager, so that its ERR_ABORT entry shows
+// the run's source. Returns that source and the refusals by source.
+task automatic requests_meet(bit [2:0] ports, int offset, output int source, output int refused[5]);
+  int unsigned open_length = IJTAG_BEFORE + IJTAG_OPEN + IJTAG_AFTER;
+  int unsigned count;
+  int unsigned aborts = 0;
+  bit [31:0]   entries[ERR_DEPTH];
+  longint      request_cycle;
+  bit          posted;
+  clear_results();
+  apb.write_ok(REG_IRQ_STATUS, 32'h1F);
+  apb.write_ok(REG_IRQ_ENABLE, 32'h10);
+  arm_bisect();
+  run_busy      = 1;
+  run_watch_irq = 1;
+  tdr_on_net    = ports[1];
+  fork
+    if (ports[2]) ijtag_write(REG_CTRL, 32'h8);
+    if (ports[1]) begin
+      @(posedge ijtag_net.tck_o);
+      repeat (open_length - TDR_BITS - 1) @(posedge ijtag_net.tck_o);
+      tdr_scan_net({1'b0, 1'b1, REG_CTRL, 32'h8});
+    end
+    if (ports[0]) begin
+      @(posedge ijtag_net.tck_o);
+      repeat (open_length + 1) @(posedge ijtag_net.tck_o);
+      wait_cycles(offset + ijtag_net.high_cycles);
+      apb.write_ok(REG_CTRL, 32'h8);
+    end
+  join
+  tdr_on_net = 0;
+  request_cycle = cycle;
+  while (run_busy && replay_log.size() < 1 && cycle < request_cycle + 2000) @(negedge clk);
+  if (replay_log.size() < 1) tb_error($sformatf("ports %03b offset %0d: no replay began", ports, offset));
+  wait_cycles(cfg.length);
+  abort_session(SRC_SM, request_cycle);
+  wait_bisect(400, posted);
+  run_model.bisect_stop(BISECT_ABORTED);
+  checkers.quiet_from = -1;
+  check_bisect_registers(ended_outcome(BISECT_ABORTED, 1));
+  if (pmu.requests != 1) tb_error($sformatf("%0d power requests from meeting bisect requests", pmu.requests));
+
+  source = -1;
+  foreach (refused[s]) refused[s] = 0;
+  read_error_log(count, entries);
+  for (int unsigned i = 0; i < count && i < ERR_DEPTH; i++) begin
+    if (entries[i][7:0] == ERR_START_REFUSED) refused[entries[i][10:8]]++;
+    else if (entries[i][7:0] == ERR_ABORT && entries[i][31:16] == SRC_SM) begin
+      aborts++;
+      source = entries[i][10:8];
+    end else tb_error($sformatf("unexpected entry %08h after meeting bisect requests", entries[i]));
+  end
+  if (aborts != 1) tb_error($sformatf("%0d ERR_ABORT entries for one aborted run", aborts));
+endtask
+
+// Every pair and all three of APB, the TDR and the client, with the APB write
+// swept across the shared update edge. Requests that act in one cycle give
+// one run with the source by priority and no refusal, the others are
+// refused with their own sources.
+task automatic bisect_request_meetings();
+  bit [2:0] masks[4] = '{3'b110, 3'b111, 3'b011, 3'b101};
+  apb.idle_max = 0;
+  ijtag_net.high_cycles = 4;
+  ijtag_net.low_cycles  = 4;
+  ijtag_begin();
+  ijtag_do($sformatf("iCall client.read_register 0x0 0x%08h", SPEC_ID));
+  foreach (masks[i]) begin
+    int met = 0;
+    int apb_later = 0;
+    for (int offset = masks[i][0] ? -4 : 0; offset <= (masks[i][0] ? 10 : 0); offset++) begin
+      int    source;
+      int    refused[5];
+      string text = "";
+      requests_meet(masks[i], offset, source, refused);
+      for (int s = SRC_APB; s <= SRC_IJTAG; s++) begin
+        bit issued = masks[i][s-SRC_APB];
+        if (!issued && refused[s] > 0) tb_error($sformatf("source %0d refused without a request", s));
+        if (refused[s] > 1 || (s == source && refused[s] > 0)) begin
+          tb_error($sformatf("ports %03b offset %0d: source %0d refused %0d times, run source %0d", masks[i],
+                             offset, s, refused[s], source));
+        end
+        if (issued && s != source && refused[s] == 0 && s < source) begin
+          tb_error($sformatf("ports %03b offset %0d: source %0d neither refused nor the run's, which has source %0d",
+                             masks[i], offset, s, source));
+        end
+        if (issued && refused[s] > 0) text = {text, $sformatf(" %0d", s)};
+      end
+      if (masks[i][1] && masks[i][2] && ((source == SRC_TDR && refused[SRC_IJTAG] > 0) ||
+                                         (source == SRC_IJTAG && refused[SRC_TDR] == 0))) begin
+        tb_error($sformatf("ports %03b offset %0d: the TDR's and the client's requests of one edge did not meet, run source %0d",
+                           masks[i], offset, source));
+      end
+      if (masks[i][0]) begin
+        if (source == SRC_APB && (masks[i] & 3'b110) != 0 && refused[SRC_TDR] == 0 && refused[SRC_IJTAG] == 0) met++;
+        if (source != SRC_APB) apb_later = 1;
+        else if (apb_later) tb_error($sformatf("ports %03b offset %0d: APB's request won after a later offset lost",
+                                               masks[i], offset));
+      end else if (source != SRC_TDR || text != "") begin
+        tb_error($sformatf("TDR and client requests of one edge: run source %0d, refused%s", source, text));
+      end
+      tb_note($sformatf("ports %03b offset %0d: run source %0d, refused%s", masks[i], offset, source,
+                        text == "" ? " none" : text));
+    end
+    if (masks[i][0] && (met == 0 || !apb_later)) begin
+      tb_error($sformatf("ports %03b: the sweep did not cross the meeting (%0d offsets met, APB lost %0b)",
+                         masks[i], met, apb_later));
+    end
+  end
+endtask
+
+// sm_start_i and an APB bisect request around their meeting cycle, then
+// bisect requests of APB, the TDR and the client that meet
+task automatic test_bisect_start_meet();
+  amb_session_cfg  session = bisect_cfg(2, 4);
+  bisect_outcome_t expected;
+  bisect_outcome_t seen;
+  int unsigned     lag;
+  max_cycles = 8_000_000;
+  fail_at_pattern(session, rng.range(4, 7), expected);
+  apb_write_lag(lag);
+  for (int delta = -2; delta <= 2; delta++) start_meets_request(session, delta, lag);
+  bisect_request_meetings();
+  run_bisect(SRC_APB, expected, seen);
+  flip_load = -1;
+endtask
+
+// ============================================================================
 // Sources, locks and requests that meet
 // ============================================================================
 
@@ -1145,6 +1479,8 @@ task automatic run_bisect_test(string name);
     "bisect_reset":   test_bisect_reset();
     "bisect_timeouts": test_bisect_timeouts();
     "bisect_watchdog_replay": test_bisect_watchdog_replay();
+    "bisect_abort_post": test_bisect_abort_post();
+    "bisect_start_meet": test_bisect_start_meet();
     default:          tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
