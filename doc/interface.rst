@@ -1757,13 +1757,13 @@ below.
      - 0
    * - 0x04
      - ERR_GRANT_TIMEOUT
-     - load number, bits 15:0
+     - number of the load that waited for the grant, bits 15:0
    * - 0x05
      - ERR_ABORT
      - abort source in bits 2:0
    * - 0x06
      - ERR_WATCHDOG
-     - load number, bits 15:0
+     - number of the load of the last tick, bits 15:0
    * - 0x07
      - ERR_RESET_TIMEOUT
      - 0
@@ -1777,12 +1777,28 @@ below.
      - ERR_STREAM_EMPTY
      - reserved, never logged (stream stalls count in STALLS, section 9.4)
 
+The load numbers in the details count from load 0 of the session, or of
+the replay in progress in a bisection run, where load ``E`` of replay ``r``
+has the number ``E``. The detail of ERR_WATCHDOG is the number of the load
+of the last tick on ``chain_shift_en_o`` (section 4.2) before the watchdog
+acted, and 0 when the session, or the replay in progress, has had no tick.
+A replay is in progress from its ISOLATE cycle (section 19.3), so a watchdog
+that acts in the gap before that cycle gives load ``E`` of the replay before.
+The detail of ERR_GRANT_TIMEOUT is the number of the load that waited for
+the grant: 0 when no tick has been given, else one more than the number of
+the load of the last tick. Warm-up ticks of a top-up load, which set no bit
+of ``chain_shift_en_o``, are not counted. Only bits 15:0 of the number are
+kept.
+
 A bisection run logs its errors with the codes and details of a session. A
 run that the configuration check refuses logs ERR_CONFIG with the check
 code, and a run that ends aborted or on a timeout logs the one entry a
 session would log for that event (ERR_ABORT, ERR_WATCHDOG, ERR_GRANT_TIMEOUT,
 ERR_PWR_TIMEOUT, ERR_QUIESCE_TIMEOUT, ERR_HANDSHAKE_BUSY or
-ERR_RESET_TIMEOUT). A run that ends with the cause found or not reproduced
+ERR_RESET_TIMEOUT). A tile-reset timeout after an abort, the watchdog or a
+grant timeout logs ERR_RESET_TIMEOUT as a second entry, after the first, and
+every later expiry of the restarted wait while halted (section 3.6) logs one
+more. A run that ends with the cause found or not reproduced
 logs nothing, because a failing replay is its expected outcome. A bisect
 request that is refused logs ERR_START_REFUSED with its own source. When a
 start and a bisect request are both refused in one cycle, one entry is
@@ -1843,6 +1859,16 @@ through the client.
 The outcome where two requests meet on one register, store word or
 resource is listed below.
 
+Commands meet when they act in the same cycle. A CTRL write acts two cycles
+after the cycle in which it is performed, which for an APB write is the
+cycle after its last APB cycle (section 11.2). A rising level of
+``sm_start_i`` or ``sm_abort_i`` acts in the cycle after the first cycle in
+which it is high, so it meets an APB write whose last cycle is that first
+cycle, and a TDR or 1687 client write performed in the same cycle as the APB
+write. The posting cycle of a run is defined in section 19.5. The posting
+cycle of a session is the second cycle before ``sm_done_o`` rises, and the
+sequencer is idle from the second cycle after it unless it halts.
+
 .. list-table::
    :header-rows: 1
 
@@ -1860,6 +1886,12 @@ resource is listed below.
      - waits until the port is free, then APB before the TDR before the client
    * - abort and result posting in one cycle
      - the result stands, the abort is ignored
+   * - abort (CTRL from any port or ``sm_abort_i``) or the watchdog in the posting cycle of a session or a run, or in the cycle after it
+     - ignored, the result and the error log are those without the abort, and no ERR_ABORT or ERR_WATCHDOG entry is logged
+   * - abort or the watchdog in the cycle in which the configuration check refuses, or a handshake-busy, power or quiesce timeout expires
+     - ignored, that cycle is the posting cycle, so the refusal or the timeout gives the result and its entry (ERR_CONFIG and the cause refused, or the timeout's entry and the cause timeout)
+   * - abort while halted after a tile-reset timeout
+     - ignored
    * - clear while busy
      - no effect on the result, restarts the reset wait when halted
    * - APB and the sequencer on one store bank
@@ -1870,10 +1902,18 @@ resource is listed below.
      - PSLVERR, no effect
    * - bisect request and an accepted start in one cycle, from one port or from several
      - the session runs, the bisect request is refused and logged with its source
+   * - ``sm_start_i`` and a bisect request from one, two or three ports in one cycle, while idle
+     - the session runs with source 1 (SM), one ERR_START_REFUSED entry with the source of the bisect request by priority APB, TDR, 1687 client, the ``refused`` interrupt bit is set and ``sm_refused_o`` does not pulse
+   * - start from APB and a bisect request from the TDR, the 1687 client or both in one cycle, while idle
+     - the session runs with source 2 (APB), one ERR_START_REFUSED entry with source 3 (TDR) when the TDR wrote bisect, else 4 (1687 client)
+   * - start and bisect request in one cycle while not idle
+     - both refused, one ERR_START_REFUSED entry with the source of the start by priority, ``sm_refused_o`` pulses when that source is ``sm_start_i``
    * - bisect requests from two or three of APB, the TDR and the 1687 client in one cycle
      - one run, source by priority APB, TDR, 1687 client, no refusal logged for the others
    * - bisect request while not idle, a session or a run in progress
      - refused, logged, no effect on what runs or on the bisection results
+   * - bisect request or start while halted after the tile-reset timeout of a run
+     - refused, logged, no effect on the posted bisection result
    * - start or ``sm_start_i`` while a run is in progress
      - refused, logged, ``sm_refused_o`` pulses for ``sm_start_i``, the run goes on
    * - abort between two replays
@@ -2417,9 +2457,25 @@ path of the search.
 ------------
 
 The run posts its result in the cycle in which a session would post its
-own (step 7, at once for a refusal or a tile-reset timeout). BISECT_STATUS
-busy falls and done rises in one cycle, and the ``bisect`` interrupt bit is
-set in the next, for every cause. The causes are listed below.
+own (step 7, at once for a refusal, a timeout before ``isolate_o`` or a
+tile-reset timeout). BISECT_STATUS busy falls and done rises in one cycle,
+and the ``bisect`` interrupt bit is set in the next, for every cause. The
+posting cycle ``Q`` is the last cycle in which BISECT_STATUS reads busy. The
+cycles that follow it are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - What changes
+   * - ``Q + 1``
+     - BISECT_STATUS reads done with the cause, replays, BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3 read the result
+   * - ``Q + 2``
+     - IRQ_STATUS ``bisect`` reads 1, the sequencer is idle (STATUS.busy 0, STATUS.state IDLE) unless it halted
+   * - ``Q + 3``
+     - ``irq_o`` is high when the ``bisect`` bit is enabled
+
+The causes are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2485,13 +2541,76 @@ section 3.6 states for a session, in a replay and between replays alike. An
 abort or the watchdog after ``isolate_o`` drops every shift, capture and
 test-point enable and ``scan_en_o`` from the second cycle after the request,
 also between replays, and the run then completes steps 6 and 7. An abort
-reaches idle within 64 cycles under the conditions of section 3.6. An abort
-during steps 6 and 7 or in the cycle of the posting is ignored. An abort
-ends the run with the cause aborted. The watchdog, a power, quiesce or
-tile-reset timeout, ``ERR_HANDSHAKE_BUSY`` and a grant that stays withdrawn
-past the power timeout end it with the cause timeout, and the error log
-tells which (section 13.1). After a tile-reset timeout the sequencer halts
-as section 3.6 states.
+reaches idle within 64 cycles under the conditions of section 3.6.
+
+An abort from any source, or the watchdog, that acts during steps 6 and 7,
+in the posting cycle ``Q`` (section 19.5) or in the cycle after it is
+ignored. It changes neither the cause nor BISECT_STATUS replays, and nothing
+is logged for it. When the configuration check refuses the run or a
+handshake-busy, power or quiesce timeout expires, that cycle is ``Q``, so an
+abort or the watchdog of the same cycle is ignored as well and the run ends
+refused or on the timeout.
+
+An abort ends the run with the cause aborted. The watchdog, a power,
+quiesce or tile-reset timeout, ``ERR_HANDSHAKE_BUSY`` and a grant that stays
+withdrawn past the power timeout end it with the cause timeout, and the
+error log tells which (section 13.1). The first of these events gives the
+cause. A tile-reset timeout after an abort therefore leaves the cause
+aborted, and a tile-reset timeout after the search has ended gives the cause
+timeout, with BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3 zero, even when
+the search had found the pattern.
+
+The ends of a run on a timeout are listed below. In every row the run's
+own source is in the entry, the ``error`` and ``bisect`` interrupt bits are
+set, the ``done`` and ``fail`` bits and the seven safety-manager outputs of
+section 13.2 are unchanged, and BISECT_PATTERN and BISECT_SIG0 to
+BISECT_SIG3 are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Entry and detail
+     - BISECT_STATUS
+     - Ports and state
+   * - handshakes still busy at step 3
+     - ERR_HANDSHAKE_BUSY, 0
+     - cause timeout, replays 0, posted at once
+     - no request rises, idle
+   * - power timeout at step 3
+     - ERR_PWR_TIMEOUT, 0
+     - cause timeout, replays 0, posted at once
+     - ``pwr_req_o`` stays high until ``pwr_grant_i`` is seen, then completes in the background, nothing else rises, idle
+   * - quiesce timeout at step 3
+     - ERR_QUIESCE_TIMEOUT, 0
+     - cause timeout, replays 0, posted at once
+     - ``pwr_req_o`` and ``quiesce_req_o`` complete in the background, ``isolate_o`` never rises, idle
+   * - grant withdrawn past the power timeout, in a replay or before load 0 of a later one
+     - ERR_GRANT_TIMEOUT, the load that waited (section 13.1)
+     - cause timeout, replays begun, posted at step 7
+     - enables and ``scan_en_o`` low from the second cycle after the expiry, then steps 6 and 7, idle
+   * - watchdog after ``isolate_o``, in a replay or between replays
+     - ERR_WATCHDOG, the load of the last tick (section 13.1)
+     - cause timeout, replays begun, posted at step 7
+     - as an abort after ``isolate_o``, then steps 6 and 7, idle
+   * - watchdog before ``isolate_o``
+     - ERR_WATCHDOG, 0
+     - cause timeout, replays 0, posted at once
+     - as an abort before ``isolate_o``, idle
+   * - tile-reset timeout
+     - ERR_RESET_TIMEOUT, 0, after the entry of any earlier abort or timeout
+     - cause timeout, or the cause of the earlier event, replays as counted so far, posted at once
+     - ``tile_reset_req_o``, ``isolate_o``, ``quiesce_req_o`` and ``pwr_req_o`` stay high, ``test_mode_o`` low, halted
+
+After a tile-reset timeout the sequencer halts as section 3.6 states.
+STATUS.busy and STATUS.halted stay high and STATUS.state reads RESET_HALT,
+the programming registers stay locked and ``sm_busy_o`` stays low. A start,
+``sm_start_i`` or a bisect request is refused and logged, an abort is
+ignored, and CTRL ``clear`` restarts the wait without clearing the bisection
+results. When ``tile_reset_ack_i`` is seen, ``tile_reset_req_o`` and
+``isolate_o`` fall together, ``quiesce_req_o`` and ``pwr_req_o`` fall, and
+the sequencer goes to idle without a second posting, so the ``bisect``
+interrupt bit is not set again.
 
 The watchdog counts in units of 1,024 cycles from the accepted request, as
 in a session, and restarts from zero one cycle before the seed load of every
