@@ -1786,9 +1786,12 @@ A replay is in progress from its ISOLATE cycle (section 19.3), so a watchdog
 that acts in the gap before that cycle gives load ``E`` of the replay before.
 The detail of ERR_GRANT_TIMEOUT is the number of the load that waited for
 the grant: 0 when no tick has been given, else one more than the number of
-the load of the last tick. Warm-up ticks of a top-up load, which set no bit
-of ``chain_shift_en_o``, are not counted. Only bits 15:0 of the number are
-kept.
+the load of the last tick. Both passes of a split load carry the number of
+their load, and the final unload is load ``P`` (load ``E`` in a replay).
+Warm-up ticks of a top-up load, which set no bit of ``chain_shift_en_o``,
+are not counted. Only bits 15:0 of the number are kept. PROGRESS does not
+follow this rule, because it shows the load being prepared, which can run
+one load ahead of the last tick.
 
 A bisection run logs its errors with the codes and details of a session. A
 run that the configuration check refuses logs ERR_CONFIG with the check
@@ -2614,7 +2617,12 @@ interrupt bit is not set again.
 
 The watchdog counts in units of 1,024 cycles from the accepted request, as
 in a session, and restarts from zero one cycle before the seed load of every
-later replay, so its value bounds one replay and its gap, not the whole run. The power grant is checked before every load of
+later replay, so its value bounds one replay and its gap, not the whole run.
+With ``W`` the WATCHDOG value, it acts in cycle ``A + 1024*W + 2 + z``, where
+``A`` is the cycle in which the request acts (section 15) or the ISOLATE
+cycle of a later replay, and ``z`` (0 to 3) is the number of low-order bytes
+of ``W`` that are zero. A session's watchdog acts in the same cycle counted
+from its accepted start. The power grant is checked before every load of
 every replay, load 0 included.
 
 A low ``rst_ni`` ends a run as it ends a session (section 14) and clears the
