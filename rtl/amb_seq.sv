@@ -132,7 +132,11 @@ module amb_seq
   logic                       err_valid;
   err_code_e                  err_code;
   logic        [DETAIL_W-1:0] err_detail;
-  logic        [DETAIL_W-1:0] load_number;
+  logic        [DETAIL_W-1:0] tick_load_q;
+  logic                       ticked_q;
+  logic        [DETAIL_W-1:0] tick_load;
+  logic        [DETAIL_W-1:0] wait_load;
+  logic                       posting_early;
   err_report_t                session_err;
   logic                       all_reported;
 
@@ -249,7 +253,18 @@ module amb_seq
   assign abort_start = post_iso && (abort_cmd || watchdog_hit || grant_expire);
   assign abort_out = abort_q || abort_start;
 
-  assign load_number = load_ctl.pattern[DETAIL_W-1:0];
+  // Refusals and timeouts before isolation post in the cycle they are found,
+  // so an abort or the watchdog of that cycle is ignored like any abort in
+  // a posting cycle
+  assign posting_early = ((state_q == SEQ_CHECK) && check_decided && check_bad) ||
+                         ((state_q == SEQ_HS_WAIT) && !handshakes_idle && wait_hit) ||
+                         ((state_q == SEQ_PWR_WAIT) && !pwr_acked && wait_hit) ||
+                         ((state_q == SEQ_QUIESCE) && !quiesce_acked && wait_hit);
+
+  // Load numbers of the error details, from the ticks that reach the chains.
+  // A replay counts from its ISOLATE cycle.
+  assign tick_load = (begin_loop || !ticked_q) ? '0 : tick_load_q;
+  assign wait_load = ticked_q ? tick_load_q + DETAIL_W'(1) : '0;
 
   // Channel source enable
   assign loop_run = state_q inside {SEQ_ISOLATE, SEQ_INIT, SEQ_LOAD, SEQ_CAPTURE, SEQ_BOUNDARY,
@@ -278,7 +293,7 @@ module amb_seq
     err_code    = ERR_NONE;
     err_detail  = '0;
 
-    if (live && (abort_cmd || watchdog_hit)) begin
+    if (live && !posting_early && (abort_cmd || watchdog_hit)) begin
       // Abort or watchdog, before isolation straight to the result
       early_d   = 1'b1;
       err_valid = 1'b1;
@@ -287,7 +302,7 @@ module amb_seq
         err_detail = DETAIL_W'(abort_source);
       end else begin
         err_code   = ERR_WATCHDOG;
-        err_detail = load_number;
+        err_detail = tick_load;
       end
       if (post_iso) begin
         state_d   = SEQ_ABORT;
@@ -419,7 +434,7 @@ module amb_seq
             early_d    = 1'b1;
             err_valid  = 1'b1;
             err_code   = ERR_GRANT_TIMEOUT;
-            err_detail = load_number;
+            err_detail = wait_load;
           end else begin
             stall_d = 1'b1;
           end
@@ -568,6 +583,20 @@ module amb_seq
     end
   end
 
+  // Load of the last tick that reaches chain_shift_en_o
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_load_q <= '0;
+      ticked_q    <= 1'b0;
+    end else if (accept || begin_loop) begin
+      tick_load_q <= '0;
+      ticked_q    <= 1'b0;
+    end else if (tick_o.tick && !tick_o.warmup) begin
+      tick_load_q <= load_ctl.pattern[DETAIL_W-1:0];
+      ticked_q    <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Pattern loop
   // ==========================================================================
@@ -700,6 +729,8 @@ module amb_seq
   `AMB_ASSERT(seq_no_start_while_owed, accept |-> !owed_q)
   `AMB_ASSERT(seq_idle_only_when_posted, (state_q == SEQ_IDLE) |-> !owed_q)
   `AMB_ASSERT(seq_tick_only_in_load, tick_o.tick |-> (state_q == SEQ_LOAD))
+  `AMB_ASSERT(seq_early_post_stands,
+              posting_early |-> (post && err_code != ERR_ABORT && err_code != ERR_WATCHDOG))
 
   // No shifting tick between an abort or the end of test mode and the next
   // load_start. The amb_tp miter of the abort clear assumes this order.
@@ -727,5 +758,6 @@ module amb_seq
   `AMB_COVER(seq_tick_held, tick_held && state_q == SEQ_LOAD)
   `AMB_COVER(seq_replay_restart, state_q == SEQ_ISOLATE && test_mode_q)
   `AMB_COVER(seq_abort_between_replays, abort_start && state_q == SEQ_DRAIN)
+  `AMB_COVER(seq_abort_at_early_post, posting_early && (abort_cmd || watchdog_hit))
 
 endmodule

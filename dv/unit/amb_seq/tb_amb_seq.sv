@@ -720,6 +720,7 @@ module tb_amb_seq
   int       lp_issue_exp;
   int       lp_issued;
   int       lp_load;
+  int       lp_shifted;
   int       lp_idx;
   int       lp_n;
   int       lp_warm;
@@ -820,6 +821,7 @@ module tb_amb_seq
     lp_final_done    = 1'b0;
     lp_stalls_exp    = 0;
     lp_scan_on_seen  = 1'b0;
+    lp_shifted       = NEVER;
     loop_clear();
   endfunction
 
@@ -884,7 +886,6 @@ module tb_amb_seq
   logic                    prev_paused;
   logic                    prev_halted;
   logic                    prev_busy;
-  logic    [PATTERN_W-1:0] prev_pattern;
   bit                      cmd_injected;
   bit                      first_after_reset;
 
@@ -942,9 +943,17 @@ module tb_amb_seq
           fail($sformatf("%s detail %0d, expected %0d", e.code.name(), e.detail, x.detail));
         end
       end
-      ERR_WATCHDOG, ERR_GRANT_TIMEOUT: begin
-        if (e.detail != prev_pattern[15:0]) begin
-          fail($sformatf("%s detail %0d, load %0d", e.code.name(), e.detail, prev_pattern));
+      // Load of the last shifting tick, or the load after it for the grant
+      ERR_WATCHDOG: begin
+        if (int'(e.detail) != (lp_shifted == NEVER ? 0 : lp_shifted % 65536)) begin
+          fail($sformatf("%s detail %0d, last tick in load %0d", e.code.name(), e.detail,
+                         lp_shifted));
+        end
+      end
+      ERR_GRANT_TIMEOUT: begin
+        if (int'(e.detail) != (lp_shifted == NEVER ? 0 : (lp_shifted + 1) % 65536)) begin
+          fail($sformatf("%s detail %0d, last tick in load %0d", e.code.name(), e.detail,
+                         lp_shifted));
         end
       end
       default: begin
@@ -1444,6 +1453,7 @@ module tb_amb_seq
         end
         lp_next_at = cyc + d;
         if (lp_load != NEVER) begin
+          if (!tick_o.warmup) lp_shifted = lp_load;
           last = lp_idx == lp_n - 1;
           iend = last && lp_load > 0 && (lp_load % int'(s_cfg.interval_length)) == 0;
           if (tick_o.warmup != (lp_idx < lp_warm))
@@ -1658,7 +1668,6 @@ module tb_amb_seq
     prev_paused    = paused_o;
     prev_halted    = halted_o;
     prev_busy      = busy_o;
-    prev_pattern   = load_ctl_o.pattern;
     cyc++;
   end
 
