@@ -2591,7 +2591,7 @@ BISECT_SIG3 are zero.
    * - grant withdrawn past the power timeout, in a replay or before load 0 of a later one
      - ERR_GRANT_TIMEOUT, the load that waited (section 13.1)
      - cause timeout, replays begun, posted at step 7
-     - enables and ``scan_en_o`` low from the second cycle after the expiry, then steps 6 and 7, idle
+     - as an abort after ``isolate_o``, then steps 6 and 7, idle
    * - watchdog after ``isolate_o``, in a replay or between replays
      - ERR_WATCHDOG, the load of the last tick (section 13.1)
      - cause timeout, replays begun, posted at step 7
