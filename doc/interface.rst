@@ -1365,7 +1365,7 @@ Release 1.4 added the POWER register, the ``PWR_LIMIT`` field of BUILD3
 and the outputs ``pwr_units_o`` and ``pwr_active_o``.
 
 ID holds the device code ``0x414D42`` and the release as a major and a
-minor revision. This release is 1.5.
+minor revision. This release is 2.0.
 
 11.1 Map
 --------
@@ -1384,7 +1384,7 @@ The register map is listed below.
      - ID
      - RO
      - 3:0 minor revision, 7:4 major revision, 31:8 device
-     - 0x414D4215
+     - 0x414D4220
    * - 0x004
      - BUILD0
      - RO

@@ -445,7 +445,7 @@ Reserved bits read as zero. The tile registers of tiles at or above
 ``TILES`` are unmapped.
 
 ID holds the device code ``0x414D53`` and the release as a major and a
-minor revision. This release is 1.0.
+minor revision. This release is 2.0.
 
 The register map is listed below.
 
@@ -461,7 +461,7 @@ The register map is listed below.
      - ID
      - RO
      - 3:0 minor revision, 7:4 major revision, 31:8 device
-     - 0x414D5310
+     - 0x414D5320
    * - 0x004
      - BUILD
      - RO

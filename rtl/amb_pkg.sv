@@ -105,10 +105,10 @@ package amb_pkg;
   localparam logic [APB_AW-1:0] REG_BISECT_SIG0   = 16'h0310;
   localparam logic [APB_AW-1:0] STORE_WINDOW      = 16'h8000;
 
-  // Identifier and release, 1.5
+  // Identifier and release, 2.0
   localparam logic [23:0]       ID_DEVICE   = 24'h414D42;
-  localparam logic [3:0]        ID_MAJOR    = 4'd1;
-  localparam logic [3:0]        ID_MINOR    = 4'd5;
+  localparam logic [3:0]        ID_MAJOR    = 4'd2;
+  localparam logic [3:0]        ID_MINOR    = 4'd0;
   localparam logic [APB_DW-1:0] ID_VALUE    = {ID_DEVICE, ID_MAJOR, ID_MINOR};
 
   // ==========================================================================

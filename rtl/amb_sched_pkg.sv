@@ -35,7 +35,7 @@ package amb_sched_pkg;
   localparam logic [SCHED_AW-1:0] SCHED_HOLD = 12'h028;
   localparam logic [SCHED_AW-1:0] SCHED_TILE_BASE = 12'h100;
 
-  localparam logic [SCHED_DW-1:0] SCHED_ID_VALUE = 32'h414D_5310;
+  localparam logic [SCHED_DW-1:0] SCHED_ID_VALUE = 32'h414D_5320;
   localparam logic [BUDGET_W-1:0] CAP_RESET = '1;
   localparam logic [WAIT_W-1:0] AGE_RESET = 16'h0100;
   localparam logic [HOLD_W-1:0] HOLD_RESET = 8'h20;

@@ -88,7 +88,7 @@
  * Reset values
  * ============================================================================ */
 
-#define AMB_ID_VALUE               0x414D4215u
+#define AMB_ID_VALUE               0x414D4220u
 #define AMB_LENGTH_RESET           0x00000010u
 #define AMB_CAPTURE_RESET          0x00000112u
 #define AMB_SHAPE_RESET            0x00249249u

@@ -36,7 +36,7 @@
  * Reset values
  * ============================================================================ */
 
-#define AMB_SCHED_ID_VALUE             0x414D5310u
+#define AMB_SCHED_ID_VALUE             0x414D5320u
 #define AMB_SCHED_CAP_RESET            0x00001FFFu
 #define AMB_SCHED_AGE_RESET            0x00000100u
 #define AMB_SCHED_HOLD_RESET           0x00000020u

@@ -23,7 +23,7 @@ package amb_sched_model_pkg;
   localparam logic [11:0] ADDR_TILE_STATE = 12'h100;
   localparam logic [11:0] ADDR_TILE_WAIT  = 12'h104;
 
-  localparam logic [31:0] ID_VALUE    = 32'h414D_5310;
+  localparam logic [31:0] ID_VALUE    = 32'h414D_5320;
   localparam int unsigned CAP_RESET   = 32'h1FFF;
   localparam int unsigned AGE_RESET   = 32'h0100;
   localparam int unsigned HOLD_RESET  = 32'h0020;

@@ -465,7 +465,7 @@ module amb_sched_int_top;
     // Age limit above every wait of the directed case, so that C may pass
     // the withdrawn B
     apb.read_ok(SCHED_ID, value);
-    if (value != 32'h414D_5310) tb_error($sformatf("scheduler ID %08h", value));
+    if (value != 32'h414D_5320) tb_error($sformatf("scheduler ID %08h", value));
     apb.write_ok(SCHED_AGE, 32'd4000);
     apb.read_ok(SCHED_HOLD, value);
     hold_cycles = value[7:0];

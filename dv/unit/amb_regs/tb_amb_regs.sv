@@ -250,7 +250,7 @@ module tb_amb_regs;
   function automatic logic [31:0] read_only_value(int unsigned offset);
     logic [31:0] value = '0;
     case (offset)
-      'h000: value = 32'h414D_4215;
+      'h000: value = 32'h414D_4220;
       'h004: value = (32'(MAX_LEN) << 16) | 32'(CHAINS);
       'h008: value = (32'(CHANNELS) << 20) | (32'(GROUPS) << 16) | (32'(MISR_W) << 8) | 32'(PRPG_W);
       'h00C: begin
