@@ -625,7 +625,63 @@ reviewed in the same way before its design. The findings are listed below.
        with check 26, a run of 10 replays at the largest table with the
        watchdog at its key-on value) and ``bisect_config``
 
-8 Status
+8 Release 1.5 review
+====================
+
+Release 1.5 was reviewed in the same way before release 2.0. The findings
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V1
+     - A request raised within the synchronizer depth after ``rst_ni``
+       rose took an acknowledge that was still high from before the reset.
+     - high
+     - amb_hs4 leaves reset only after a pin sample of the acknowledge
+       (section 3.3 of the specification).
+     - proof ``amb_hs4:ack_sampled_after_reset``, ``amb_hs4`` unit test,
+       top-level test ``reset_acks_high``
+   * - V2
+     - Several meetings of bisection had no stated outcome: bisect requests
+       from several ports in one cycle, ``sm_start_i`` with a bisect
+       request, an abort at the posting, timeouts in a run and the load
+       number in the error details.
+     - medium
+     - The outcomes are stated in sections 15 and 19 of the specification.
+     - top-level tests ``bisect_start_meet``, ``bisect_abort_post``,
+       ``bisect_timeouts`` and ``bisect_watchdog_replay``
+   * - V3
+     - The testbench had no model of a full error log.
+     - low
+     - The full log is modelled.
+     - top-level tests ``err_log_full`` and ``bisect_err_log_full``
+   * - V4
+     - Diagnosis entries 43 and 201 missed, because the gate-level CUT took
+       its observe cells from the behavioural model.
+     - low
+     - The netlist drives the observe cells.
+     - ``make diag``, ``make bisect``
+   * - V5
+     - The register-file assertion ``locked_program_stable`` compared with
+       values sampled before a reset pulse.
+     - low
+     - Its reference follows the asynchronous reset.
+     - top-level test ``reset_short_pulse``
+   * - V6
+     - A port without a minimum or maximum delay of its own was found only
+       at layout.
+     - low
+     - ``make synth-timing`` checks every port.
+     - ``make synth-timing``
+
+9 Status
 ========
 
 The status of every finding is listed below. A finding is closed when its
@@ -685,3 +741,7 @@ project's test targets.
    * - L7, L8
      - closed
      -
+   * - V1 to V6
+     - open
+     - closed once the test or run named in each row passes in the
+       project's test targets
