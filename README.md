@@ -59,10 +59,13 @@ The companion block `amb_sched` sits between the PMU and up to 32 instances.
 
 ## Features
 
-The status of each feature is listed below. This is release 1.5, which the
+The status of each feature is listed below. This is release 2.0, which the
 ID register reports in its revision field. Release 1.2 added the test-point
 enables, release 1.3 the 1687 client, release 1.4 the session cost and
 activity outputs for a power scheduler and release 1.5 on-chip bisection.
+Release 2.0 has the features of release 1.5, and its handshake requesters
+leave reset only after a pin sample of their acknowledge (Amble-LBIST Design
+Review, section 8).
 The power-budget scheduler `amb_sched` is a companion block with its own
 top, specification (`doc/sched.rst`, the Amble-LBIST Power Scheduler
 Specification) and register header (`sw/amb_sched_regs.h`).
@@ -89,118 +92,61 @@ Specification) and register header (`sw/amb_sched_regs.h`).
 
 ## Build and test
 
-The test command is `make ci`, which `.ci/run` calls after installing the
-pinned Python packages (`make setup`: galois 0.4.12, kyupy 0.0.5 and numba
-0.68.1). It ends with the line `N passed, M failed`. Tests listed in
-`dv/tests/known_issues.txt` print as `KNOWN` and do not fail the run, and a
-step that exits non-zero without a FAIL line of its own counts as failed.
-From four cores up, lint, elab, formal, test and mutants run side by side,
-the mutants at low priority, and coverage reports after the tests. On fewer
-cores the steps run in turn. Job counts follow `nproc`.
+`make setup` installs the pinned Python packages (galois 0.4.12, kyupy
+0.0.5 and numba 0.68.1), and `.ci/run` installs them before it calls
+`make ci`. The CI run ends with the line `N passed, M failed`. Tests listed
+in `dv/tests/known_issues.txt` print as `KNOWN` and do not fail the run, and
+a step that exits non-zero without a FAIL line of its own counts as failed.
+From four cores up the CI steps run side by side, and job counts follow
+`nproc`.
 
-A whole `.ci/run` of release 1.0 on a clean clone with an empty HOME took
-22 minutes (1,337 s) on six cores and ended with 529 passed, 0 failed and 5
-known: the test `reset_short_pulse` and the four mutant proofs that run
-outside CI. Pinned to two cores, an earlier run of the same steps took 72
-minutes (4,317 s), within the 120-minute limit. A whole `.ci/run` of
-release 1.3 (commit 64decec) on a clean clone with an empty HOME, on an
-otherwise idle 8-core machine, took 28 minutes (1,700 s) and ended with 681
-passed, 0 failed and 5 known. Its steps took 1,575 s (test, 7,023 CPU s),
-1,479 s (formal-ci), 801 s (lint), 756 s (mutants, 4,429 CPU s), 421 s
-(elab) and 121 s (coverage), side by side. Within the test step the fault
-samples took 1,428 s and the top-level suite 1,358 s. A whole `.ci/run` of
-release 1.5 (commit 5a8fe35) in the same conditions took 34 minutes (2,034 s)
-and ended with 781 passed, 0 failed and 9 known (`reset_short_pulse` and
-the eight mutant proofs that run outside CI or are waived); its step times
-are in the known issues. The fault
-step shares the kyupy netlist with the diagnosis build, compiles the
-gate-level testbench at `-O1` and runs its three samples side by side.
+The CI targets are listed below. The times are those of one whole
+`.ci/run` of release 1.5 (commit 5a8fe35) on a clean clone with an empty
+HOME, on an otherwise idle 8-core machine, with the steps side by side.
 
-The Verilator builds of CI share their objects through ccache, which
-`.ci/run` installs from Debian when it is missing. The top-level builds
-compile Verilator's one-time set-up code without optimisation and the rest
-at `-O1`, and the mutant builds keep every module apart (`-fno-inline`), so
-that a mutant recompiles only its own module. Each step's log ends with its
-wall-clock and CPU time, and so does each suite of the test step.
+| Command | What it checks | Time |
+|---|---|---|
+| `make ci` | the six targets below, 781 passed, 0 failed and 9 known in that run | 34 minutes (2,034 s) |
+| `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` | 686 s |
+| `make elab` | Yosys (`read_slang`) on the default and largest builds, failing on latches, loops, undriven or multiply driven nets | 282 s |
+| `make formal-ci` | every SymbiYosys proof of the formal verification notes except the five slowest (the signature word order, the 13-chain rotation, the two test-point proofs at four phases and the bounded charged-sum proof of the scheduler) | 1,677 s |
+| `make test` | unit tests, the CUT self-test, the C model self-test, the top-up encoding sample (21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), built with coverage in CI, and the kyupy cross-check, a 10,000-fault stuck-at sample, a 2,000-fault transition sample of both launch modes, the diagnosis and bisection samples and `make sched-int` (three small-build instances under one `amb_sched`) | 1,902 s, of which the top-level suite 1,657 s and the fault samples 1,679 s |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` against its test, and the miter proofs that take seconds | 1,128 s |
+| `make coverage` | line and branch coverage per RTL file (at least 90% each, exclusions in `dv/coverage/exclusions.txt` with their reasons), every `AMB_COVER` point, the top's port toggles and the covergroups of the top level and the scheduler. In CI it reports on the data of the test step | 128 s |
 
-The test step starts its longest suites first: the top-level tests, the
-fault samples, the CUT self-test and the unit suites with the longest
-chains of builds. The top-level builds run side by side, and each test
-starts as soon as its own build is done. Tests start in the order of the CPU
-time that `dv/tests/cases/fast.times` records for them, longest first, and
-a test that has no record yet starts ahead of them. `make tb-times` writes
-that file from the last run of the fast suite with coverage. The
-scan-input toggle test runs as one test per k (`toggle_k1` to `toggle_k4`),
-and the CUT self-test and the `amb_seq` unit test make their builds side by
-side.
+The runs below stay outside CI because of their length. A time is given
+only where a run was measured, with its conditions.
 
-The CPU time (user plus system) of the heavier steps is listed below, each
-measured by itself on the shared 8-core machine with an empty cache. The
-rows below `make mutants` were measured with `/usr/bin/time` while other
-jobs kept 7 to 50 processes runnable, which raises CPU time as well as
-wall-clock time. The top-level row was measured before `toggle_k` was
-split, with one job per core.
+| Command | What it checks | Time |
+|---|---|---|
+| `make formal` | every proof, 52 of them, two at a time | 29 minutes (1,046 CPU s) at commit 1e6a4cb, two jobs beside a layout run and other builds with a load average of up to 21. 51 of 52 proved, and `amb_misr:word_order` timed out at its 900 s limit. Run again by itself at a load average of about 8 it was proved in 172 s |
+| `make formal-mutants` | that each proof fails on a broken copy of its unit | not measured for this release |
+| `make mutants-proofs` | every equivalence proof of the mutant table, among them the seven that take minutes (M04, M11, M113, M117, M167, M168, M169) | 31 minutes (1,747 CPU s) at commit 1e6a4cb, one proof at a time beside a layout run and other builds, 17 of 17 proved. M04, M11, M113 and M117 took 268 s to 409 s each |
+| `make coverage` alone | the unit tests and the fast suite with coverage, then the report | not measured |
+| `make tb-checker-mutants` | deliberate one-line bugs in copies of the testbench (`dv/tb/checker_mutants.tsv`), each of which the port checkers must catch, in each capture mode | not measured |
+| `make tb-long` | the long top-level tests on the largest builds and the 4,096-pattern launch-on-shift key-on session | not measured |
+| `make topup-sweep` | the whole top-up encoding sweep, 587 rows | 19.0 minutes with three processes on a shared machine |
+| `make fault-coverage` | the whole stuck-at fault list at 4,096 patterns | 42 minutes, two runs side by side |
+| `make fault-transition` | transition-fault coverage of the whole list at 4,096 patterns, both launch modes, plain and at k = 1 with 0% and 20% non-shift chains | 33 minutes on two cores |
+| `make diag`, `make bisect` | every fault of the 208-fault diagnosis table, diagnosed and then bisected | `make bisect` 12.7 minutes on a shared machine, `make diag` not measured |
+| `make sched-long` | the scheduler testbench at `TILES` 2, 8 and 32, eight seeds of 400,000 cycles | not measured |
+| `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which fails on a missing report or any breach of the release rule | `make pnr` of the default build 164 minutes and 15.0 GB (release 1.1), of `xmask_full` 144 minutes and 16.8 GB |
+| `make gate-sim`, `make gate-x` | `smoke` and `keyon_short` on the default build's netlist, and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state | not measured |
+| `make gate-sched-sim`, `make gate-sched-x` | the same checks on the scheduler's netlist | not measured |
+| `make ps-separation` | the measured phase-shifter separation of every tested build | not measured |
 
-| Command | CPU time |
-|---|---|
-| `make formal-ci` | 187 s |
-| `make fault-ci` | 829 s |
-| `make mutants` (114 rows, `MUTANT_JOBS=4`) | 2,873 s |
-| `bash dv/scripts/run_tests.sh` with coverage (the `top` suite of `make test`, 138 tests on 6 builds) | 2,824 s, of which the builds 1,486 s |
-| `bash scripts/test.sh unit cut model sweep galois` with coverage, before the side-by-side builds | 3,936 s |
-| `make -s -f dv/tb/cut_selftest/cut_selftest.mk cut-selftest` | 602 s |
-| `bash dv/unit/amb_seq/run.sh` with coverage | 432 s |
-
-The targets that CI runs are listed below.
-
-| Target | What it runs |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` |
-| `make elab` | Yosys (`read_slang`) on the default and largest builds, failing on latches, loops, undriven or multiply driven nets |
-| `make formal-ci` | every SymbiYosys proof of `doc/formal.rst` except the four slowest (the signature word order, the 13-chain rotation and the two test-point proofs at four phases), which `make formal` adds |
-| `make test` | unit tests (`dv/unit`), the CUT self-test, the C model self-test, the top-up encoding sample (`make topup-sweep-ci`, 21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), all built with coverage. It also runs the kyupy cross-check, a 10,000-fault stuck-at sample at 4,096 patterns, a 2,000-fault transition sample of both launch modes checked against an independent tick-by-tick replay of the gate netlist (`make fault-transition-ci`), the diagnosis of every tenth fault of the 208-fault table plus every undetected one, and `make sched-int`, three small-build instances with clocks of their own under one `amb_sched` through real sessions and limit drops, with the charged sum asserted against the limit |
-| `make coverage` | line and branch coverage per RTL file (at least 90% each, exclusions in `dv/coverage/exclusions.txt` with their reasons), every `AMB_COVER` point, the top's port toggles and the top-level covergroups (`dv/scripts/fcov.py`). In CI it reports on the data of the test step |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` |
-
-The runs below stay outside CI because of their length.
-
-| Target | What it runs |
-|---|---|
-| `make coverage` alone | runs the unit tests and the fast suite with coverage, then reports |
-| `make formal` | all 41 proofs; `make formal-mutants` shows that each proof fails on a broken copy of its unit |
-| `make mutants-proofs` | the equivalence proofs of the mutants that take minutes (M04, M11, M113, M117, M167, M168, M169) |
-| `make tb-checker-mutants` | deliberate one-line bugs in copies of the testbench (`dv/tb/checker_mutants.tsv`), each of which the port checkers must catch, in each capture mode |
-| `make topup-sweep` | the whole top-up encoding sweep, 587 rows |
-| `make tb-long` | the long top-level tests on the largest builds and the 4,096-pattern launch-on-shift key-on session |
-| `make fault-coverage`, `make diag` | the whole stuck-at fault list at 4,096 patterns and every fault of the diagnosis table |
-| `make fault-transition` | transition-fault coverage of the whole fault list at 4,096 patterns, launch-on-capture and launch-on-shift, in plain mode and at k = 1 with 0% and 20% non-shift chains |
-| `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which prints the layout figures and fails on a missing report or any breach of the release rule. `make pnr PNR_BUILD=xmask_full` lays out `amb_xmask` alone at 1,024 chains, MISR_W 128 and 16 channels |
-| `make gate-sim`, `make gate-x` | `smoke` and `keyon_short` on the default build's netlist under Verilator, and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state |
-| `make ps-separation` | the measured phase-shifter separation of every tested build |
-
-The mutant table holds 171 deliberate one-line test bugs. The first 94 were
-drawn with shuf by `scripts/mutants.py draw` over every file of `rtl/`
-except the generated
-polynomial table and the assertion macros, at least three in each file (two
-in `amb_xor_tree`, which has four candidate lines), from a fixed operator
-list that includes off-by-one, reset-value and tie-low operators. Rows M103
-to M122 were drawn in the same way by `scripts/mutants.py draw --since
-852cf9a` over the lines that launch-on-shift and the scan-enable pipeline
-added or changed, lines that only moved when `amb_seq` was split left out
-(20 rows: amb_occ 2, amb_seq 6, amb_seq_check 2, amb_seq_loop 5,
-amb_seq_report 2, amb_seq_wait 2, amb_top 1). Rows M123 to M141 were drawn
-by `scripts/mutants.py draw --since 0065ae5` over the lines that the
-test-point phase table and the IEEE 1687 client added or changed (19 rows:
-amb_bus_port 2, amb_ijtag 5, amb_regfile 2, amb_regfile_tp 2, amb_regs 2,
-amb_seq_check 2, amb_top 2, amb_tp 2). Each row
-runs one unit build (`dv/mutants/unit.sh`) or named top-level tests. Rows
-that do not build or whose line is gone move to `dv/mutants/dropped.tsv`.
-Mutants that no test can kill are proved equivalent by SymbiYosys miters
-(`dv/mutants/miter_*.sby`): those that take seconds are proved again in
-`make mutants`, the others in `make mutants-proofs`. The miters of amb_hold
-and amb_tp assume the load order of the sequencer, which each states. The
-assumption of the amb_tp miter is proved on amb_seq by
-`amb_seq:no_shift_before_load`. Rows M142 to M164 were drawn over the lines that the power scheduler and the power outputs added or changed (23 rows: amb_power 2, amb_regfile 2, amb_sched 3, amb_sched_core 6, amb_sched_regs 4, amb_sched_rr 2, amb_seq_check 2, amb_top 2), and rows M165 to M184 over the lines of bisection runs (20 rows: amb_bisect 4, amb_misr 2, amb_regfile 2, amb_regs 1, amb_seq 1, amb_seq_check 2, amb_seq_cmd 2, amb_seq_loop 2, amb_status 2, amb_top 2). Both features landed in one range of commits, so each draw ran `scripts/mutants.py draw --since 40db39e~1` over its own files (`--files`) without the lines that git blame gives to the other feature's commits (`--without`). Scheduler rows run the scheduler's unit testbench at `TILES` 8, the others the `amb_bisect` unit test or the top-level tests of `dv/mutants/top_power.cfg` and `dv/mutants/top_bisect.cfg`. The miter of amb_misr (M169) also assumes the sequencer's load order, which is not proved. One row is waived: M179, a reset value in amb_seq_loop that every session and replay start overwrites before it is read, whose miter proof was stopped undecided.
+The mutant table holds 171 one-line RTL faults, drawn with shuf by
+`scripts/mutants.py draw` from a fixed operator list, first over every RTL
+file but the generated polynomial table and the assertion macros, and then
+over the lines that each later feature added or changed.
+Rows that do not build or whose line is gone move to
+`dv/mutants/dropped.tsv`. Mutants that no test can kill are proved
+equivalent by SymbiYosys miters (`dv/mutants/miter_*.sby`). The miters of
+amb_hold, amb_tp and amb_misr assume the load order of the sequencer. That
+assumption is proved on amb_seq for the amb_tp miter
+(`amb_seq:no_shift_before_load`) and not for the others. One row is waived:
+M179, a reset value in amb_seq_loop that every session and replay start
+overwrites before it is read, whose miter proof was stopped undecided.
 
 ## Measured results
 
@@ -246,14 +192,14 @@ that measured it.
 | Session cost check (design review L9) | a zero and an over-limit cost refused | refused with check 23 on the small (`PWR_LIMIT` 1), mixed (100) and default (255) builds, nothing raised at the ports, legal costs run passing sessions | `make test`, test `pwr_units_check` |
 | 320 MHz on ASAP7, `amb_sched` before placement | no negative slack | `TILES` 8: +1,902.7 ps, 4,829 cells; `TILES` 32: +1,644.3 ps, 22,632 cells | `make synth PNR_BUILD=sched8` and `sched32`, `make synth-timing` |
 | `amb_sched` netlist (`TILES` 32, synthesized) | one unit test passes; every output known after reset from X | the unit testbench's seed 1 passes on the netlist; every output known and zero in reset and for 48 cycles after it in Icarus | `make gate-sched-sim`, `make gate-sched-x` |
-| 320 MHz on ASAP7, `amb_sched` at `TILES` 32, routed | the release rule of the routed rows | not met: the layout did not reach the end of detailed routing (known issues). After global routing (RTL of commit 39fb130, whose synthesized logic is that of this release): 28,632 cells at 42% utilization, no routing overflow, setup slack +1,055.4 ps and hold slack +25.1 ps at the slow corner, no slew, capacitance or fanout violation, 1,676 hold buffers from clock-tree repair | `make pnr PNR_BUILD=sched32` (stopped in detailed routing) |
+| 320 MHz on ASAP7, `amb_sched` at `TILES` 32, routed | the release rule of the routed rows | not met: the layout did not reach the end of detailed routing (known issues). After global routing (RTL of commit 39fb130, whose synthesized logic is that of release 1.5): 28,632 cells at 42% utilization, no routing overflow, setup slack +1,055.4 ps and hold slack +25.1 ps at the slow corner, no slew, capacitance or fanout violation, 1,676 hold buffers from clock-tree repair | `make pnr PNR_BUILD=sched32` (stopped in detailed routing) |
 | Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.7% of lines and 97.0% of branches, all files 2,507 of 2,517 lines (99.6%) and 2,657 of 2,671 branches (99.5%); lowest `amb_seq_check`; `amb_bisect`, `amb_seq_cmd` and `amb_power` 100% of lines and branches. 120 of the 121 `AMB_COVER` points hit and `replay_golden_late` listed as unreachable with its reason. The scheduler's files, from its own testbench: `amb_sched_core` 100% of lines and 99.4% of branches, `amb_sched_regs` 99.1% and 99.2%, the others 100%, 11 of 11 cover points, every port toggle | `make coverage` (the CI run of commit 5a8fe35) |
 | Functional coverage at the top level | every bin hit or listed | 298 of 298 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit 5a8fe35) |
 | Functional coverage of the scheduler | every bin hit or listed | 68 of 68 bins hit: tile state x limit change, withdrawals, the age bypass, each reset | `make coverage` (`make sched-coverage`, the CI run of commit 5a8fe35) |
-| Formal proofs | complete proofs of the unit invariants | 51 proofs at small builds (`doc/formal.rst`), among them the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 46 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal` | `make formal`, `make formal-ci`, `make formal-mutants` |
-| Mutants | every one killed or proved equivalent, at most two waived | 171 rows, one waived (M179). Of the 43 rows of this release, 38 killed, M157 proved equivalent in `make mutants`, M167 to M169 proved in `make mutants-proofs`, M179 waived. In the CI run of commit 5a8fe35 every row ran: 163 killed or proved by the fast miters, seven proofs left to `make mutants-proofs` (M04, M11, M113, M117, M167 to M169) and M179 waived. Of the four older slow proofs only M04 was proved again after the sequencer changes | `make mutants`, `make mutants-proofs` |
-| 320 MHz on ASAP7, full-size build of this release, before placement | no negative slack | worst setup slack +1,400.3 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,632.5 ps, `u_seq` +1,684.0 ps, `u_bisect` +1,735.6 ps, `u_power` +2,238.1 ps, `u_tp` +2,099.2 ps, `u_ijtag` +2,097.5 ps; 106,853 cells, 15,486 flip-flops and 32 macros (RTL of commit cd90952) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
-| 320 MHz on ASAP7, default build of this release, before placement | no negative slack | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` and `pwr_units_o` against their half-period output delay; inside the units `u_regs` +1,698.7 ps, `u_seq` +1,748.2 ps, `u_bisect` +1,732.2 ps, `u_power` +2,238.1 ps, `u_tp` +2,075.0 ps, `u_ijtag` +2,097.5 ps; 50,450 cells, 7,302 flip-flops and four macros (RTL of commit cd90952) | `make synth`, `make synth-timing` |
+| Formal proofs | complete proofs of the unit invariants | 52 proofs at small builds (`doc/formal.rst`), among them the handshake acknowledge sampled after reset on `amb_hs4` with its synchronizer, the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 47 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal`. In `make formal` at commit 1e6a4cb, beside a layout run, 51 were proved and `amb_misr:word_order` timed out at 900 s, and that proof passed when run again by itself (172 s) | `make formal`, `make formal-ci`, `make formal-mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 171 rows, one waived (M179). Of the 43 rows of release 1.5, 38 killed, M157 proved equivalent in `make mutants`, M167 to M169 proved in `make mutants-proofs`, M179 waived. In the CI run of commit 5a8fe35 every row ran: 163 killed or proved by the fast miters, seven proofs left to `make mutants-proofs` (M04, M11, M113, M117, M167 to M169) and M179 waived. `make mutants-proofs` at commit 1e6a4cb proved all 17 equivalences again, M04, M11, M113 and M117 among them | `make mutants`, `make mutants-proofs` |
+| 320 MHz on ASAP7, full-size build of release 1.5, before placement | no negative slack | worst setup slack +1,400.3 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,632.5 ps, `u_seq` +1,684.0 ps, `u_bisect` +1,735.6 ps, `u_power` +2,238.1 ps, `u_tp` +2,099.2 ps, `u_ijtag` +2,097.5 ps; 106,853 cells, 15,486 flip-flops and 32 macros (RTL of commit cd90952) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
+| 320 MHz on ASAP7, default build of release 1.5, before placement | no negative slack | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` and `pwr_units_o` against their half-period output delay; inside the units `u_regs` +1,698.7 ps, `u_seq` +1,748.2 ps, `u_bisect` +1,732.2 ps, `u_power` +2,238.1 ps, `u_tp` +2,075.0 ps, `u_ijtag` +2,097.5 ps; 50,450 cells, 7,302 flip-flops and four macros (RTL of commit cd90952) | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build, routed (RTL of release 1.1, commit 0065ae5, before the test points and the 1687 client) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,280.1 ps (WC) and +1,845.6 ps (BC); hold slack +72.9 ps (WC) and +16.4 ps (BC); 924 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 15,808 um2 at 42.9% utilization, 44,116 cells and 4 macros, 8.8 mW (WC, default activity), 164 minutes and 15.0 GB | `make pnr`, `make pnr-report` |
 | 320 MHz on ASAP7, `amb_xmask` alone at full size (1,024 chains, MISR_W 128, 16 channels), routed (commit 0bbdbc4, whose `amb_xmask` RTL is that of this release) | the release rule of the routed row | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +687.2 ps (WC) and +958.7 ps (BC); hold slack +71.8 ps (WC) and +20.6 ps (BC); minimum and maximum delays on all 5,240 ports but the clock; no unconstrained endpoint. 21,439 um2 at 20.8% utilization (placed at 18%, because its 5,241 ports need a die perimeter of about 503 um), 35,538 cells, 6.6 mW (WC, default activity), 144 minutes and 16.8 GB | `make pnr PNR_BUILD=xmask_full`, `make pnr-report PNR_BUILD=xmask_full` |
 | Routed netlist simulation (commit 0065ae5, the routed row) | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
@@ -286,7 +232,7 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 
 | Issue | Reason |
 |---|---|
-| Layout of `amb_top` of releases 1.2 to 1.5 not run | the routed figures are of release 1.1 (commit 0065ae5), before the test points, the 1687 client, the power outputs and bisection. Releases 1.2 to 1.5 were synthesized and timed before placement only, and the synthesized netlist of release 1.5 was checked from X and simulated |
+| Layout of `amb_top` of releases 1.2 to 2.0 not run | the routed figures are of release 1.1 (commit 0065ae5), before the test points, the 1687 client, the power outputs and bisection. Releases 1.2 to 1.5 were synthesized and timed before placement only, and the synthesized netlist of release 1.5 was checked from X and simulated. The figures of `amb_top` before placement are of release 1.5 (commit cd90952) |
 | Layout of `amb_sched` at `TILES` 32 not finished | two attempts. The first ran from synthesis through global routing and stopped in the first detailed-routing iteration when its process group ended. The second resumed from the global-route database and was stopped at 60% of the first detailed-routing iteration, because detailed routing at the lowest priority beside the CI run would not have finished in the time left and its 8.5 GB left the CI run short of memory. The best figures are those after global routing (the `amb_sched` routed row of the results). The synthesized netlist passes a unit test and the check from X, but no routed netlist was simulated |
 | Diagnosis entries 43 and 201 miss on the gate-level CUT with test points | the gate-level CUT takes its observe cells from the behavioural CUT model, where a low enable holds the value, so a stuck-at fault on an observe cell's hold path (entry 43, `state_i[2919]` stuck-at 1, and entry 201, `_30013_` stuck-at 1) has no effect there while kyupy predicts one. Each misses in a `make diag` run of the two entries alone; `make diag-ci` samples neither, and `make bisect` drops differences held only in an observe cell from its expectation. The fix is to let the netlist drive the observe cells in the gate-level build |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
