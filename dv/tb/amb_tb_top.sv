@@ -990,6 +990,7 @@ module amb_tb_top;
     bit [31:0] stalls;
     bit [31:0] irq_status;
     int        log_count;
+    bit        log_overflow;
     bit [31:0] log[ERR_DEPTH];
     word_t     words[STORE_WORDS];
   } kept_state_t;
@@ -1677,7 +1678,8 @@ module amb_tb_top;
       apb.read_ok(REG_STALLS, kept.stalls);
       apb.read_ok(REG_IRQ_STATUS, kept.irq_status);
       apb.read_ok(REG_ERR_STATUS, value);
-      kept.log_count = value[4] ? ERR_DEPTH + 1 : int'(value[3:0]);
+      kept.log_count    = int'(value[3:0]);
+      kept.log_overflow = value[4];
       for (int unsigned i = 0; i < ERR_DEPTH; i++) apb.read_ok(16'(REG_ERR_LOG0 + 4 * i), kept.log[i]);
       foreach (kept.words[w]) kept.words[w] = '0;
       if (with_store) for (int unsigned w = 0; w < STORE_WORDS; w++) apb.store_read(w, kept.words[w]);
@@ -1709,7 +1711,6 @@ module amb_tb_top;
         tb_error($sformatf("IRQ_STATUS %02h after the run, %02h before, bisect bit expected",
                            after.irq_status, earlier.irq_status));
       end
-      if (entries.size() > 0 && !after.irq_status[IRQ_ERROR]) tb_error("error interrupt bit not set by a logged entry");
       foreach (after.words[w]) begin
         if (after.words[w] != earlier.words[w]) begin
           tb_error($sformatf("store word %0d is %016h after the run, %016h before", w, after.words[w],
@@ -1717,9 +1718,22 @@ module amb_tb_top;
           break;
         end
       end
-      added = after.log_count - earlier.log_count;
-      if (added != entries.size()) begin
-        tb_error($sformatf("error log grew by %0d entries in the run, %0d expected", added, entries.size()));
+
+      // Errors past the eighth entry since the last clear are not stored and
+      // set the overflow flag, so they need not set the error interrupt bit
+      added = earlier.log_count + entries.size() > ERR_DEPTH ? ERR_DEPTH - earlier.log_count : entries.size();
+      if (added > 0 && !after.irq_status[IRQ_ERROR]) tb_error("error interrupt bit not set by a logged entry");
+      for (int unsigned i = 0; i < earlier.log_count && i < ERR_DEPTH; i++) begin
+        if (after.log[i] != earlier.log[i]) begin
+          tb_error($sformatf("error log entry %0d is %08h after the run, %08h before", i, after.log[i],
+                             earlier.log[i]));
+        end
+      end
+      if (after.log_count != earlier.log_count + added ||
+          after.log_overflow != (earlier.log_overflow || added < entries.size())) begin
+        tb_error($sformatf("error log of %0d entries (overflow %0b) after the run, %0d (overflow %0b) before, %0d errors expected",
+                           after.log_count, after.log_overflow, earlier.log_count, earlier.log_overflow,
+                           entries.size()));
       end else begin
         foreach (entries[i]) begin
           bit [31:0] entry;
