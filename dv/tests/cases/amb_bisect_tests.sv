@@ -801,6 +801,117 @@ task automatic test_bisect_reset();
 endtask
 
 // ============================================================================
+// Error log
+// ============================================================================
+
+// Refused starts and bisect requests from every port, made while a run is
+// in a replay, and the entry count and overflow flag as the log fills
+task automatic run_refusals(int unsigned count, output log_list_t entries);
+  int unsigned pulses = refused_pulses;
+  int unsigned sm_refusals = 0;
+  entries.delete();
+  while (run_busy && replay_log.size() < 1) @(negedge clk);
+  for (int unsigned i = 0; i < count; i++) begin
+    if (i == REFUSED_COUNT) begin
+      apb.write_ok(REG_CTRL, 32'h9);
+      wait_cycles(4);
+      entries.push_back('{ERR_START_REFUSED, 0, SRC_APB});
+    end else begin
+      source_e source = i < REFUSED_COUNT ? REFUSED_SOURCES[i] : SRC_SM;
+      refused_request(source, i >= REFUSED_STARTS && i < REFUSED_COUNT);
+      entries.push_back('{ERR_START_REFUSED, 0, int'(source)});
+      sm_refusals += source == SRC_SM;
+    end
+    log_expect(ERR_START_REFUSED, 0, source_e'(entries[$].source));
+    if (i == ERR_DEPTH - 1 || i == ERR_DEPTH) check_error_log($sformatf("%0d refusals in a run", i + 1));
+  end
+  if (!run_busy) tb_error("the run ended before the refusals were made");
+  if (refused_pulses - pulses != sm_refusals) begin
+    tb_error($sformatf("%0d sm_refused_o pulses for %0d refused sm_start_i in a run", refused_pulses - pulses,
+                       sm_refusals));
+  end
+endtask
+
+// The log fills inside one run. Nine refusals leave eight entries and the
+// overflow flag and the run ends as predicted. Seven refusals and an abort
+// fill the log exactly. A clear in a run has no effect, and a clear once
+// idle empties the log and the run results.
+task automatic test_bisect_err_log_full();
+  amb_session_cfg  session = bisect_cfg(2, 16);
+  bisect_outcome_t expected;
+  bisect_outcome_t seen;
+  bisect_outcome_t result;
+  kept_state_t     earlier;
+  log_list_t       entries;
+  longint          request_cycle;
+  bit              posted;
+  bit [31:0]       value;
+  int              low;
+  int              high;
+  max_cycles = 20_000_000;
+  session.divider = 3;
+  ijtag_begin();
+  fail_at_pattern(session, rng.range(16, 31), expected);
+  clear_results();
+  log_forget();
+  check_error_log("after a clear");
+
+  // Nine refusals and a clear in a run that goes on to find the pattern
+  read_kept(earlier);
+  start_bisect(SRC_APB, request_cycle);
+  run_refusals(ERR_DEPTH + 1, entries);
+  apb.write_ok(REG_CTRL, 32'h4);
+  check_error_log("after a clear in the run");
+  wait_bisect(run_limit(cfg), posted);
+  seen = run_model.bisect_result();
+  if (seen != expected) tb_error("model run differs from the prediction");
+  check_bisect_registers(seen);
+  check_kept(earlier, entries);
+  check_complete_run();
+  check_error_log("after the run");
+
+  // A clear while idle empties the log and the run results
+  apb.write_ok(REG_CTRL, 32'h4);
+  log_forget();
+  check_error_log("after a clear while idle");
+  foreach (BISECT_RESULT_REGS[i]) begin
+    apb.read_ok(BISECT_RESULT_REGS[i], value);
+    if (value != 0) tb_error($sformatf("register %03h %08h after a clear", BISECT_RESULT_REGS[i], value));
+  end
+
+  // Seven refusals and the abort of a run from the TDR fill the log exactly
+  read_kept(earlier, 0);
+  start_bisect(SRC_TDR, request_cycle);
+  run_refusals(REFUSED_COUNT, entries);
+  abort_replays(low, high);
+  abort_session(SRC_SM, request_cycle);
+  begin
+    int later_low;
+    int later_high;
+    abort_replays(later_low, later_high);
+    if (later_high > high) high = later_high;
+  end
+  wait_bisect(400, posted);
+  run_model.bisect_stop(BISECT_ABORTED);
+  apb.read_ok(REG_BISECT_STATUS, value);
+  result.cause     = BISECT_ABORTED;
+  result.replays   = int'(value[12:8]) >= low && int'(value[12:8]) <= high ? int'(value[12:8]) : low;
+  result.pattern   = -1;
+  result.signature = '0;
+  check_bisect_registers(result);
+  entries.push_back('{ERR_ABORT, SRC_SM, SRC_TDR});
+  log_expect(ERR_ABORT, SRC_SM, SRC_TDR);
+  check_kept(earlier, entries, 0);
+  check_error_log("seven refusals and an abort in a run");
+  checkers.quiet_from = -1;
+
+  // A full run on the full log adds nothing
+  run_bisect(SRC_APB, expected, seen);
+  check_error_log("after a run on a full log");
+  flip_load = -1;
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -819,6 +930,7 @@ task automatic run_bisect_test(string name);
     "bisect_sources": test_bisect_sources();
     "bisect_locked":  test_bisect_locked();
     "bisect_reset":   test_bisect_reset();
+    "bisect_err_log_full": test_bisect_err_log_full();
     default:          tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -86,6 +86,66 @@ task automatic expect_logged(err_code_e code, int detail = -1, int source = -1);
   end
 endtask
 
+// Error log as the specification keeps it: the first eight errors since the
+// last clear, then only the overflow flag
+log_list_t log_stored;
+bit        log_overflow;
+
+function automatic void log_forget();
+  log_stored.delete();
+  log_overflow = 0;
+endfunction
+
+function automatic void log_expect(int code, int detail, source_e source);
+  if (log_stored.size() < ERR_DEPTH) log_stored.push_back('{code, detail, int'(source)});
+  else log_overflow = 1;
+endfunction
+
+// ERR_STATUS and every entry against the expected log; entries past the
+// count read zero, and a negative detail is not compared
+task automatic check_error_log(string when);
+  bit [31:0] value;
+  bit [31:0] entry;
+  apb.read_ok(REG_ERR_STATUS, value);
+  tb_note($sformatf("%s: ERR_STATUS %08h", when, value));
+  if (value != {27'd0, log_overflow, 4'(log_stored.size())}) begin
+    tb_error($sformatf("%s: ERR_STATUS %08h, expected %0d entries and overflow %0b", when, value,
+                       log_stored.size(), log_overflow));
+  end
+  for (int unsigned i = 0; i < ERR_DEPTH; i++) begin
+    apb.read_ok(16'(REG_ERR_LOG0 + 4 * i), entry);
+    if (i >= log_stored.size()) begin
+      if (entry != 0) tb_error($sformatf("%s: ERR_LOG%0d %08h past the last entry", when, i, entry));
+    end else if (entry[7:0] != log_stored[i].code || entry[10:8] != log_stored[i].source ||
+                 entry[15:11] != 0 ||
+                 (log_stored[i].detail >= 0 && int'(entry[31:16]) != log_stored[i].detail)) begin
+      tb_error($sformatf("%s: ERR_LOG%0d %08h, expected code %02h source %0d detail %0d", when, i,
+                         entry, log_stored[i].code, log_stored[i].source, log_stored[i].detail));
+    end
+  end
+endtask
+
+// Ports of the refused requests that fill the log, starts first, then bisect requests
+localparam int unsigned REFUSED_COUNT = 7;
+localparam int unsigned REFUSED_STARTS = 4;
+localparam source_e REFUSED_SOURCES[REFUSED_COUNT] = '{SRC_APB, SRC_SM, SRC_TDR, SRC_IJTAG, SRC_APB,
+                                                        SRC_TDR, SRC_IJTAG};
+
+// A start or bisect request that the block must refuse, from one port
+task automatic refused_request(source_e source, bit bisect);
+  bit [31:0] command = bisect ? 32'h8 : 32'h1;
+  longint    request_cycle;
+  case (source)
+    SRC_SM:    sm_pulse_start(request_cycle);
+    SRC_TDR:   tdr_write(REG_CTRL, command, request_cycle);
+    SRC_IJTAG: ijtag_write(REG_CTRL, command);
+    default:   apb.write_ok(REG_CTRL, command);
+  endcase
+
+  // The TDR command reaches the sequencer a few cycles after Update-DR
+  wait_cycles(24);
+endtask
+
 task automatic clear_results();
   apb.write_ok(REG_CTRL, 32'h4);
   apb.write_ok(REG_IRQ_STATUS, 32'hF);
@@ -2282,6 +2342,72 @@ task automatic test_status_state();
 endtask
 
 // ============================================================================
+// Error log
+// ============================================================================
+
+// Refused starts and bisect requests from every port fill the log inside
+// one session. A ninth error and the abort set only the overflow flag, a
+// clear in the session has no effect, and a clear once idle empties the log.
+task automatic test_err_log_full();
+  amb_session_cfg session = base_cfg(INTERVALS < 8 ? INTERVALS : 8, 16);
+  amb_session_cfg broken;
+  longint         request_cycle;
+  bit             posted;
+  int unsigned    pulses;
+  bit [31:0]      value;
+  max_cycles = 4_000_000;
+  session.divider = 3;
+  ijtag_begin();
+  prepare_session(session);
+  clear_results();
+  log_forget();
+  check_error_log("after a clear");
+  start_session(SRC_SM, request_cycle);
+  wait_load(1);
+  pulses = refused_pulses;
+
+  // Seven refusals, then a start and a bisect request in one write, which log one entry
+  for (int unsigned i = 0; i < REFUSED_COUNT; i++) begin
+    refused_request(REFUSED_SOURCES[i], i >= REFUSED_STARTS);
+    log_expect(ERR_START_REFUSED, 0, REFUSED_SOURCES[i]);
+  end
+  apb.write_ok(REG_CTRL, 32'h9);
+  wait_cycles(4);
+  log_expect(ERR_START_REFUSED, 0, SRC_APB);
+  if (!sm_busy) tb_error("the session ended before the log was full");
+  check_error_log("eight refusals in a session");
+  apb.write_ok(REG_CTRL, 32'h4);
+  check_error_log("after a clear in the session");
+
+  // A ninth error and the abort are not stored
+  refused_request(SRC_SM, 0);
+  log_expect(ERR_START_REFUSED, 0, SRC_SM);
+  check_error_log("nine refusals in a session");
+  if (refused_pulses - pulses != 2) begin
+    tb_error($sformatf("%0d sm_refused_o pulses for two refused sm_start_i", refused_pulses - pulses));
+  end
+  apb.read_ok(REG_IRQ_STATUS, value);
+  if (!value[IRQ_REFUSED] || !value[IRQ_ERROR]) tb_error($sformatf("IRQ_STATUS %02h after the refusals", value));
+  if (!sm_busy) tb_error("the session ended before the abort");
+  abort_session(SRC_APB, request_cycle);
+  log_expect(ERR_ABORT, SRC_APB, SRC_SM);
+  wait_result(session_limit(session), posted);
+  check_early_result(SRC_SM);
+  check_error_log("after the aborted session");
+
+  // Cleared while idle, the log takes the next error as its first entry
+  apb.write_ok(REG_CTRL, 32'h4);
+  log_forget();
+  check_error_log("after a clear while idle");
+  broken = broken_cfg(12);
+  prepare_session(broken, 0);
+  start_session(SRC_APB, request_cycle);
+  wait_result(2000, posted);
+  log_expect(ERR_CONFIG, 12, SRC_APB);
+  check_error_log("one error after the clear");
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -2309,6 +2435,7 @@ task automatic run_test(string name);
     "reset_mid_session":  test_reset_mid_session();
     "reset_mid_apb":      test_reset_mid_apb();
     "reset_ack_pending":  test_reset_ack_pending();
+    "err_log_full":       test_err_log_full();
     "apb_rules":          test_apb_rules();
     "reset_timeout":      test_reset_timeout();
     "handshake_race":     test_handshake_race();
@@ -2354,7 +2481,7 @@ task automatic run_test(string name);
     "register_map":       test_register_map();
     "bisect_found", "bisect_table", "bisect_config", "bisect_ends", "bisect_reseed", "bisect_hold",
         "bisect_modes", "bisect_tp", "bisect_abort", "bisect_grant", "bisect_sources",
-        "bisect_locked", "bisect_reset": run_bisect_test(name);
+        "bisect_locked", "bisect_reset", "bisect_err_log_full": run_bisect_test(name);
     "pwr_units_check":    run_pwr_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
