@@ -140,6 +140,7 @@ module amb_tb_checkers
   typedef struct {
     string name;
     bit    ack_seen;
+    bit    low_sampled;
     logic  req_q;
   } hs_state_t;
 
@@ -151,10 +152,28 @@ module amb_tb_checkers
     hs[2].name = "tile_reset_req_o";
   end
 
+  // Acknowledge levels at the last rising edge, which is where the block's
+  // synchronizers sample them, and whether rst_ni was high there
+  logic [2:0] ack_sample;
+  logic       sample_out_of_reset;
+
+  always @(posedge clk_i) begin
+    ack_sample          = {tile_reset_ack_i, quiesce_ack_i, pwr_grant_i};
+    sample_out_of_reset = rst_ni;
+  end
+
+  // A request may rise only after an edge that sampled its acknowledge low
+  // since the request last fell or rst_ni rose. The sample of the edge at
+  // which the request rises is too late to count.
   function automatic void check_handshake(int index, logic req, logic ack);
     if (req && !hs[index].req_q && ack) begin
       tb_error($sformatf("%s rose while its acknowledge was still high", hs[index].name));
+    end else if (req && !hs[index].req_q && !hs[index].low_sampled) begin
+      tb_error($sformatf("%s rose in cycle %0d before its acknowledge was sampled low", hs[index].name,
+                         cycle_i));
     end
+    if (req) hs[index].low_sampled = 0;
+    else if (sample_out_of_reset && !ack_sample[index]) hs[index].low_sampled = 1;
     if (req && ack) hs[index].ack_seen = 1;
     if (!req && hs[index].req_q && !hs[index].ack_seen) begin
       tb_error($sformatf("%s withdrawn before its acknowledge", hs[index].name));
@@ -176,7 +195,10 @@ module amb_tb_checkers
           irq_i || tdo_i || pready_i || pslverr_i || (|prdata_i)) begin
         tb_error("an output is not zero while rst_ni is low");
       end
-      foreach (hs[i]) hs[i].req_q = 1'b0;
+      foreach (hs[i]) begin
+        hs[i].req_q       = 1'b0;
+        hs[i].low_sampled = 0;
+      end
     end else begin
       check_handshake(0, pwr_req_i, pwr_grant_i);
       check_handshake(1, quiesce_req_i, quiesce_ack_i);
