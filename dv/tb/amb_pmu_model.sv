@@ -24,6 +24,9 @@ module amb_pmu_model
   // Withdrawal in progress, set by withdraw()
   bit          withdrawn   = 0;
 
+  // A high grant stays high after the request falls, until release_hold()
+  bit          hold_high   = 0;
+
   int unsigned requests;
   int unsigned withdrawals;
   longint      cycle;
@@ -35,7 +38,7 @@ module amb_pmu_model
   always @(posedge clk_i) cycle <= cycle + 1;
 
   function automatic bit blocked();
-    return pwr_req_i && (hold_off || withdrawn);
+    return pwr_req_i ? hold_off || withdrawn : hold_high;
   endfunction
 
   initial begin : grant_side
@@ -64,5 +67,11 @@ module amb_pmu_model
     repeat (cycles) @(posedge clk_i);
     withdrawn = 0;
   endtask
+
+  // Drops a held grant at once unless the request is high again
+  function automatic void release_hold();
+    hold_high = 0;
+    if (!pwr_req_i) pwr_grant_o = 1'b0;
+  endfunction
 
 endmodule

@@ -63,6 +63,10 @@ module amb_tile_model
   // Extra cycles before an acknowledge falls
   int unsigned release_delay       = 0;
 
+  // A high acknowledge stays high after its request falls, until released
+  bit          hold_quiesce_high   = 0;
+  bit          hold_reset_high     = 0;
+
   // ==========================================================================
   // Observations
   // ==========================================================================
@@ -90,16 +94,24 @@ module amb_tile_model
     #(rng.below(CLOCK_PS - 2) + 1);
   endtask
 
+  function automatic bit quiesce_blocked();
+    return quiesce_req_i ? withhold_quiesce : hold_quiesce_high;
+  endfunction
+
+  function automatic bit reset_blocked();
+    return tile_reset_req_i ? withhold_reset : hold_reset_high;
+  endfunction
+
   initial begin : quiesce_side
     int unsigned latency;
     forever begin
       @(posedge clk_i);
-      if (quiesce_ack_o != quiesce_req_i && !(quiesce_req_i && withhold_quiesce)) begin
+      if (quiesce_ack_o != quiesce_req_i && !quiesce_blocked()) begin
         latency = rng.range(quiesce_latency_min, quiesce_latency_max) +
                   (quiesce_req_i ? 0 : release_delay);
         repeat (latency) @(posedge clk_i);
         settle_delay();
-        if (!(quiesce_req_i && withhold_quiesce)) quiesce_ack_o = quiesce_req_i;
+        if (!quiesce_blocked()) quiesce_ack_o = quiesce_req_i;
       end
     end
   end
@@ -108,12 +120,12 @@ module amb_tile_model
     int unsigned latency;
     forever begin
       @(posedge clk_i);
-      if (tile_reset_ack_o != tile_reset_req_i && !(tile_reset_req_i && withhold_reset)) begin
+      if (tile_reset_ack_o != tile_reset_req_i && !reset_blocked()) begin
         latency = rng.range(reset_latency_min, reset_latency_max) +
                   (tile_reset_req_i ? 0 : release_delay);
         repeat (latency) @(posedge clk_i);
         settle_delay();
-        if (!(tile_reset_req_i && withhold_reset)) tile_reset_ack_o = tile_reset_req_i;
+        if (!reset_blocked()) tile_reset_ack_o = tile_reset_req_i;
       end
     end
   end
@@ -169,6 +181,17 @@ module amb_tile_model
     isolate_q     = isolate_i;
     reset_ack_q   = tile_reset_ack_o;
   end
+
+  // Drop a held acknowledge at once unless its request is high again
+  function automatic void release_quiesce_hold();
+    hold_quiesce_high = 0;
+    if (!quiesce_req_i) quiesce_ack_o = 1'b0;
+  endfunction
+
+  function automatic void release_reset_hold();
+    hold_reset_high = 0;
+    if (!tile_reset_req_i) tile_reset_ack_o = 1'b0;
+  endfunction
 
   function automatic void clear_counts();
     quiesce_requests = 0;

@@ -2408,6 +2408,202 @@ task automatic test_err_log_full();
 endtask
 
 // ============================================================================
+// Acknowledges held across rst_ni
+// ============================================================================
+
+// Rising edges of clk_i after rst_ni rises at which the power grant, the
+// quiesce acknowledge and the tile-reset acknowledge are still high. Holds
+// past about 130 edges outlast the programming, so the next start meets them.
+localparam int unsigned ACK_HOLD_CASES = 11;
+localparam int unsigned ACK_HOLDS[ACK_HOLD_CASES][3] = '{
+  '{0, 0, 0},
+  '{1, 1, 1},
+  '{2, 2, 2},
+  '{3, 3, 3},
+  '{5, 6, 7},
+  '{12, 30, 45},
+  '{0, 2, 240},
+  '{260, 1, 40},
+  '{300, 320, 340},
+  '{3, 0, 180},
+  '{20, 20, 420}
+};
+
+// The last case keeps the tile-reset acknowledge high past the power timeout
+localparam int unsigned ACK_HOLD_BUSY_CASE = ACK_HOLD_CASES - 1;
+
+int unsigned ack_holds[3];
+longint      ack_drop_cycle[3];
+
+// Drops each held acknowledge after its count of rising edges, at a random
+// phase before the next edge. A count of 0 drops it before the first edge.
+task automatic drop_held_acks();
+  int unsigned longest = 0;
+  foreach (ack_holds[h]) if (ack_holds[h] > longest) longest = ack_holds[h];
+  for (int unsigned edges = 0; edges <= longest; edges++) begin
+    if (edges > 0) @(posedge clk);
+    if (ack_holds[0] != edges && ack_holds[1] != edges && ack_holds[2] != edges) continue;
+    if (edges == 0) #(rng.below(CLOCK_PS / 2 - 8) + 2);
+    else #(rng.below(CLOCK_PS - 8) + 2);
+    if (ack_holds[0] == edges) pmu.release_hold();
+    if (ack_holds[1] == edges) tile.release_quiesce_hold();
+    if (ack_holds[2] == edges) tile.release_reset_hold();
+    foreach (ack_holds[h]) if (ack_holds[h] == edges) ack_drop_cycle[h] = cycle;
+  end
+endtask
+
+function automatic bit acks_held();
+  return pmu.hold_high || tile.hold_quiesce_high || tile.hold_reset_high;
+endfunction
+
+// rst_ni falls just after the tile acknowledged reset, before the block
+// has seen it, and rises at a falling edge together with the setup of an
+// APB access, so that the access starts in the first cycle after the reset
+task automatic reset_with_acks_held(int unsigned cycles, bit write_first, int unsigned length);
+  apb_result_t result;
+  #(rng.below(CLOCK_PS / 2 - 8) + 2);
+  if (!(sm_busy && isolate && pwr_req && quiesce_req && tile_reset_req && pwr_grant && quiesce_ack &&
+        tile_reset_ack)) begin
+    tb_error("rst_ni fell outside the tile-reset wait with all three acknowledges high");
+  end
+  rst_n = 1'b0;
+  run_model.reset();
+  gold_model.reset();
+  sb_active              = 0;
+  checkers.window_checks = 0;
+  checkers.quiet_from    = -1;
+  tester.disarm();
+  repeat (cycles) @(posedge clk);
+
+  fork
+    begin
+      @(negedge clk);
+      rst_n <= 1'b1;
+      drop_held_acks();
+    end
+    begin
+      @(negedge clk);
+      @(posedge clk);
+      #1;
+      if (!(apb_bus.psel && !apb_bus.penable)) begin
+        tb_error("the APB access did not start in the first cycle after rst_ni rose");
+      end
+    end
+  join_none
+
+  if (write_first) apb.access(1'b1, REG_LENGTH, 32'(length), 4'b1111, result);
+  else apb.access(1'b0, REG_ID, '0, 4'b0000, result);
+  if (!result.done || result.slverr) tb_error("the first APB access after rst_ni failed");
+  if (!write_first && result.rdata != SPEC_ID) begin
+    tb_error($sformatf("ID %08h in the first access after rst_ni", result.rdata));
+  end
+endtask
+
+// A reset in the tile-reset wait of a session, with the power grant, the
+// quiesce acknowledge and the tile-reset acknowledge held high across it.
+// The checkers flag a request that rises before an edge has sampled its
+// acknowledge low. The next session is programmed from the first cycle
+// after the reset, waits in HS_WAIT while an acknowledge stays high and
+// ends with the model's signatures.
+task automatic test_reset_acks_high();
+  max_cycles = 4_000_000;
+  apb.idle_max = 0;
+  for (int unsigned n = 0; n < ACK_HOLD_CASES; n++) begin
+    amb_session_cfg session = keyon_cfg(2, 3, rng.below(2));
+    source_e        source  = pick_source();
+    bit             busy_case = n == ACK_HOLD_BUSY_CASE;
+    sig_t           stored[$];
+    longint         request_cycle;
+    bit             posted;
+    bit [31:0]      status;
+    int unsigned    requests;
+    int unsigned    held_reads;
+    int unsigned    wait_reads;
+    prepare_session(session);
+    clear_results();
+
+    // The tile-reset acknowledge is held back, then every acknowledge stays high
+    tile.withhold_reset = 1;
+    start_session(source, request_cycle);
+    while (sm_busy && !tile_reset_req) @(negedge clk);
+    wait_cycles(rng.below(8));
+    pmu.hold_high          = 1;
+    tile.hold_quiesce_high = 1;
+    tile.hold_reset_high   = 1;
+    tile.withhold_reset    = 0;
+    while (sm_busy && !tile_reset_ack) @(negedge clk);
+    foreach (ack_holds[h]) begin
+      ack_holds[h]      = ACK_HOLDS[n][h];
+      ack_drop_cycle[h] = -1;
+    end
+    reset_with_acks_held(rng.range(1, 4), n % 2, session.length);
+
+    // Registers again, the store kept its seeds, masks and goldens
+    if (busy_case) session.pwr_timeout = 4;
+    program_registers(apb, session);
+    stored = golden;
+    make_cut_known();
+    compute_goldens();
+    if (golden != stored) begin
+      tb_note("goldens differ from the CUT state after the reset, rewritten");
+      foreach (golden[k]) store.put_sig(session.gold_base, k, golden[k]);
+      for (int unsigned w = 0; w < golden.size() * MW; w++) store_put(session.gold_base + w);
+    end
+
+    // The start meets the held acknowledges in the longer cases. The state
+    // reads CHECK for the few cycles of the check, then HS_WAIT, and POST
+    // once the power timeout has ended the wait.
+    requests   = pmu.requests;
+    held_reads = 0;
+    wait_reads = 0;
+    start_session(source, request_cycle);
+    while (sm_busy && acks_held()) begin
+      apb.read_ok(REG_STATUS, status);
+      if (!acks_held()) break;
+      held_reads++;
+      wait_reads += status[16:12] == STATE_HS_WAIT;
+      if (!status[0] || pwr_req ||
+          !(status[16:12] inside {STATE_CHECK, STATE_HS_WAIT} || (busy_case && status[16:12] == STATE_POST))) begin
+        tb_error($sformatf("case %0d: STATUS %08h pwr_req_o %0b while an acknowledge of the reset session is high",
+                           n, status, pwr_req));
+        break;
+      end
+    end
+    if (held_reads >= 10 && wait_reads == 0) begin
+      tb_error($sformatf("case %0d: STATUS.state never HS_WAIT in %0d reads while an acknowledge was held", n,
+                         held_reads));
+    end
+    tb_note($sformatf("case %0d: holds %0d %0d %0d edges, %0d reads after the start met them (%0d HS_WAIT), first access a %s",
+                      n, ack_holds[0], ack_holds[1], ack_holds[2], held_reads, wait_reads,
+                      n % 2 ? "write" : "read"));
+
+    // Past the power timeout the session gives up at step 3
+    if (busy_case) begin
+      wait_result(2000, posted);
+      check_result(expected_result(1), source);
+      expect_logged(ERR_HANDSHAKE_BUSY, 0, source);
+      if (pmu.requests != requests || tile.quiesce_requests != 0 || tile.isolations != 0) begin
+        tb_error("a request rose while the tile-reset acknowledge of the reset session was high");
+      end
+      wait (!tile.hold_reset_high);
+      wait_cycles(8);
+      clear_results();
+      session.pwr_timeout = 16'h0100;
+      apb.write_ok(REG_TIMEOUT0, {16'(session.quiesce_timeout), 16'(session.pwr_timeout)});
+      run_prepared(source);
+    end else begin
+      wait_result(session_limit(session), posted);
+      if (!posted) continue;
+      check_result(expected_result(0), source);
+      check_complete_session();
+    end
+    foreach (ack_drop_cycle[h]) begin
+      if (ack_drop_cycle[h] < 0) tb_error($sformatf("case %0d: held acknowledge %0d never dropped", n, h));
+    end
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -2435,6 +2631,7 @@ task automatic run_test(string name);
     "reset_mid_session":  test_reset_mid_session();
     "reset_mid_apb":      test_reset_mid_apb();
     "reset_ack_pending":  test_reset_ack_pending();
+    "reset_acks_high":    test_reset_acks_high();
     "err_log_full":       test_err_log_full();
     "apb_rules":          test_apb_rules();
     "reset_timeout":      test_reset_timeout();
