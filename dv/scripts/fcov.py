@@ -16,7 +16,7 @@ POINT = re.compile(r"^C '(?P<key>.*)' (?P<count>\d+)$")
 GROUPS = ("cg_session", "cg_shape", "cg_abort", "cg_config_check", "cg_early_end", "cg_corner",
           "cg_capture_mode", "cg_capture_pipe", "cg_capture_hold", "cg_tp_boundary", "cg_tp_phase",
           "cg_tp_range", "cg_ijtag_scan", "cg_ijtag_reset", "cg_ijtag_meet", "cg_bisect_cause",
-          "cg_bisect_prefix", "cg_bisect_length")
+          "cg_bisect_prefix", "cg_bisect_length", "cg_bisect_meet")
 
 # Bins of the capture-mode plan, crosses included
 MODES = ("stuck_at", "launch_on_capture", "launch_on_shift")
@@ -55,6 +55,13 @@ PLAN += (
     + [f"cg_bisect_length.cp_power_of_two.{b}" for b in ("power", "not_power")]
     + [f"cg_config_check.cp_code.bisect_{c}" for c in ("topup", "interval", "region", "overlap")]
 )
+
+# Bins of the requests that meet a run and of its ends on a timeout or at
+# its posting
+PLAN += [f"cg_bisect_meet.cp_meeting.{m}" for m in (
+    "start_meets_request", "two_requests", "three_requests", "abort_at_post", "abort_after_post",
+    "watchdog_at_post", "pwr_timeout", "quiesce_timeout", "handshake_busy", "watchdog_early",
+    "grant_before_load_0", "reset_halt", "watchdog_in_replay")]
 
 
 # Covergroups and bins of the power scheduler's unit testbench

@@ -1361,9 +1361,48 @@ module amb_tb_coverage
     }
   endgroup
 
+  // Requests that meet a run, and the ends of a run on a timeout or at its
+  // posting, as the bisection tests reach them
+  localparam int RUN_START_MEETS_REQUEST = 0;
+  localparam int RUN_TWO_REQUESTS        = 1;
+  localparam int RUN_THREE_REQUESTS      = 2;
+  localparam int RUN_ABORT_AT_POST       = 3;
+  localparam int RUN_ABORT_AFTER_POST    = 4;
+  localparam int RUN_WATCHDOG_AT_POST    = 5;
+  localparam int RUN_PWR_TIMEOUT         = 6;
+  localparam int RUN_QUIESCE_TIMEOUT     = 7;
+  localparam int RUN_HANDSHAKE_BUSY      = 8;
+  localparam int RUN_WATCHDOG_EARLY      = 9;
+  localparam int RUN_GRANT_BEFORE_LOAD_0 = 10;
+  localparam int RUN_RESET_HALT          = 11;
+  localparam int RUN_WATCHDOG_IN_REPLAY  = 12;
+
+  covergroup cg_bisect_meet with function sample (int meeting);
+    cp_meeting : coverpoint meeting {
+      bins start_meets_request = {RUN_START_MEETS_REQUEST};
+      bins two_requests        = {RUN_TWO_REQUESTS};
+      bins three_requests      = {RUN_THREE_REQUESTS};
+      bins abort_at_post       = {RUN_ABORT_AT_POST};
+      bins abort_after_post    = {RUN_ABORT_AFTER_POST};
+      bins watchdog_at_post    = {RUN_WATCHDOG_AT_POST};
+      bins pwr_timeout         = {RUN_PWR_TIMEOUT};
+      bins quiesce_timeout     = {RUN_QUIESCE_TIMEOUT};
+      bins handshake_busy      = {RUN_HANDSHAKE_BUSY};
+      bins watchdog_early      = {RUN_WATCHDOG_EARLY};
+      bins grant_before_load_0 = {RUN_GRANT_BEFORE_LOAD_0};
+      bins reset_halt          = {RUN_RESET_HALT};
+      bins watchdog_in_replay  = {RUN_WATCHDOG_IN_REPLAY};
+    }
+  endgroup
+
   cg_bisect_cause  bisect_cause_cov = new();
   cg_bisect_prefix bisect_prefix_cov = new();
   cg_bisect_length bisect_length_cov = new();
+  cg_bisect_meet   bisect_meet_cov = new();
+
+  function automatic void sample_meeting(int meeting);
+    bisect_meet_cov.sample(meeting);
+  endfunction
 
   function automatic int prefix_end(int prefix, int length);
     if (prefix == 1) return PREFIX_ONE;

@@ -607,6 +607,12 @@ task automatic handshake_timeout_run(source_e source, err_code_e code);
   if (code == ERR_HANDSHAKE_BUSY && pmu.requests != 0) tb_error("pwr_req_o rose with the handshakes busy");
   check_bisect_registers(ended_outcome(BISECT_TIMEOUT, 0));
   check_kept(earlier, log_entry(code, 0, source), 0);
+  case (code)
+    ERR_PWR_TIMEOUT:     coverage.sample_meeting(coverage.RUN_PWR_TIMEOUT);
+    ERR_QUIESCE_TIMEOUT: coverage.sample_meeting(coverage.RUN_QUIESCE_TIMEOUT);
+    ERR_HANDSHAKE_BUSY:  coverage.sample_meeting(coverage.RUN_HANDSHAKE_BUSY);
+    default:             coverage.sample_meeting(coverage.RUN_WATCHDOG_EARLY);
+  endcase
 endtask
 
 // Power and quiesce timeouts, a busy handshake and the watchdog at the start
@@ -680,6 +686,7 @@ task automatic test_bisect_timeouts();
                                                  replay_log.size()));
   check_bisect_registers(ended_outcome(BISECT_TIMEOUT, 2));
   check_kept(earlier, log_entry(ERR_GRANT_TIMEOUT, grant_load(), SRC_APB), 0);
+  coverage.sample_meeting(coverage.RUN_GRANT_BEFORE_LOAD_0);
   wait (!pmu.withdrawn);
   wait_cycles(200);
   set_timeouts(16'h0100, 16'h0100, cfg.reset_timeout);
@@ -705,6 +712,7 @@ task automatic test_bisect_timeouts();
                        isolate, tile_reset_req, quiesce_req, pwr_req, test_mode));
   end
   expect_logged(ERR_RESET_TIMEOUT, 0, SRC_TDR);
+  coverage.sample_meeting(coverage.RUN_RESET_HALT);
 
   // Requests while halted are refused
   pulses = refused_pulses;
@@ -838,6 +846,7 @@ task automatic expiry_in_replay(int replay, longint lo, longint hi, source_e sou
   if (|capture_en || |chain_shift_en || scan_en) tb_error("enables high after the watchdog ended the run");
   check_bisect_registers(ended_outcome(BISECT_TIMEOUT, replay));
   check_kept(earlier, log_entry(ERR_WATCHDOG, load, source), 0);
+  coverage.sample_meeting(coverage.RUN_WATCHDOG_IN_REPLAY);
   checkers.quiet_from = -1;
 endtask
 
@@ -965,6 +974,9 @@ task automatic run_posting_meet(bisect_outcome_t expected, longint post_offset, 
                     delta < 0 ? "-" : "+", delta < 0 ? -delta : delta, seen.cause, seen.replays));
   check_bisect_registers(seen);
   check_kept(earlier, log_entry(-1, 0, SRC_APB), 0);
+  if (watchdog && delta >= 0) coverage.sample_meeting(coverage.RUN_WATCHDOG_AT_POST);
+  if (!watchdog && delta == 0) coverage.sample_meeting(coverage.RUN_ABORT_AT_POST);
+  if (!watchdog && delta == 1) coverage.sample_meeting(coverage.RUN_ABORT_AFTER_POST);
   checkers.quiet_from = -1;
   wait (!pwr_grant);
   wait_cycles(20);
@@ -1093,6 +1105,7 @@ task automatic start_meets_request(amb_session_cfg session, int delta, int unsig
     check_kept(earlier, log_entry(ERR_START_REFUSED, 0, SRC_SM), 0);
     check_complete_run();
   end
+  if (delta == 0) coverage.sample_meeting(coverage.RUN_START_MEETS_REQUEST);
   tb_note($sformatf("sm_start_i %0d cycles after the bisect write: %0s", delta,
                     session_first ? "session, request refused" : "run, start refused"));
 endtask
@@ -1193,12 +1206,17 @@ task automatic bisect_request_meetings();
                            masks[i], offset, source));
       end
       if (masks[i][0]) begin
-        if (source == SRC_APB && (masks[i] & 3'b110) != 0 && refused[SRC_TDR] == 0 && refused[SRC_IJTAG] == 0) met++;
+        if (source == SRC_APB && (masks[i] & 3'b110) != 0 && refused[SRC_TDR] == 0 && refused[SRC_IJTAG] == 0) begin
+          met++;
+          coverage.sample_meeting(masks[i] == 3'b111 ? coverage.RUN_THREE_REQUESTS : coverage.RUN_TWO_REQUESTS);
+        end
         if (source != SRC_APB) apb_later = 1;
         else if (apb_later) tb_error($sformatf("ports %03b offset %0d: APB's request won after a later offset lost",
                                                masks[i], offset));
       end else if (source != SRC_TDR || text != "") begin
         tb_error($sformatf("TDR and client requests of one edge: run source %0d, refused%s", source, text));
+      end else begin
+        coverage.sample_meeting(coverage.RUN_TWO_REQUESTS);
       end
       tb_note($sformatf("ports %03b offset %0d: run source %0d, refused%s", masks[i], offset, source,
                         text == "" ? " none" : text));
