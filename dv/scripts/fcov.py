@@ -61,7 +61,7 @@ PLAN += (
 PLAN += [f"cg_bisect_meet.cp_meeting.{m}" for m in (
     "start_meets_request", "two_requests", "three_requests", "abort_at_post", "abort_after_post",
     "watchdog_at_post", "pwr_timeout", "quiesce_timeout", "handshake_busy", "watchdog_early",
-    "grant_before_load_0", "reset_halt", "watchdog_in_replay")]
+    "grant_before_load_0", "reset_halt", "watchdog_in_replay", "abort_at_refusal", "abort_at_timeout")]
 
 
 # Covergroups and bins of the power scheduler's unit testbench

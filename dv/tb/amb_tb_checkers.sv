@@ -1376,6 +1376,8 @@ module amb_tb_coverage
   localparam int RUN_GRANT_BEFORE_LOAD_0 = 10;
   localparam int RUN_RESET_HALT          = 11;
   localparam int RUN_WATCHDOG_IN_REPLAY  = 12;
+  localparam int RUN_ABORT_AT_REFUSAL    = 13;
+  localparam int RUN_ABORT_AT_TIMEOUT    = 14;
 
   covergroup cg_bisect_meet with function sample (int meeting);
     cp_meeting : coverpoint meeting {
@@ -1392,6 +1394,8 @@ module amb_tb_coverage
       bins grant_before_load_0 = {RUN_GRANT_BEFORE_LOAD_0};
       bins reset_halt          = {RUN_RESET_HALT};
       bins watchdog_in_replay  = {RUN_WATCHDOG_IN_REPLAY};
+      bins abort_at_refusal    = {RUN_ABORT_AT_REFUSAL};
+      bins abort_at_timeout    = {RUN_ABORT_AT_TIMEOUT};
     }
   endgroup
 

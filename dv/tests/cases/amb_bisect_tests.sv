@@ -982,8 +982,64 @@ task automatic run_posting_meet(bisect_outcome_t expected, longint post_offset, 
   wait_cycles(20);
 endtask
 
+// A run that the configuration check refuses, or that ends on the power
+// timeout, with an sm_abort_i that acts at an offset from the APB request
+// (none when negative). The refusal or the timeout stands. Returns the
+// offset of the posting cycle, in which irq_o rises three cycles later.
+task automatic early_end_meet(bit refusal, int abort_offset, int unsigned lag, output longint post_offset);
+  kept_state_t earlier;
+  longint      call_cycle;
+  longint      request_cycle;
+  bit          posted;
+  int unsigned interval = cfg.bisect_interval;
+  if (refusal) begin
+    cfg.bisect_interval = cfg.intervals;
+    apb.write_ok(REG_BISECT, cfg.bisect_word());
+  end else begin
+    set_timeouts(4, cfg.quiesce_timeout, cfg.reset_timeout);
+    pmu.hold_off = 1;
+  end
+  read_kept(earlier, 0);
+  apb.write_ok(REG_IRQ_STATUS, 32'h10);
+  apb.write_ok(REG_IRQ_ENABLE, 32'h10);
+  arm_bisect();
+  run_busy      = 1;
+  run_watch_irq = 1;
+  @(negedge clk);
+  call_cycle    = cycle;
+  request_cycle = call_cycle + lag;
+  fork
+    apb.write_ok(REG_CTRL, 32'h8);
+    if (abort_offset >= 0) begin
+      while (cycle < request_cycle + abort_offset - 1) @(negedge clk);
+      if (cycle != request_cycle + abort_offset - 1) tb_error($sformatf("sm_abort_i rose in cycle %0d, aimed at %0d",
+                                                                      cycle, request_cycle + abort_offset - 1));
+      sm_abort <= 1'b1;
+      wait_cycles(2);
+      sm_abort <= 1'b0;
+    end
+  join
+  wait_bisect(4000, posted);
+  post_offset = irq_rise_cycle - 3 - request_cycle;
+  if (!refusal) run_model.bisect_stop(BISECT_TIMEOUT);
+  check_bisect_registers(ended_outcome(refusal ? BISECT_REFUSED : BISECT_TIMEOUT, 0));
+  check_kept(earlier, log_entry(refusal ? ERR_CONFIG : ERR_PWR_TIMEOUT, refusal ? CHECK_BISECT_INTERVAL : 0, SRC_APB),
+             0);
+  checkers.quiet_from = -1;
+  if (refusal) begin
+    cfg.bisect_interval = interval;
+    apb.write_ok(REG_BISECT, cfg.bisect_word());
+  end else begin
+    pmu.hold_off = 0;
+    wait (!pwr_req && !pwr_grant);
+    wait_cycles(20);
+    set_timeouts(16'h0100, cfg.quiesce_timeout, cfg.reset_timeout);
+  end
+endtask
+
 // Aborts from the safety manager and APB, and the watchdog, acting in the
-// cycle before the posting cycle Q of a run, in Q and in Q+1
+// cycle before the posting cycle Q of a run, in Q and in Q+1, after an abort
+// in the cycle of a refusal or a power timeout and the cycle after it
 task automatic test_bisect_abort_post();
   amb_session_cfg  session = bisect_cfg(2, 4);
   bisect_outcome_t expected;
@@ -1002,6 +1058,20 @@ task automatic test_bisect_abort_post();
   pmu.latency_max          = 4;
   fail_at_pattern(session, rng.range(4, 7), expected);
   apb_write_lag(lag);
+
+  // A refusal and a power timeout post in the cycle in which they happen
+  for (int refusal = 1; refusal >= 0; refusal--) begin
+    longint offset;
+    early_end_meet(refusal, -1, lag, post_offset);
+    for (int delta = 0; delta <= 1; delta++) begin
+      early_end_meet(refusal, int'(post_offset) + delta, lag, offset);
+      tb_note($sformatf("abort acting at Q+%0d of a run ended by %0s: posted at offset %0d, %0d before", delta,
+                        refusal ? "the configuration check" : "the power timeout", offset, post_offset));
+      if (offset != post_offset) tb_error($sformatf("posting at offset %0d, the reference gives %0d", offset,
+                                                    post_offset));
+      if (delta == 0) coverage.sample_meeting(refusal ? coverage.RUN_ABORT_AT_REFUSAL : coverage.RUN_ABORT_AT_TIMEOUT);
+    end
+  end
 
   reference_posting(expected, post_offset);
   for (int delta = -1; delta <= 1; delta++) begin
