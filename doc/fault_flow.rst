@@ -421,15 +421,15 @@ the session's stimulus from pattern 0 and the fault is a stuck-at fault.
 ``make fault-bisect`` writes the table (``bisect_expect.txt``), whose
 format is described in ``dv/fault/fault_run.py``.
 
-The gate-level build takes only the next state of the CUT flops and the
-observe sites from the netlist. Its observe cells stay in the testbench
-model, where a low enable holds the shifted value, so a fault on the hold
-path of an observe cell has no effect there. The table therefore drops the
-differences that only an observe cell holds. Two of the 208 faults
-(``state_i[2919]`` and ``_30013_``, both stuck-at 1) are detected by kyupy
-only in this way, so they pass their session and get a run of the last
-interval. The diagnosis table keeps them as detected, and the diagnosis
-test reports them as misses.
+The gate-level build takes the next state of the CUT flops and of the
+observe cells from the netlist. The observe cells and their enables drive
+the netlist's state inputs, so a disabled observe cell is held by the
+netlist's own multiplexer, and every observe cell loads the netlist's next
+state in a capture. A fault on that hold path therefore acts as kyupy
+models it. Two of the 208 faults (``state_i[2919]`` and ``_30013_``, both
+stuck-at 1) are detected only in a held observe cell, and their sessions
+fail as the table states. The X flags of the observe cells and the
+behavioural build of the CUT are unchanged.
 
 The session is shorter than the diagnosis session, so that a run stays
 short. Its settings are listed below.
@@ -495,9 +495,9 @@ The two targets are listed below.
 -----------
 
 The figures of ``make bisect`` on this revision are given below. The run
-took 12.7 minutes (15.8 CPU minutes) on a shared machine, of which the
-gate-level build took 6 minutes and the two simulations side by side 6.7
-minutes.
+took 7.2 minutes (9.3 CPU minutes) on a shared machine with two jobs, on a
+gate-level build made beforehand, which took 7.5 minutes with two compile
+jobs.
 
 .. list-table::
    :header-rows: 1
@@ -507,16 +507,16 @@ minutes.
    * - faults injected
      - 208
    * - sessions that failed
-     - 198, in interval 0 (183), 1 (8), 2 and 3 (2 each), 4, 5 and 6 (1
+     - 200, in interval 0 (185), 1 (8), 2 and 3 (2 each), 4, 5 and 6 (1
        each), every one as the table states
    * - runs of a failing session
-     - 198 found, all equal to the table, 94 of four replays and 104 of five,
-       the first failing pattern at ``k*I`` in 59 and at ``k*I + I - 1`` in 2
+     - 200 found, all equal to the table, 95 of four replays and 105 of five,
+       the first failing pattern at ``k*I`` in 60 and at ``k*I + I - 1`` in 2
    * - runs of a passing session
-     - 10 not reproduced after one replay, all equal to the table
+     - 8 not reproduced after one replay, all equal to the table
    * - misses
      - 0
 
-``make bisect-ci`` ran its 6 faults in 44 seconds (42 CPU seconds) on the
+``make bisect-ci`` ran its 6 faults in 41 seconds (42 CPU seconds) on the
 gate-level build that ``make diag-ci`` leaves, with every run equal to the
 table.

@@ -3,9 +3,12 @@
 // ============================================================================
 
 // This module takes the name of the behavioural amb_cut_logic, so that amb_cut
-// picks it up unchanged in the gate build. The behavioural module is compiled
-// beside it as amb_cut_logic_ref and still provides next_state() for the
-// testbench's goldens, which therefore always come from the good machine.
+// picks it up in the gate build. The behavioural module is compiled beside it
+// as amb_cut_logic_ref and still provides next_state() for the testbench's
+// goldens, which therefore always come from the good machine. Unlike the
+// behavioural module, tp_obs_o here is the next state of the observe cells,
+// taken from the netlist's hold mux, so that amb_cut needs the cells and their
+// enables as two more inputs.
 //
 // Faults are injected by netlist rewriting: gate_cut.py puts a site on every
 // net of the diagnosis table, and fault_site selects one by its table order.
@@ -29,6 +32,8 @@ module amb_cut_logic #(
     input  logic [  FLOPS-1:0] state_i,
     input  logic [  RAM_W-1:0] ram_data_i,
     input  logic [TP_CTRL-1:0] tp_ctrl_en_i,
+    input  logic [ TP_OBS-1:0] obs_state_i,
+    input  logic [ TP_OBS-1:0] tp_obs_en_i,
     output logic [  FLOPS-1:0] next_o,
     output logic [ TP_OBS-1:0] tp_obs_o
 );
@@ -47,6 +52,8 @@ module amb_cut_logic #(
   logic        [  FLOPS-1:0] gate_state;
   logic        [  RAM_W-1:0] gate_ram;
   logic        [TP_CTRL-1:0] gate_ctrl_en;
+  logic        [ TP_OBS-1:0] gate_obs_state;
+  logic        [ TP_OBS-1:0] gate_obs_en;
   logic                      gate_enable;
   logic        [       15:0] gate_site;
   logic                      gate_value;
@@ -54,6 +61,7 @@ module amb_cut_logic #(
   logic        [  FLOPS-1:0] gate_next;
   logic        [ TP_OBS-1:0] gate_observe;
   logic        [  FLOPS-1:0] reference_next;
+  logic        [ TP_OBS-1:0] reference_site;
   logic        [ TP_OBS-1:0] reference_observe;
 
   // The diagnosis tests take +FAULT_NET alone and the value from their table
@@ -77,21 +85,22 @@ module amb_cut_logic #(
   // state, and without the snapshot Verilator evaluates the whole netlist
   // again at every step of the testbench. A new hook setting takes effect at
   // the next clock edge.
-  always @(state_i or ram_data_i or tp_ctrl_en_i) begin
-    gate_state   = state_i;
-    gate_ram     = ram_data_i;
-    gate_ctrl_en = tp_ctrl_en_i;
-    gate_enable  = fault_enable;
-    gate_site    = 16'(fault_site);
-    gate_value   = fault_value;
+  always @(state_i or ram_data_i or tp_ctrl_en_i or obs_state_i or tp_obs_en_i) begin
+    gate_state     = state_i;
+    gate_ram       = ram_data_i;
+    gate_ctrl_en   = tp_ctrl_en_i;
+    gate_obs_state = obs_state_i;
+    gate_obs_en    = tp_obs_en_i;
+    gate_enable    = fault_enable;
+    gate_site      = 16'(fault_site);
+    gate_value     = fault_value;
   end
 
-  // The netlist holds the observe cells and enables as flops, set here so
-  // that the observe cells pass their sites through
+  // The netlist holds the observe cells and enables as flops of its state
   amb_cut_gates #(
       .FLOPS(STATE)
   ) u_gates (
-      .state_i       ({{TP_OBS{1'b1}}, gate_ctrl_en, {TP_OBS{1'b0}}, gate_state}),
+      .state_i       ({gate_obs_en, gate_ctrl_en, gate_obs_state, gate_state}),
       .ram_data_i    (gate_ram),
       .next_o        (netlist_next),
       .fault_enable_i(gate_enable),
@@ -111,8 +120,11 @@ module amb_cut_logic #(
       .ram_data_i  (gate_ram),
       .tp_ctrl_en_i(gate_ctrl_en),
       .next_o      (reference_next),
-      .tp_obs_o    (reference_observe)
+      .tp_obs_o    (reference_site)
   );
+
+  // Observe hold mux of the reference
+  assign reference_observe = (gate_obs_en & reference_site) | (~gate_obs_en & gate_obs_state);
 
   // The enables pass through the netlist unread
   assign gate_next    = netlist_next[FLOPS-1:0];

@@ -815,9 +815,7 @@ def diagnosis(ctx, path, wanted, undetected_wanted):
 BISECT_FORMAT = """Bisection expectation file, written by the bisection command.
 
 It has the lines of the diagnosis expectation file, for the bisection
-session, with the observe cells as the gate-level build has them: a
-difference that only an observe cell holds is dropped. Three more keywords
-follow:
+session, and three more keywords:
 
   table   BASE               store word of the bisection table (BISECT_BASE)
   prefix  INTERVAL M VALUE   good-machine prefix signature, golden M of the
@@ -907,8 +905,6 @@ def bisection(ctx, path, sites, patterns, interval_length, count):
 
     failing = []
     detected = 0
-    observe_only = []
-    observe = slice(st.cut_flops, st.scan_cells)
     with open(path, 'w') as out:
         for line in BISECT_FORMAT.strip().splitlines():
             out.write(f'# {line}'.rstrip() + '\n')
@@ -927,23 +923,14 @@ def bisection(ctx, path, sites, patterns, interval_length, count):
                 out.write(f'prefix {k} {m} 0x{value:016X}\n')
 
         for index, fault in table.picked:
+            hit, _ = fault_effect(machine, fault, table.seen, table.kept, False)
             _, effect = fault_effect(machine, fault, table.seen, table.kept, True)
-            held_observe = bool((effect[observe] & table.seen[observe]).any())
-
-            # The gate-level build keeps the observe cells in the testbench,
-            # where a low enable holds the shifted value, so a fault on that
-            # hold path has no effect there. Its differences in the observe
-            # cells are dropped, and such a fault passes its session.
-            effect[observe] = 0
-            hit = bool((effect & table.seen).any())
-            if held_observe and not hit:
-                observe_only.append(index)
             faulty = good ^ cut_model.unpack(effect, session.patterns).T
             signatures, first_fail, fail_map = run_model(ctx, stimuli, faulty, goldens)
-            detected += hit
-            if not hit and fail_map != 0:
+            detected += hit is not None
+            if hit is None and fail_map != 0:
                 raise RuntimeError(f'fault {index} changes a signature without a detection')
-            out.write(f'fault {index} {fault[2]} {fault[1]} {int(hit)} {first_fail} '
+            out.write(f'fault {index} {fault[2]} {fault[1]} {int(hit is not None)} {first_fail} '
                       f'0x{fail_map:X} ' + ' '.join(f'0x{sig:016X}' for sig in signatures) + '\n')
             # A passing session gets a run of its last interval, whose last
             # replay ends with the split final unload
@@ -967,9 +954,6 @@ def bisection(ctx, path, sites, patterns, interval_length, count):
           f'failing sessions, {session.patterns} patterns in {session.intervals} intervals of '
           f'{interval_length}, {len(table.picked) - len(failing)} runs not reproduced, written '
           f'to {path}')
-    if observe_only:
-        print(f'INFO fault-bisect faults {observe_only} are detected by kyupy only in an observe '
-              f'cell that holds its value, which the gate-level build does not model, and pass')
     print('INFO fault-bisect failing interval k: ' +
           ', '.join(f'{n} at {k}' for k, n in enumerate(intervals) if n))
     print('INFO fault-bisect replays: ' +

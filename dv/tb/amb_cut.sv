@@ -32,6 +32,11 @@ module amb_cut
   localparam int unsigned FUNCTIONAL = functional_count(LANES);
   localparam int unsigned CELLS = FLOPS + TP_OBS;
   localparam int unsigned OBSERVE_ROOM = observe_room(CHAINS, LANES);
+`ifdef AMB_GATE_CUT
+  localparam bit GATE_OBSERVE = 1'b1;
+`else
+  localparam bit GATE_OBSERVE = 1'b0;
+`endif
 
   // ==========================================================================
   // Parameter checks
@@ -126,6 +131,10 @@ module amb_cut
       .state_i     (flop_q),
       .ram_data_i  (random_q),
       .tp_ctrl_en_i(tp_ctrl_en_i),
+`ifdef AMB_GATE_CUT
+      .obs_state_i (obs_q),
+      .tp_obs_en_i (tp_obs_en_i),
+`endif
       .next_o      (next),
       .tp_obs_o    (observed)
   );
@@ -136,7 +145,9 @@ module amb_cut
 
   // A plain always block, because the power-up fill and force_state write the
   // same flops. X flags follow amb_cut_ref::capture_flag, and a disabled
-  // observe cell keeps its value in a capture.
+  // observe cell keeps its value in a capture. In the gate-level build that
+  // hold is the netlist's, so every observe cell loads its netlist next state
+  // and a fault on the hold path acts as kyupy has it.
   always @(posedge clk_i) begin : edge_update
     logic [ CELLS-1:0] cell_q;
     logic [ CELLS-1:0] cell_x_q;
@@ -181,9 +192,9 @@ module amb_cut
         end else if (f < FLOPS) begin
           flop_d[f] = next[f];
           x_d[f]    = x_q[f-RAM_W];
-        end else if (tp_obs_en_i[f-FLOPS]) begin
-          obs_d[f-FLOPS]   = observed[f-FLOPS];
-          obs_x_d[f-FLOPS] = functional_x;
+        end else begin
+          if (GATE_OBSERVE || tp_obs_en_i[f-FLOPS]) obs_d[f-FLOPS] = observed[f-FLOPS];
+          if (tp_obs_en_i[f-FLOPS]) obs_x_d[f-FLOPS] = functional_x;
         end
       end
       flop_q  <= flop_d;

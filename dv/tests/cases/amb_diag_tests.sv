@@ -355,7 +355,8 @@ task automatic compare_next_states();
     @(negedge clk);
     if (cut.u_logic.fault_enable) continue;
     compare_states++;
-    if (cut.u_logic.gate_next != cut.u_logic.reference_next && compare_errors++ < 3) begin
+    if ((cut.u_logic.gate_next != cut.u_logic.reference_next ||
+         cut.u_logic.gate_observe != cut.u_logic.reference_observe) && compare_errors++ < 3) begin
       for (int unsigned f = 0; f < CUT_FLOPS; f++) begin
         if (cut.u_logic.gate_next[f] != cut.u_logic.reference_next[f]) begin
           tb_error($sformatf(
@@ -363,6 +364,14 @@ task automatic compare_next_states();
                    ));
           break;
         end
+      end
+      if (cut.u_logic.gate_observe != cut.u_logic.reference_observe) begin
+        tb_error($sformatf(
+                 "cycle %0d: observe-cell next state %0h on the netlist, %0h in the behaviour",
+                 cycle,
+                 cut.u_logic.gate_observe,
+                 cut.u_logic.reference_observe
+                 ));
       end
     end
   end
