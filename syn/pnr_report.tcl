@@ -3,6 +3,7 @@
 # ============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] port_delays.tcl]
 
 set reports $::env(REPORTS_DIR)
 set logs    $::env(LOG_DIR)
@@ -182,29 +183,9 @@ foreach line [split $sdc_text "\n"] {
 }
 
 # Every port but the clock has its own minimum and maximum delay
-set port_delays [dict create]
-foreach line [split $sdc_text "\n"] {
-  if { [regexp {^set_(input|output)_delay\s.*-(min|max)\s.*get_ports \{([^\}]+)\}} $line -> -> bound port] } {
-    dict set port_delays $port $bound 1
-  }
-}
-set clock_ports [get_full_name [get_ports -quiet clk_i]]
-set ports_checked 0
-foreach port [concat [all_inputs] [all_outputs]] {
-  set name [get_full_name $port]
-  if { [lsearch -exact $clock_ports $name] >= 0 } {
-    continue
-  }
-  incr ports_checked
-  foreach bound {min max} {
-    if { ![dict exists $port_delays $name $bound] } {
-      fault "port $name has no $bound delay"
-    }
-  }
-}
-if { $ports_checked == 0 } {
-  puts stderr "FAIL no ports found for the delay check"
-  exit 1
+lassign [port_delay_check $sdc_text] ports_checked ports_complete port_faults
+foreach text $port_faults {
+  fault $text
 }
 
 # Every exception of the source SDC sits in a paragraph that opens with a
@@ -289,7 +270,7 @@ foreach corner $corners {
 dict for {key count} $hold_kinds {
   lappend lines [format "%-28s %d endpoints" "hold failing, $key" $count]
 }
-lappend lines [format "%-28s %d" "ports with min and max delay" [expr { $ports_checked - [llength [lsearch -all -glob $faults "port * has no *"]] }]]
+lappend lines [format "%-28s %d" "ports with min and max delay" $ports_complete]
 lappend lines [format "%-28s %s" "all nets routed" [expr { $routed ? "yes" : "no" }]]
 lappend lines [format "%-28s %d" "router DRC violations" $drc]
 lappend lines [format "%-28s %d nets, %d pins" "antenna violations" $antenna_net $antenna_pin]

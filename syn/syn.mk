@@ -46,17 +46,22 @@ pnr-build:
 synth: pnr-build
 	$(PNR_MAKE) synth
 
-# Slow-corner timing of the synthesized netlist, which fails on a missing or
-# unparsed summary and on negative slack
+# Slow-corner timing of the synthesized netlist, which fails on a port without
+# its own minimum or maximum delay, on a missing or unparsed summary and on
+# negative slack
 synth-timing: pnr-build
 	@test -f $(PNR_DIR)/results/asap7/amb/base/1_synth.odb || \
 	  { echo "no netlist in $(PNR_DIR), run make synth first"; exit 1; }
-	rm -f $(PNR_REPORT)/synth_timing.rpt $(PNR_REPORT)/synth_timing_units.txt
+	rm -f $(PNR_REPORT)/synth_timing.rpt $(PNR_REPORT)/synth_timing_units.txt \
+	  $(PNR_REPORT)/synth_timing.sdc
 	$(PNR_MAKE) run RUN_SCRIPT=$(ROOT)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_synth_timing
 	@cat $(PNR_REPORT)/synth_timing_units.txt
 	@awk '$$1 == "worst_slack" && $$2 ~ /^-?[0-9.]+$$/ { slack = $$2; found = 1 } \
+	      $$1 == "ports_checked" && $$2 ~ /^[0-9]+$$/ { checked = $$2 } \
+	      $$1 == "ports_min_max" && $$2 ~ /^[0-9]+$$/ { complete = $$2 } \
 	      /^u_/ && NF == 7 { units++ } \
-	      END { if (!found || !units) { print "timing summary missing or unparsed"; exit 1 } \
+	      END { if (!found || !units || !checked || complete == "") { print "timing summary missing or unparsed"; exit 1 } \
+	            if (complete != checked) { print "ports without a min or max delay"; exit 1 } \
 	            if (slack < 0) { print "negative setup slack"; exit 1 } }' \
 	  $(PNR_REPORT)/synth_timing_units.txt
 

@@ -3,7 +3,8 @@
 # ============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_2_yosys.v 1_synth.sdc
+source [file join [file dirname [file normalize [info script]]] port_delays.tcl]
+load_design 1_synth.odb 1_synth.sdc
 
 set corner  WC
 set margin  625.0
@@ -19,6 +20,18 @@ proc append_line { file line } {
   puts $channel $line
   close $channel
 }
+
+# ============================================================================
+# Port delays
+# ============================================================================
+
+# The constraints are written out first, so that every port is named on its
+# own line whatever variables the source SDC uses
+set written $::env(REPORTS_DIR)/synth_timing.sdc
+write_sdc -no_timestamp $written
+set channel [open $written r]
+lassign [port_delay_check [read $channel]] ports_checked ports_complete port_faults
+close $channel
 
 # ============================================================================
 # Endpoints by unit
@@ -90,6 +103,8 @@ append_line $summary [format "worst_slack          %.1f" $worst_all]
 append_line $summary [format "cells                %d" $cells]
 append_line $summary [format "macros               %d" $macros]
 append_line $summary [format "reset_pins_excluded  %d" $reset_pins]
+append_line $summary [format "ports_checked        %d" $ports_checked]
+append_line $summary [format "ports_min_max        %d" $ports_complete]
 append_line $summary [format "%-11s %9s %6s %8s %6s  %-48s %s" unit endpoints tight slack \
                         depth startpoint endpoint]
 
@@ -109,3 +124,15 @@ foreach unit [lsort [dict keys $worst]] {
 
 append_line $report "==== area"
 report_design_area >> $report
+
+# ============================================================================
+# Port delay result
+# ============================================================================
+
+puts "port delays: $ports_checked ports checked, $ports_complete with a min and a max delay"
+foreach text $port_faults {
+  puts "FAIL $text"
+}
+if { [llength $port_faults] > 0 } {
+  exit 1
+}
