@@ -69,9 +69,9 @@ diag:
 	bash $(DIAG_ROOT)/dv/fault/diag_run.sh full
 
 # Every tenth fault and every undetected one. The gate-level build is most of
-# the run, so it compiles with a job per core.
+# the run, so it compiles with a job per core unless TB_JOBS is given.
 diag-ci:
-	TB_JOBS=$$(nproc) bash $(DIAG_ROOT)/dv/fault/diag_run.sh ci
+	TB_JOBS=$${TB_JOBS:-$$(nproc)} bash $(DIAG_ROOT)/dv/fault/diag_run.sh ci
 
 # A session and a bisection run for every fault of the diagnosis sites,
 # split over two simulations
