@@ -48,7 +48,7 @@ module amb_sched_int_tile
   always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
-  // Instance
+  // Instance, CUT and tile handshakes
   // ==========================================================================
 
   amb_apb_if apb_bus (
@@ -58,166 +58,48 @@ module amb_sched_int_tile
 
   assign apb_bus.cycle = cycle;
 
-  logic                quiesce_req;
-  logic                quiesce_ack;
-  logic                isolate;
-  logic                test_mode;
-  logic                tile_reset_req;
-  logic                tile_reset_ack;
-  logic                scan_en;
-  logic                se;
-  logic [CHAINS-1:0]   scan_in;
-  logic [CHAINS-1:0]   scan_out;
-  logic [CHAINS-1:0]   chain_shift_en;
-  logic [GROUPS-1:0]   capture_en;
-  logic [TP_CTRL-1:0]  tp_ctrl_en;
-  logic [TP_OBS-1:0]   tp_obs_en;
-  logic                chan_in_req;
-  logic [CHANNELS-1:0] chan_out;
-  logic                chan_out_valid;
-  logic                chan_sig;
-  logic                tdo;
-  logic                ijtag_so;
-  logic                sm_busy;
-  logic                sm_done;
-  logic                sm_pass;
-  logic                sm_fail;
-  logic                sm_error;
-  logic [7:0]          sm_fail_interval;
-  logic [SOURCE_W-1:0] sm_source;
-  logic                sm_refused;
-  logic                irq;
-
-  amb_top #(
-    .CHAINS           (CHAINS),
-    .MAX_LEN          (MAX_LEN),
-    .PRPG_W           (PRPG_W),
-    .MISR_W           (MISR_W),
-    .GROUPS           (GROUPS),
-    .CHANNELS         (CHANNELS),
-    .SEEDS            (SEEDS),
-    .INTERVALS        (INTERVALS),
-    .STORE_WORDS      (STORE_WORDS),
-    .GROUP_FIRST_CHAIN(GROUP_FIRST),
-    .SE_PIPE          (SE_PIPE),
-    .PHASES           (PHASES),
-    .TP_CTRL          (TP_CTRL),
-    .TP_OBS           (TP_OBS),
-    .PWR_LIMIT        (PWR_LIMIT)
-  ) dut (
-    .clk_i             (clk),
-    .rst_ni            (rst_n),
-    .psel_i            (apb_bus.psel),
-    .penable_i         (apb_bus.penable),
-    .pwrite_i          (apb_bus.pwrite),
-    .paddr_i           (apb_bus.paddr),
-    .pwdata_i          (apb_bus.pwdata),
-    .pstrb_i           (apb_bus.pstrb),
-    .pprot_i           (apb_bus.pprot),
-    .pready_o          (apb_bus.pready),
-    .prdata_o          (apb_bus.prdata),
-    .pslverr_o         (apb_bus.pslverr),
-    .tck_i             (1'b0),
-    .tdi_i             (1'b0),
-    .tdr_select_i      (1'b0),
-    .capture_dr_i      (1'b0),
-    .shift_dr_i        (1'b0),
-    .update_dr_i       (1'b0),
-    .tap_reset_i       (1'b0),
-    .tdo_o             (tdo),
-    .ijtag_tck_i       (1'b0),
-    .ijtag_reset_ni    (rst_n),
-    .ijtag_select_i    (1'b0),
-    .ijtag_capture_en_i(1'b0),
-    .ijtag_shift_en_i  (1'b0),
-    .ijtag_update_en_i (1'b0),
-    .ijtag_si_i        (1'b0),
-    .ijtag_so_o        (ijtag_so),
-    .quiesce_req_o     (quiesce_req),
-    .quiesce_ack_i     (quiesce_ack),
-    .isolate_o         (isolate),
-    .test_mode_o       (test_mode),
-    .tile_reset_req_o  (tile_reset_req),
-    .tile_reset_ack_i  (tile_reset_ack),
-    .pwr_req_o         (pwr_req_o),
-    .pwr_grant_i       (pwr_grant_i),
-    .pwr_units_o       (pwr_units_o),
-    .pwr_active_o      (pwr_active_o),
-    .scan_en_o         (scan_en),
-    .scan_in_o         (scan_in),
-    .scan_out_i        (scan_out),
-    .chain_shift_en_o  (chain_shift_en),
-    .capture_en_o      (capture_en),
-    .tp_ctrl_en_o      (tp_ctrl_en),
-    .tp_obs_en_o       (tp_obs_en),
-    .chan_in_i         ('0),
-    .chan_in_req_o     (chan_in_req),
-    .chan_out_o        (chan_out),
-    .chan_out_valid_o  (chan_out_valid),
-    .chan_sig_o        (chan_sig),
-    .sm_start_i        (1'b0),
-    .sm_abort_i        (1'b0),
-    .sm_busy_o         (sm_busy),
-    .sm_done_o         (sm_done),
-    .sm_pass_o         (sm_pass),
-    .sm_fail_o         (sm_fail),
-    .sm_error_o        (sm_error),
-    .sm_fail_interval_o(sm_fail_interval),
-    .sm_source_o       (sm_source),
-    .sm_refused_o      (sm_refused),
-    .irq_o             (irq)
-  );
-
-  // ==========================================================================
-  // CUT and tile handshakes
-  // ==========================================================================
-
   localparam int unsigned LANES     = amb_cut_pkg::lanes_for(CHAINS, MAX_LEN);
   localparam int unsigned CUT_FLOPS = amb_cut_pkg::flop_count(LANES);
   localparam int unsigned LONGEST   = amb_cut_pkg::max_chain_length(CHAINS, LANES);
   localparam chain_vec_t  X_CHAINS  = chain_vec_t'(amb_cut_pkg::x_chain_mask(CHAINS, LANES));
 
-  logic [CHAINS-1:0]    x_out;
+  logic                 test_mode;
+  logic [CHAINS-1:0]    scan_out;
+  logic [CHAINS-1:0]    chain_shift_en;
+  logic [GROUPS-1:0]    capture_en;
+  logic                 sm_done;
+  logic                 sm_pass;
+  logic                 sm_error;
   logic [CUT_FLOPS-1:0] cut_state;
   logic [CUT_FLOPS-1:0] cut_x_flag;
   logic [TP_OBS-1:0]    cut_obs_state;
   logic [TP_OBS-1:0]    cut_obs_x_flag;
 
-  amb_cut #(
-    .CHAINS           (CHAINS),
-    .GROUPS           (GROUPS),
-    .GROUP_FIRST_CHAIN(GROUP_FIRST),
-    .LANES            (LANES),
-    .SEED             (TILE + 7),
-    .TP_CTRL          (TP_CTRL),
-    .TP_OBS           (TP_OBS)
-  ) cut (
-    .clk_i           (clk),
-    .scan_en_i       (se),
-    .scan_in_i       (scan_in),
-    .scan_out_o      (scan_out),
-    .chain_shift_en_i(chain_shift_en),
-    .capture_en_i    (capture_en),
-    .tp_ctrl_en_i    (tp_ctrl_en),
-    .tp_obs_en_i     (tp_obs_en),
-    .x_out_o         (x_out),
-    .state_o         (cut_state),
-    .x_flag_o        (cut_x_flag),
-    .obs_state_o     (cut_obs_state),
-    .obs_x_flag_o    (cut_obs_x_flag)
-  );
-
-  amb_tile_model tile (
+  // The tiles' CUTs start from different states
+  amb_tb_tile #(
+    .PWR_LIMIT(PWR_LIMIT),
+    .CUT_SEED (TILE + 7)
+  ) bench (
     .clk_i           (clk),
     .rst_ni          (rst_n),
-    .quiesce_req_i   (quiesce_req),
-    .quiesce_ack_o   (quiesce_ack),
-    .isolate_i       (isolate),
-    .test_mode_i     (test_mode),
-    .tile_reset_req_i(tile_reset_req),
-    .tile_reset_ack_o(tile_reset_ack),
-    .scan_en_i       (scan_en),
-    .se_o            (se)
+    .apb_bus         (apb_bus),
+    .ijtag_reset_ni  (rst_n),
+    .test_mode_o     (test_mode),
+    .pwr_req_o       (pwr_req_o),
+    .pwr_grant_i     (pwr_grant_i),
+    .pwr_units_o     (pwr_units_o),
+    .pwr_active_o    (pwr_active_o),
+    .cut_scan_out_o  (scan_out),
+    .scan_out_i      (scan_out),
+    .chain_shift_en_o(chain_shift_en),
+    .capture_en_o    (capture_en),
+    .cut_state_o     (cut_state),
+    .cut_x_flag_o    (cut_x_flag),
+    .cut_obs_state_o (cut_obs_state),
+    .cut_obs_x_flag_o(cut_obs_x_flag),
+    .sm_done_o       (sm_done),
+    .sm_pass_o       (sm_pass),
+    .sm_error_o      (sm_error)
   );
 
   // ==========================================================================
@@ -390,8 +272,8 @@ module amb_sched_int_tile
     function automatic void reference_pulse(cut_ref_t cut_ref, group_vec_t groups, tp_ctrl_t ctrl,
                                             tp_obs_t obs);
       /*verilator no_inline_task*/
-      cut_ref.capture(groups, cut.u_logic.next_state(cut_ref.value, '0, ctrl), obs,
-                      cut.u_logic.observe_nodes(cut_ref.value, ctrl));
+      cut_ref.capture(groups, bench.cut.u_logic.next_state(cut_ref.value, '0, ctrl), obs,
+                      bench.cut.u_logic.observe_nodes(cut_ref.value, ctrl));
     endfunction
 
     function automatic void reference_capture(cut_ref_t cut_ref, tp_ctrl_t ctrl, tp_obs_t obs);
@@ -457,7 +339,7 @@ module amb_sched_int_tile
         for (int unsigned b = 0; b < 64 && f + b < CUT_FLOPS; b++) value[f+b] = word[b];
       end
       @(negedge clk);
-      cut.force_state(value, '0);
+      bench.cut.force_state(value, '0);
       @(negedge clk);
     endtask
 

@@ -18,6 +18,7 @@ SCHED_INT_SOURCES := $(SCHED_INT_ROOT)/dv/tb/amb_cut_pkg.sv \
                      $(SCHED_INT_ROOT)/dv/tb/amb_cut.sv \
                      $(SCHED_INT_ROOT)/dv/tb/amb_tb_pkg.sv \
                      $(SCHED_INT_ROOT)/dv/tb/amb_tile_model.sv \
+                     $(SCHED_INT_ROOT)/dv/tb/amb_tb_tile.sv \
                      $(SCHED_INT_ROOT)/dv/sched_int/amb_sched_int_tile.sv \
                      $(SCHED_INT_ROOT)/dv/sched_int/amb_sched_int_top.sv
 

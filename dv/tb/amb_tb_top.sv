@@ -61,7 +61,7 @@ module amb_tb_top;
   );
 
   // ==========================================================================
-  // Block under test
+  // Block under test, CUT and tile
   // ==========================================================================
 
   amb_apb_if apb_bus (
@@ -114,35 +114,20 @@ module amb_tb_top;
   logic                sm_refused;
   logic                irq;
 
-  amb_top #(
-    .CHAINS           (CHAINS),
-    .MAX_LEN          (MAX_LEN),
-    .PRPG_W           (PRPG_W),
-    .MISR_W           (MISR_W),
-    .GROUPS           (GROUPS),
-    .CHANNELS         (CHANNELS),
-    .SEEDS            (SEEDS),
-    .INTERVALS        (INTERVALS),
-    .STORE_WORDS      (STORE_WORDS),
-    .GROUP_FIRST_CHAIN(GROUP_FIRST),
-    .SE_PIPE          (SE_PIPE),
-    .PHASES           (PHASES),
-    .TP_CTRL          (TP_CTRL),
-    .TP_OBS           (TP_OBS),
-    .PWR_LIMIT        (PWR_LIMIT)
-  ) dut (
+  localparam int unsigned LANES     = amb_cut_pkg::lanes_for(CHAINS, MAX_LEN);
+  localparam int unsigned CUT_FLOPS = amb_cut_pkg::flop_count(LANES);
+
+  logic [CHAINS-1:0]    x_out;
+  logic [CHAINS-1:0]    cut_scan_out;
+  logic [CUT_FLOPS-1:0] cut_state;
+  logic [CUT_FLOPS-1:0] cut_x_flag;
+  logic [TP_OBS-1:0]    cut_obs_state;
+  logic [TP_OBS-1:0]    cut_obs_x_flag;
+
+  amb_tb_tile bench (
     .clk_i             (clk),
     .rst_ni            (rst_n),
-    .psel_i            (apb_bus.psel),
-    .penable_i         (apb_bus.penable),
-    .pwrite_i          (apb_bus.pwrite),
-    .paddr_i           (apb_bus.paddr),
-    .pwdata_i          (apb_bus.pwdata),
-    .pstrb_i           (apb_bus.pstrb),
-    .pprot_i           (apb_bus.pprot),
-    .pready_o          (apb_bus.pready),
-    .prdata_o          (apb_bus.prdata),
-    .pslverr_o         (apb_bus.pslverr),
+    .apb_bus           (apb_bus),
     .tck_i             (tdr_on_net ? ijtag_tck : tck),
     .tdi_i             (tdi),
     .tdr_select_i      (tdr_select),
@@ -160,22 +145,29 @@ module amb_tb_top;
     .ijtag_si_i        (ijtag_si),
     .ijtag_so_o        (ijtag_so),
     .quiesce_req_o     (quiesce_req),
-    .quiesce_ack_i     (quiesce_ack),
+    .quiesce_ack_o     (quiesce_ack),
     .isolate_o         (isolate),
     .test_mode_o       (test_mode),
     .tile_reset_req_o  (tile_reset_req),
-    .tile_reset_ack_i  (tile_reset_ack),
+    .tile_reset_ack_o  (tile_reset_ack),
     .pwr_req_o         (pwr_req),
     .pwr_grant_i       (pwr_grant),
     .pwr_units_o       (pwr_units),
     .pwr_active_o      (pwr_active),
     .scan_en_o         (scan_en),
+    .se_o              (se),
     .scan_in_o         (scan_in),
+    .cut_scan_out_o    (cut_scan_out),
     .scan_out_i        (scan_out),
     .chain_shift_en_o  (chain_shift_en),
     .capture_en_o      (capture_en),
     .tp_ctrl_en_o      (tp_ctrl_en),
     .tp_obs_en_o       (tp_obs_en),
+    .x_out_o           (x_out),
+    .cut_state_o       (cut_state),
+    .cut_x_flag_o      (cut_x_flag),
+    .cut_obs_state_o   (cut_obs_state),
+    .cut_obs_x_flag_o  (cut_obs_x_flag),
     .chan_in_i         (chan_in),
     .chan_in_req_o     (chan_in_req),
     .chan_out_o        (chan_out),
@@ -195,66 +187,18 @@ module amb_tb_top;
   );
 
   // ==========================================================================
-  // Tile: CUT, handshakes and PMU
+  // Chain faults and PMU
   // ==========================================================================
-
-  localparam int unsigned LANES = amb_cut_pkg::lanes_for(CHAINS, MAX_LEN);
-
-  localparam int unsigned CUT_FLOPS = amb_cut_pkg::flop_count(LANES);
-
-  logic [CHAINS-1:0]    x_out;
-  logic [CHAINS-1:0]    cut_scan_out;
-  chain_vec_t           fault_flip = '0;
-  logic [CUT_FLOPS-1:0] cut_state;
-  logic [CUT_FLOPS-1:0] cut_x_flag;
-  logic [TP_OBS-1:0]    cut_obs_state;
-  logic [TP_OBS-1:0]    cut_obs_x_flag;
-
-  amb_cut #(
-    .CHAINS           (CHAINS),
-    .GROUPS           (GROUPS),
-    .GROUP_FIRST_CHAIN(GROUP_FIRST),
-    .LANES            (LANES),
-    .TP_CTRL          (TP_CTRL),
-    .TP_OBS           (TP_OBS)
-  ) cut (
-    .clk_i           (clk),
-    .scan_en_i       (se),
-    .scan_in_i       (scan_in),
-    .scan_out_o      (cut_scan_out),
-    .chain_shift_en_i(chain_shift_en),
-    .capture_en_i    (capture_en),
-    .tp_ctrl_en_i    (tp_ctrl_en),
-    .tp_obs_en_i     (tp_obs_en),
-    .x_out_o         (x_out),
-    .state_o         (cut_state),
-    .x_flag_o        (cut_x_flag),
-    .obs_state_o     (cut_obs_state),
-    .obs_x_flag_o    (cut_obs_x_flag)
-  );
 
   // Testbench faults on the way back from the chains. A planned flip inverts
   // one observed chain in one tick of one load, the same in every replay.
   logic [CHAINS-1:0] scan_out_clean;
+  chain_vec_t        fault_flip   = '0;
   chain_vec_t        planned_flip = '0;
   int                flip_load    = -1;
   int                flip_index   = 0;
 
   assign scan_out_clean = cut_scan_out ^ fault_flip ^ planned_flip;
-
-  // The tile's scan-enable stages take SE_PIPE from the build
-  amb_tile_model tile (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .quiesce_req_i   (quiesce_req),
-    .quiesce_ack_o   (quiesce_ack),
-    .isolate_i       (isolate),
-    .test_mode_i     (test_mode),
-    .tile_reset_req_i(tile_reset_req),
-    .tile_reset_ack_o(tile_reset_ack),
-    .scan_en_i       (scan_en),
-    .se_o            (se)
-  );
 
   amb_pmu_model pmu (
     .clk_i      (clk),
@@ -1147,8 +1091,8 @@ module amb_tb_top;
     function automatic void reference_pulse(cut_ref_t cut_ref, group_vec_t groups, tp_ctrl_t ctrl,
                                             tp_obs_t obs);
       /*verilator no_inline_task*/
-      cut_ref.capture(groups, cut.u_logic.next_state(cut_ref.value, '0, ctrl), obs,
-                      cut.u_logic.observe_nodes(cut_ref.value, ctrl));
+      cut_ref.capture(groups, bench.cut.u_logic.next_state(cut_ref.value, '0, ctrl), obs,
+                      bench.cut.u_logic.observe_nodes(cut_ref.value, ctrl));
     endfunction
 
     // One pulse of each capture cycle, in the order the capture window gives,
@@ -1256,7 +1200,7 @@ module amb_tb_top;
         for (int unsigned b = 0; b < 64 && f + b < CUT_FLOPS; b++) value[f+b] = word[b];
       end
       @(negedge clk);
-      cut.force_state(value, '0);
+      bench.cut.force_state(value, '0);
       @(negedge clk);
     endtask
 
@@ -1373,7 +1317,7 @@ module amb_tb_top;
       end else begin
         tester.disarm();
       end
-      tile.clear_counts();
+      bench.tile.clear_counts();
       session_rises = done_rises;
     endfunction
 
@@ -1607,9 +1551,9 @@ module amb_tb_top;
         tb_error($sformatf("%0d load boundaries seen, expected %0d", checkers.boundaries,
                            cfg.patterns()));
       end
-      if (tile.reset_requests != 1 || tile.isolations != 1) begin
-        tb_error($sformatf("%0d tile resets and %0d isolations in one session", tile.reset_requests,
-                           tile.isolations));
+      if (bench.tile.reset_requests != 1 || bench.tile.isolations != 1) begin
+        tb_error($sformatf("%0d tile resets and %0d isolations in one session", bench.tile.reset_requests,
+                           bench.tile.isolations));
       end
       if (isolate || tile_reset_req || quiesce_req || test_mode || scan_en || se) begin
         tb_error("tile outputs still asserted after the result");
@@ -1777,7 +1721,7 @@ module amb_tb_top;
       run_started     = run_model.bisect_start() == 0 && cfg.capture_check() < 0;
       if (!run_started) sb_active = 0;
       tester.disarm();
-      tile.clear_counts();
+      bench.tile.clear_counts();
       pmu.requests    = 0;
       session_rises   = done_rises;
       run_port_errors = 0;
@@ -1913,9 +1857,9 @@ module amb_tb_top;
                              checkers.replay_gaps[g], g + 2, REPLAY_GAP));
         end
       end
-      if (pmu.requests != 1 || tile.quiesce_requests != 1 || tile.isolations != 1 || tile.reset_requests != 1) begin
+      if (pmu.requests != 1 || bench.tile.quiesce_requests != 1 || bench.tile.isolations != 1 || bench.tile.reset_requests != 1) begin
         tb_error($sformatf("%0d power, %0d quiesce, %0d isolation and %0d tile-reset requests in one run",
-                           pmu.requests, tile.quiesce_requests, tile.isolations, tile.reset_requests));
+                           pmu.requests, bench.tile.quiesce_requests, bench.tile.isolations, bench.tile.reset_requests));
       end
       if (isolate || tile_reset_req || quiesce_req || test_mode || scan_en || se) begin
         tb_error("tile outputs still asserted after the run");

@@ -39,6 +39,7 @@ TB_CUT_SOURCES := $(TB_ROOT)/dv/tb/amb_cut_pkg.sv \
 TB_SOURCES := $(TB_ROOT)/dv/tb/amb_tb_pkg.sv \
               $(TB_ROOT)/dv/tb/amb_abort_check.sv \
               $(TB_ROOT)/dv/tb/amb_tile_model.sv \
+              $(TB_ROOT)/dv/tb/amb_tb_tile.sv \
               $(TB_ROOT)/dv/tb/amb_pmu_model.sv \
               $(TB_ROOT)/dv/tb/amb_tb_checkers.sv \
               $(TB_ROOT)/dv/tb/amb_tester.sv \

@@ -75,21 +75,21 @@ task automatic test_bisect_found();
   int              interval;
   max_cycles = 4_000_000;
   prepare_session(session);
-  force cut.next[FAULT_FLOP] = 1'b1;
+  force bench.cut.next[FAULT_FLOP] = 1'b1;
   run_prepared_measured(SRC_SM);
   interval = run_model.fail_interval();
   tb_note($sformatf("stuck-at 1 on the capture input of flop %0d, chain %0d: interval %0d fails",
                     FAULT_FLOP, FAULT_CHAIN, interval));
   if (interval < 0) begin
     tb_error("the stuck-at fault was not detected by the model");
-    release cut.next[FAULT_FLOP];
+    release bench.cut.next[FAULT_FLOP];
     return;
   end
   prepare_bisect(interval);
   expected = run_model.bisect_predict();
   if (expected.cause != BISECT_FOUND) tb_error($sformatf("model predicts cause %0d", expected.cause));
   run_bisect(SRC_APB, expected, seen);
-  release cut.next[FAULT_FLOP];
+  release bench.cut.next[FAULT_FLOP];
 
   // The repaired CUT passes replay 1
   run_bisect(SRC_APB, passing_outcome(), seen);
@@ -173,7 +173,7 @@ task automatic bisect_refused(amb_session_cfg session, int unsigned interval, in
   read_kept(earlier, 0);
   start_bisect(source, request_cycle);
   wait_bisect(2000, posted);
-  if (pmu.requests != 0 || tile.quiesce_requests != 0 || tile.isolations != 0) begin
+  if (pmu.requests != 0 || bench.tile.quiesce_requests != 0 || bench.tile.isolations != 0) begin
     tb_error($sformatf("check %0d: a request reached the ports", code));
   end
   expected.cause     = BISECT_REFUSED;
@@ -358,8 +358,8 @@ task automatic abort_in_run(bisect_outcome_t expected, int replay, source_e sour
   int              high;
   bit [31:0]       value;
   int unsigned     target = replay < 0 ? -replay : replay;
-  tile.reset_latency_min = 1;
-  tile.reset_latency_max = 12;
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
   if (post_lag < 0) tb_error("posting lag of irq_o not measured before the abort");
   read_kept(earlier, 0);
   start_bisect(SRC_APB, request_cycle);

@@ -331,15 +331,15 @@ endfunction
 `ifdef AMB_GATE_CUT
 
 function automatic void diag_fault_off();
-  cut.u_logic.fault_enable = 1'b0;
-  cut.u_logic.use_gates    = 1'b1;
+  bench.cut.u_logic.fault_enable = 1'b0;
+  bench.cut.u_logic.use_gates    = 1'b1;
 endfunction
 
 function automatic void diag_fault_on(int unsigned site, bit value);
-  cut.u_logic.fault_site   = site;
-  cut.u_logic.fault_value  = value;
-  cut.u_logic.fault_enable = 1'b1;
-  cut.u_logic.use_gates    = 1'b1;
+  bench.cut.u_logic.fault_site   = site;
+  bench.cut.u_logic.fault_value  = value;
+  bench.cut.u_logic.fault_enable = 1'b1;
+  bench.cut.u_logic.use_gates    = 1'b1;
 endfunction
 
 // Every next state the CUT passes through, netlist against behaviour
@@ -353,11 +353,11 @@ task automatic compare_next_states();
   compare_errors = 0;
   while (!compare_stop) begin
     @(negedge clk);
-    if (cut.u_logic.fault_enable) continue;
+    if (bench.cut.u_logic.fault_enable) continue;
     compare_states++;
-    if (cut.u_logic.gate_next != cut.u_logic.reference_next && compare_errors++ < 3) begin
+    if (bench.cut.u_logic.gate_next != bench.cut.u_logic.reference_next && compare_errors++ < 3) begin
       for (int unsigned f = 0; f < CUT_FLOPS; f++) begin
-        if (cut.u_logic.gate_next[f] != cut.u_logic.reference_next[f]) begin
+        if (bench.cut.u_logic.gate_next[f] != bench.cut.u_logic.reference_next[f]) begin
           tb_error($sformatf(
                    "cycle %0d: netlist next state differs from the behaviour at flop %0d", cycle, f
                    ));
@@ -492,10 +492,10 @@ task automatic test_diag_stream();
 
   for (int unsigned run = 0; run < 2; run++) begin
     diag_fault_off();
-    cut.u_logic.use_gates = run == 0;
+    bench.cut.u_logic.use_gates = run == 0;
     block_reset(2);
     @(negedge clk);
-    cut.force_state(start_value, '0);
+    bench.cut.force_state(start_value, '0);
     @(negedge clk);
     prepare_session(session);
     fork
@@ -512,7 +512,7 @@ task automatic test_diag_stream();
       gate_x     = stream_x;
     end
   end
-  cut.u_logic.use_gates = 1'b1;
+  bench.cut.u_logic.use_gates = 1'b1;
 
   if (gate_value.size() != stream_value.size() || gate_value.size() == 0) begin
     tb_error(

@@ -858,9 +858,9 @@ task automatic test_ijtag_starts();
         if (entries[i][7:0] == ERR_START_REFUSED) refused[entries[i][10:8]]++;
       end
       started = status[11:9];
-      if (done_rises != session_rises + 1 || tile.isolations != 1) begin
+      if (done_rises != session_rises + 1 || bench.tile.isolations != 1) begin
         tb_error($sformatf("offset %0d: %0d results and %0d isolations from meeting starts", offset,
-                           done_rises - session_rises, tile.isolations));
+                           done_rises - session_rises, bench.tile.isolations));
       end
       if (sm_source != started) tb_error($sformatf("sm_source_o %0d, STATUS.source %0d", sm_source, started));
       foreach (refused[s]) begin
@@ -1003,13 +1003,13 @@ task automatic test_ijtag_status();
   session = base_cfg(1, 2);
   session.reset_timeout = 4;
   prepare_session(session);
-  tile.withhold_reset = 1;
+  bench.tile.withhold_reset = 1;
   start_session(SRC_APB, request_cycle);
   wait_result(session_limit(session), posted);
   apb.read_ok(REG_STATUS, value);
   if (!value[6]) tb_error($sformatf("STATUS %08h after a tile-reset timeout, halted expected", value));
   ijtag_expect_status("halted");
-  tile.withhold_reset = 0;
+  bench.tile.withhold_reset = 0;
   wait_cycles(100);
   if (isolate || sm_busy) tb_error("the acknowledge did not release the halt");
   ijtag_expect_status("after the halt");

@@ -529,12 +529,12 @@ task automatic refused_start(amb_session_cfg session, int unsigned code, string 
   prepare_session(session, 0);
   golden.delete();
   pmu.requests = 0;
-  tile.clear_counts();
+  bench.tile.clear_counts();
   active_before = watch_tile_active;
   start_session(source, request_cycle);
   sb_active = 0;
   wait_result(2000, posted);
-  if (watch_tile_active != active_before || pmu.requests != 0 || tile.quiesce_requests != 0) begin
+  if (watch_tile_active != active_before || pmu.requests != 0 || bench.tile.quiesce_requests != 0) begin
     tb_error($sformatf("%s: a port was asserted in cycle %0d for a refused start", label,
                        watch_tile_active));
   end
@@ -725,7 +725,7 @@ task automatic abort_outcome(source_e start_source, source_e abort_source, longi
   wait_result(100, posted);
   check_early_result(start_source);
   expect_logged(ERR_ABORT, abort_source);
-  if (tile.reset_requests != 1) tb_error($sformatf("an abort in the %s did not reset the tile", where));
+  if (bench.tile.reset_requests != 1) tb_error($sformatf("an abort in the %s did not reset the tile", where));
 endtask
 
 // Cycle of a launch-on-shift window, counted from the launch tick
@@ -852,8 +852,8 @@ task automatic test_los_abort_window();
   max_cycles = 8_000_000;
   need_pipeline();
   watch_start();
-  tile.reset_latency_min = 1;
-  tile.reset_latency_max = 12;
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
   measure_tdr_lag(tdr_lag);
 
   session     = abort_cfg(0);

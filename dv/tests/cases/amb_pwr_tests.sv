@@ -29,7 +29,7 @@ task automatic pwr_refused(amb_session_cfg session, int unsigned units, int expe
   prepare_session(session, 0);
   golden.delete();
   pmu.requests = 0;
-  tile.clear_counts();
+  bench.tile.clear_counts();
   changes      = pwr_units_changes;
   rises        = pwr_active_rises;
   units_before = pwr_units;
@@ -50,7 +50,7 @@ task automatic pwr_refused(amb_session_cfg session, int unsigned units, int expe
   watching = 0;
   @(negedge clk);
 
-  if (loud_cycles != 0 || pmu.requests != 0 || tile.quiesce_requests != 0 || tile.isolations != 0) begin
+  if (loud_cycles != 0 || pmu.requests != 0 || bench.tile.quiesce_requests != 0 || bench.tile.isolations != 0) begin
     tb_error($sformatf("%s: outputs asserted in %0d cycles of a refused start", what, loud_cycles));
   end
   if (pwr_units_changes != changes || pwr_units != units_before) begin

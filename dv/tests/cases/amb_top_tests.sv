@@ -326,7 +326,7 @@ task automatic abort_checked(amb_session_cfg session, source_e start_source,
   wait_result(100, posted);
   check_early_result(start_source);
   expect_logged(ERR_ABORT, abort_source);
-  if (tile.reset_requests != 1) tb_error("the abort after isolation did not reset the tile");
+  if (bench.tile.reset_requests != 1) tb_error("the abort after isolation did not reset the tile");
   aborted = 1;
 endtask
 
@@ -337,8 +337,8 @@ task automatic abort_in_loop(amb_session_cfg session, source_e abort_source, bit
   bit          aborted;
   int          target_load;
 
-  tile.reset_latency_min = 1;
-  tile.reset_latency_max = 12;
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
   prepare_session(session);
   start_session(start_source, request_cycle);
   target_load = rng.range(0, session.patterns() - 1);
@@ -395,7 +395,7 @@ task automatic test_abort_handshake();
     bit             posted;
     prepare_session(session);
     pmu.hold_off          = wait_step == 0;
-    tile.withhold_quiesce = wait_step == 1;
+    bench.tile.withhold_quiesce = wait_step == 1;
     start_session(pick_source(), request_cycle);
     if (wait_step == 0) wait (pwr_req);
     else wait (quiesce_req);
@@ -406,7 +406,7 @@ task automatic test_abort_handshake();
     wait_cycles(50);
     if (wait_step == 0 && !pwr_req) tb_error("pwr_req_o withdrawn before the grant");
     if (wait_step == 1 && !quiesce_req) tb_error("quiesce_req_o withdrawn before the acknowledge");
-    if (tile.reset_requests != 0 || tile.isolations != 0) begin
+    if (bench.tile.reset_requests != 0 || bench.tile.isolations != 0) begin
       tb_error("abort before isolation touched the tile");
     end
     if (sm_pass || sm_fail || !sm_error) tb_error("abort before isolation did not post incomplete");
@@ -414,10 +414,10 @@ task automatic test_abort_handshake();
 
     // The handshake completes in the background once the tile answers
     pmu.hold_off          = 0;
-    tile.withhold_quiesce = 0;
+    bench.tile.withhold_quiesce = 0;
     wait_cycles(100);
     if (pwr_req || quiesce_req) tb_error("requests still high after their acknowledges");
-    if (tile.reset_requests != 0) tb_error("tile_reset_req_o rose after an abort before isolation");
+    if (bench.tile.reset_requests != 0) tb_error("tile_reset_req_o rose after an abort before isolation");
     clear_results();
   end
 
@@ -458,10 +458,10 @@ task automatic test_fault_stuck();
   outcome_t        outcome;
   max_cycles = 1_000_000;
   prepare_session(session);
-  force cut.next[FAULT_FLOP] = 1'b1;
+  force bench.cut.next[FAULT_FLOP] = 1'b1;
   start_session(SRC_SM, request_cycle);
   wait_result(session_limit(session), posted);
-  release cut.next[FAULT_FLOP];
+  release bench.cut.next[FAULT_FLOP];
   outcome = expected_result(0);
   tb_note($sformatf("stuck-at 1 on the capture input of flop %0d, chain %0d: first failing interval %0d", FAULT_FLOP,
                     FAULT_CHAIN, outcome.fail_interval));
@@ -589,10 +589,10 @@ task automatic test_config_errors();
     end
     golden.delete();
     pmu.requests = 0;
-    tile.clear_counts();
+    bench.tile.clear_counts();
     start_session(source, request_cycle);
     wait_result(2000, posted);
-    if (pmu.requests != 0 || tile.quiesce_requests != 0 || tile.isolations != 0) begin
+    if (pmu.requests != 0 || bench.tile.quiesce_requests != 0 || bench.tile.isolations != 0) begin
       tb_error($sformatf("check %0d: a request reached the ports", code));
     end
     check_result(expected_result(1), source);
@@ -697,7 +697,7 @@ task automatic test_reset_ack_pending();
   for (int unsigned n = 0; n < 2; n++) begin
     amb_session_cfg session = keyon_cfg(2, 3, 0);
     longint         request_cycle;
-    tile.release_delay = 400;
+    bench.tile.release_delay = 400;
     pmu.release_delay  = 400;
     prepare_session(session);
     start_session(pick_source(), request_cycle);
@@ -710,7 +710,7 @@ task automatic test_reset_ack_pending();
     session = keyon_cfg(2, 3, 0);
     run_session(session, SRC_SM);
   end
-  tile.release_delay = 0;
+  bench.tile.release_delay = 0;
   pmu.release_delay  = 0;
 endtask
 
@@ -821,7 +821,7 @@ task automatic test_reset_timeout();
   max_cycles = 1_000_000;
   session.reset_timeout = 4;
   prepare_session(session);
-  tile.withhold_reset = 1;
+  bench.tile.withhold_reset = 1;
   start_session(SRC_APB, request_cycle);
   wait_result(session_limit(session), posted);
   apb.read_ok(REG_STATUS, value);
@@ -839,7 +839,7 @@ task automatic test_reset_timeout();
   apb.write_ok(REG_CTRL, 32'h4);
   wait_cycles(40);
   if (!isolate) tb_error("isolate_o fell without the acknowledge");
-  tile.withhold_reset = 0;
+  bench.tile.withhold_reset = 0;
   wait_cycles(100);
   if (isolate || tile_reset_req || sm_busy) tb_error("the acknowledge did not release the halt");
   if (done_rises != session_rises + 1) tb_error("a second result was posted after the halt");
@@ -859,12 +859,12 @@ task automatic test_handshake_race();
     prepare_session(session);
     clear_results();
     pmu.hold_off          = step == 0;
-    tile.withhold_quiesce = step == 1;
+    bench.tile.withhold_quiesce = step == 1;
     start_session(SRC_APB, request_cycle);
     wait_result(2000, posted);
     if (sm_pass || sm_fail || !sm_error) tb_error("timeout did not post incomplete");
     expect_logged(step == 0 ? ERR_PWR_TIMEOUT : ERR_QUIESCE_TIMEOUT);
-    if (tile.isolations != 0) tb_error("isolate_o rose after a handshake timeout");
+    if (bench.tile.isolations != 0) tb_error("isolate_o rose after a handshake timeout");
     wait_cycles(30);
     if (step == 0 && !pwr_req) tb_error("pwr_req_o withdrawn before its grant");
     if (step == 1 && !quiesce_req) tb_error("quiesce_req_o withdrawn before its acknowledge");
@@ -876,7 +876,7 @@ task automatic test_handshake_race();
     expect_logged(ERR_HANDSHAKE_BUSY);
 
     pmu.hold_off          = 0;
-    tile.withhold_quiesce = 0;
+    bench.tile.withhold_quiesce = 0;
     wait_cycles(100);
     if (pwr_req || quiesce_req) tb_error("requests still high after their acknowledges");
   end
@@ -1291,8 +1291,8 @@ task automatic test_topup_abort();
   int unsigned sessions = 9;
   void'($value$plusargs("SESSIONS=%d", sessions));
   max_cycles = 400_000 * (sessions + 2);
-  tile.reset_latency_min = 1;
-  tile.reset_latency_max = 12;
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
   for (int unsigned n = 0; n < sessions; n++) begin
     amb_session_cfg session = topup_cfg(2, 2, rng.below(3), random_channels(), rng.chance(40));
     session.sig_unload = rng.chance(50);
@@ -1534,7 +1534,7 @@ task automatic test_ctrl_multi();
   wait_cycles(30);
   if (sm_pass || sm_fail || !sm_error) tb_error("start with abort did not post incomplete");
   expect_logged(ERR_ABORT, SRC_APB);
-  if (tile.isolations != 0 || tile.reset_requests != 0) tb_error("start with abort touched the tile");
+  if (bench.tile.isolations != 0 || bench.tile.reset_requests != 0) tb_error("start with abort touched the tile");
   wait_cycles(100);
   if (pwr_req || quiesce_req) tb_error("requests still high after the abort");
 endtask
@@ -1548,10 +1548,10 @@ task automatic test_abort_at_post();
   longint         span;
   int unsigned    applied = 0;
   max_cycles = 1_000_000;
-  tile.reset_latency_min   = 4;
-  tile.reset_latency_max   = 4;
-  tile.quiesce_latency_min = 4;
-  tile.quiesce_latency_max = 4;
+  bench.tile.reset_latency_min   = 4;
+  bench.tile.reset_latency_max   = 4;
+  bench.tile.quiesce_latency_min = 4;
+  bench.tile.quiesce_latency_max = 4;
   pmu.latency_min          = 4;
   pmu.latency_max          = 4;
 
@@ -1758,7 +1758,7 @@ task automatic test_watchdog();
     tb_error($sformatf("watchdog logged load %0d, the last tick was in load %0d", entries[0][31:16],
                        sb_load));
   end
-  if (tile.reset_requests != 1) tb_error("the watchdog after isolation did not reset the tile");
+  if (bench.tile.reset_requests != 1) tb_error("the watchdog after isolation did not reset the tile");
 
   // Before isolation: no tile reset, the power request completes later
   session = base_cfg(1, 2);
@@ -1770,7 +1770,7 @@ task automatic test_watchdog();
   wait_result(4 * WATCHDOG_UNIT, posted);
   check_early_result(SRC_SM);
   expect_logged(ERR_WATCHDOG);
-  if (tile.isolations != 0 || tile.reset_requests != 0) tb_error("watchdog before isolation touched the tile");
+  if (bench.tile.isolations != 0 || bench.tile.reset_requests != 0) tb_error("watchdog before isolation touched the tile");
   if (!pwr_req) tb_error("pwr_req_o withdrawn before its grant");
   pmu.hold_off = 0;
   wait_cycles(100);
@@ -1886,7 +1886,7 @@ task automatic abort_isolated(source_e start_source, string state, bit bounded =
   wait_result(100, posted);
   check_early_result(start_source);
   expect_logged(ERR_ABORT, SRC_SM);
-  if (tile.reset_requests != 1) tb_error($sformatf("an abort in the %s did not reset the tile", state));
+  if (bench.tile.reset_requests != 1) tb_error($sformatf("an abort in the %s did not reset the tile", state));
   tb_note($sformatf("abort in the %s: idle after %0d cycles", state, idle_cycle - abort_cycle));
 endtask
 
@@ -1900,7 +1900,7 @@ task automatic abort_early(source_e start_source, string state);
   wait_idle(100, idle_cycle);
   if (sm_pass || sm_fail || !sm_error) tb_error($sformatf("abort in the %s did not post incomplete", state));
   expect_logged(ERR_ABORT, SRC_SM);
-  if (tile.reset_requests != 0 || tile.isolations != 0) begin
+  if (bench.tile.reset_requests != 0 || bench.tile.isolations != 0) begin
     tb_error($sformatf("abort in the %s touched the tile", state));
   end
   tb_note($sformatf("abort in the %s: result after %0d cycles", state, done_cycle - abort_cycle));
@@ -1916,8 +1916,8 @@ task automatic test_abort_states();
   bit             posted;
   bit             reached;
   max_cycles = 3_000_000;
-  tile.reset_latency_min = 1;
-  tile.reset_latency_max = 12;
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
 
   // After isolation
   foreach (states[i]) begin
@@ -1985,14 +1985,14 @@ task automatic test_abort_states();
     clear_results();
     prepare_session(session);
     pmu.hold_off          = step == 0;
-    tile.withhold_quiesce = step == 1;
+    bench.tile.withhold_quiesce = step == 1;
     start_session(SRC_APB, request_cycle);
     if (step == 0) wait (pwr_req);
     else wait (quiesce_req);
     wait_cycles(rng.range(2, 20));
     abort_early(SRC_APB, step == 0 ? "power wait" : "quiesce wait");
     pmu.hold_off          = 0;
-    tile.withhold_quiesce = 0;
+    bench.tile.withhold_quiesce = 0;
     wait_cycles(100);
     if (pwr_req || quiesce_req) tb_error("requests still high after their acknowledges");
   end
@@ -2224,14 +2224,14 @@ task automatic test_status_state();
   place_or_fail(session);
   prepare_session(session);
   pmu.hold_off          = 1;
-  tile.withhold_quiesce = 1;
+  bench.tile.withhold_quiesce = 1;
   start_session(SRC_APB, request_cycle);
   read_state_until("pwr_req_o", 200);
   read_state_times(8);
   pmu.hold_off = 0;
   read_state_until("quiesce_req_o", 200);
   read_state_times(8);
-  tile.withhold_quiesce = 0;
+  bench.tile.withhold_quiesce = 0;
   while (sm_busy && cycle < request_cycle + session_limit(session)) begin
     read_state(status, allowed);
     if (!withdrawn && sb_load == 2 && sb_index >= int'(session.length / 2)) begin
@@ -2252,14 +2252,14 @@ task automatic test_status_state();
   session.reset_timeout = 8;
   clear_results();
   prepare_session(session);
-  tile.withhold_reset = 1;
+  bench.tile.withhold_reset = 1;
   start_session(SRC_APB, request_cycle);
   read_state_until("tile_reset_req_o", session_limit(session));
   read_state_until("sm_done_o", 400);
   read_state_times(8);
   check_early_result(SRC_APB);
   expect_logged(ERR_RESET_TIMEOUT);
-  tile.withhold_reset = 0;
+  bench.tile.withhold_reset = 0;
   read_state_while_busy(200);
   read_state_times(4);
 

@@ -181,8 +181,8 @@ task automatic test_tp_abort();
     int unsigned    drops = tp_check.abort_drops;
     session.double_pulse = n >= 4;
     tp_even_table(session, PHASES < 3 ? PHASES : 3);
-    tile.reset_latency_min = 1;
-    tile.reset_latency_max = 12;
+    bench.tile.reset_latency_min = 1;
+    bench.tile.reset_latency_max = 12;
     prepare_session(session);
     start_session(SRC_APB, request_cycle);
     wait_load(rng.range(1, session.patterns() - 1), rng.below(session.length));
@@ -238,8 +238,8 @@ task automatic test_tp_abort_remote();
     bit             posted;
     bit             stop = 0;
     tp_even_table(session, PHASES < 3 ? PHASES : 3);
-    tile.reset_latency_min = 1;
-    tile.reset_latency_max = 12;
+    bench.tile.reset_latency_min = 1;
+    bench.tile.reset_latency_max = 12;
     prepare_session(session);
     start_session(SRC_APB, request_cycle);
     wait_load(1 + rng.below(2), rng.below(session.length / 2));
@@ -392,10 +392,10 @@ task automatic tp_refused(amb_session_cfg session, int code);
   end
   golden.delete();
   pmu.requests = 0;
-  tile.clear_counts();
+  bench.tile.clear_counts();
   start_session(source, request_cycle);
   wait_result(2000, posted);
-  if (pmu.requests != 0 || tile.quiesce_requests != 0 || tile.isolations != 0) begin
+  if (pmu.requests != 0 || bench.tile.quiesce_requests != 0 || bench.tile.isolations != 0) begin
     tb_error($sformatf("check %0d: a request reached the ports", code));
   end
   check_result(expected_result(1), source);
