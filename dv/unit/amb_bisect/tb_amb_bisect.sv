@@ -268,7 +268,7 @@ module tb_amb_bisect
   // ==========================================================================
 
   initial begin
-    rnd_seed(SEED);
+    rnd_seed(64'(SEED));
     idle_inputs();
     stop_cause = BISECT_NONE;
     length     = '0;
