@@ -6,33 +6,27 @@
 
 module amb_gate_x_tb;
 
-  localparam int CHAINS   = 256;
-  localparam int GROUPS   = 8;
-  localparam int CHANNELS = 8;
-  localparam int PERIOD   = 3125;
-  localparam int CHECKS   = 32;
+  localparam int    PERIOD = 3125;
+  localparam int    CHECKS = 32;
+  localparam string TEST   = "gate_x";
+
+  `include "amb_gate_x.svh"
+
+  // Port widths of the build, read from the netlist as in the include
+  localparam int CHAINS   = $bits(dut.scan_in_o);
+  localparam int GROUPS   = $bits(dut.capture_en_o);
+  localparam int CHANNELS = $bits(dut.chan_out_o);
+  localparam int TP_CTRL  = $bits(dut.tp_ctrl_en_o);
+  localparam int TP_OBS   = $bits(dut.tp_obs_en_o);
+  localparam int UNITS_W  = $bits(dut.pwr_units_o);
+  localparam int INDEX_W  = $bits(dut.sm_fail_interval_o);
+  localparam int SOURCE_W = $bits(dut.sm_source_o);
 
   // ==========================================================================
-  // Clock and inputs
+  // Inputs
   // ==========================================================================
 
-  logic clk = 1'b0;
-  logic run_clock = 1'b0;
-  logic rst_n = 1'b1;
-
-  always begin
-    #(PERIOD / 2);
-    if (run_clock) clk = ~clk;
-  end
-
-  // Every input idles at a known value, as the SoC holds it during reset
-  logic                psel = 1'b0;
-  logic                penable = 1'b0;
-  logic                pwrite = 1'b0;
-  logic [        15:0] paddr = '0;
-  logic [        31:0] pwdata = '0;
-  logic [         3:0] pstrb = '0;
-  logic [         2:0] pprot = '0;
+  // The other inputs idle at known values as well
   logic                tck = 1'b0;
   logic                tdi = 1'b0;
   logic                tdr_select = 1'b0;
@@ -59,16 +53,13 @@ module amb_gate_x_tb;
   // Netlist
   // ==========================================================================
 
-  wire                pready;
-  wire [        31:0] prdata;
-  wire                pslverr;
   wire                tdo;
   wire                quiesce_req;
   wire                isolate;
   wire                test_mode;
   wire                tile_reset_req;
   wire                pwr_req;
-  wire [         7:0] pwr_units;
+  wire [ UNITS_W-1:0] pwr_units;
   wire                pwr_active;
   wire                scan_en;
   wire [  CHAINS-1:0] scan_in;
@@ -83,11 +74,11 @@ module amb_gate_x_tb;
   wire                sm_pass;
   wire                sm_fail;
   wire                sm_error;
-  wire [         7:0] sm_fail_interval;
-  wire [         2:0] sm_source;
+  wire [ INDEX_W-1:0] sm_fail_interval;
+  wire [SOURCE_W-1:0] sm_source;
   wire                ijtag_so;
-  wire [        15:0] tp_ctrl_en;
-  wire [        15:0] tp_obs_en;
+  wire [ TP_CTRL-1:0] tp_ctrl_en;
+  wire [  TP_OBS-1:0] tp_obs_en;
   wire                sm_refused;
   wire                irq;
 
@@ -160,89 +151,42 @@ module amb_gate_x_tb;
   // ==========================================================================
 
   // The reset value of every output is 0 (rst_ni clears every output)
-  int errors = 0;
-  int unknown_at_start = 0;
-
-  task automatic check_port(input string name, input logic [CHAINS-1:0] value, input int width,
-                            input string when);
-    logic [CHAINS-1:0] mask = (width == CHAINS) ? '1 : ((CHAINS'(1) << width) - 1);
-    if ((^(value & mask)) === 1'bx) begin
-      errors++;
-      if (errors <= 40) $display("FAIL %s unknown %s: %b", name, when, value & mask);
-    end else if ((value & mask) != '0) begin
-      errors++;
-      if (errors <= 40) $display("FAIL %s %s: %h, reset value 0", name, when, value & mask);
-    end
-  endtask
-
   task automatic check_outputs(input string when);
-    check_port("pready_o", pready, 1, when);
-    check_port("prdata_o", prdata, 32, when);
-    check_port("pslverr_o", pslverr, 1, when);
-    check_port("tdo_o", tdo, 1, when);
-    check_port("quiesce_req_o", quiesce_req, 1, when);
-    check_port("isolate_o", isolate, 1, when);
-    check_port("test_mode_o", test_mode, 1, when);
-    check_port("tile_reset_req_o", tile_reset_req, 1, when);
-    check_port("pwr_req_o", pwr_req, 1, when);
-    check_port("pwr_units_o", pwr_units, 8, when);
-    check_port("pwr_active_o", pwr_active, 1, when);
-    check_port("scan_en_o", scan_en, 1, when);
-    check_port("scan_in_o", scan_in, CHAINS, when);
-    check_port("chain_shift_en_o", chain_shift_en, CHAINS, when);
-    check_port("capture_en_o", capture_en, GROUPS, when);
-    check_port("chan_in_req_o", chan_in_req, 1, when);
-    check_port("chan_out_o", chan_out, CHANNELS, when);
-    check_port("chan_out_valid_o", chan_out_valid, 1, when);
-    check_port("chan_sig_o", chan_sig, 1, when);
-    check_port("sm_busy_o", sm_busy, 1, when);
-    check_port("sm_done_o", sm_done, 1, when);
-    check_port("sm_pass_o", sm_pass, 1, when);
-    check_port("sm_fail_o", sm_fail, 1, when);
-    check_port("sm_error_o", sm_error, 1, when);
-    check_port("sm_fail_interval_o", sm_fail_interval, 8, when);
-    check_port("sm_source_o", sm_source, 3, when);
-    check_port("ijtag_so_o", ijtag_so, 1, when);
-    check_port("tp_ctrl_en_o", tp_ctrl_en, 16, when);
-    check_port("tp_obs_en_o", tp_obs_en, 16, when);
-    check_port("sm_refused_o", sm_refused, 1, when);
-    check_port("irq_o", irq, 1, when);
+    `AMB_GATE_X_PORT("tdo_o", tdo);
+    `AMB_GATE_X_PORT("quiesce_req_o", quiesce_req);
+    `AMB_GATE_X_PORT("isolate_o", isolate);
+    `AMB_GATE_X_PORT("test_mode_o", test_mode);
+    `AMB_GATE_X_PORT("tile_reset_req_o", tile_reset_req);
+    `AMB_GATE_X_PORT("pwr_req_o", pwr_req);
+    `AMB_GATE_X_PORT("pwr_units_o", pwr_units);
+    `AMB_GATE_X_PORT("pwr_active_o", pwr_active);
+    `AMB_GATE_X_PORT("scan_en_o", scan_en);
+    `AMB_GATE_X_PORT("scan_in_o", scan_in);
+    `AMB_GATE_X_PORT("chain_shift_en_o", chain_shift_en);
+    `AMB_GATE_X_PORT("capture_en_o", capture_en);
+    `AMB_GATE_X_PORT("chan_in_req_o", chan_in_req);
+    `AMB_GATE_X_PORT("chan_out_o", chan_out);
+    `AMB_GATE_X_PORT("chan_out_valid_o", chan_out_valid);
+    `AMB_GATE_X_PORT("chan_sig_o", chan_sig);
+    `AMB_GATE_X_PORT("sm_busy_o", sm_busy);
+    `AMB_GATE_X_PORT("sm_done_o", sm_done);
+    `AMB_GATE_X_PORT("sm_pass_o", sm_pass);
+    `AMB_GATE_X_PORT("sm_fail_o", sm_fail);
+    `AMB_GATE_X_PORT("sm_error_o", sm_error);
+    `AMB_GATE_X_PORT("sm_fail_interval_o", sm_fail_interval);
+    `AMB_GATE_X_PORT("sm_source_o", sm_source);
+    `AMB_GATE_X_PORT("ijtag_so_o", ijtag_so);
+    `AMB_GATE_X_PORT("tp_ctrl_en_o", tp_ctrl_en);
+    `AMB_GATE_X_PORT("tp_obs_en_o", tp_obs_en);
+    `AMB_GATE_X_PORT("sm_refused_o", sm_refused);
+    `AMB_GATE_X_PORT("irq_o", irq);
   endtask
 
-  // ==========================================================================
-  // Sequence
-  // ==========================================================================
-
-  // A run whose flops do not start unknown proves nothing, so it fails
-  initial begin
-    #(PERIOD / 4);
-    unknown_at_start = (^{pready, prdata, pslverr, tdo, quiesce_req, isolate, test_mode,
-                          tile_reset_req, pwr_req, pwr_units, pwr_active, scan_en, scan_in,
-                          chain_shift_en, capture_en, chan_in_req, chan_out, chan_out_valid,
-                          chan_sig, sm_busy, sm_done, sm_pass, sm_fail, sm_error, sm_fail_interval,
-                          sm_source, sm_refused, irq, ijtag_so, tp_ctrl_en, tp_obs_en}) === 1'bx;
-    if (!unknown_at_start) begin
-      errors++;
-      $display("FAIL outputs known before reset, so the flops did not start unknown");
-    end
-
-    rst_n = 1'b0;
-    #(PERIOD / 4);
-    run_clock = 1'b1;
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    check_outputs("in reset");
-
-    rst_n = 1'b1;
-    for (int cycle = 1; cycle <= CHECKS; cycle++) begin
-      @(negedge clk);
-      check_outputs($sformatf("%0d cycles after reset", cycle));
-    end
-
-    if (errors == 0) $display("PASS gate_x: every output known and 0 for %0d cycles after reset",
-                              CHECKS);
-    else $display("FAIL gate_x: %0d output errors", errors);
-    $finish;
-  end
+  function automatic bit outputs_unknown();
+    return (^{tdo, quiesce_req, isolate, test_mode, tile_reset_req, pwr_req, pwr_units, pwr_active,
+              scan_en, scan_in, chain_shift_en, capture_en, chan_in_req, chan_out, chan_out_valid,
+              chan_sig, sm_busy, sm_done, sm_pass, sm_fail, sm_error, sm_fail_interval, sm_source,
+              sm_refused, irq, ijtag_so, tp_ctrl_en, tp_obs_en}) === 1'bx;
+  endfunction
 
 endmodule

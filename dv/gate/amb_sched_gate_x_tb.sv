@@ -6,43 +6,31 @@
 
 module amb_sched_gate_x_tb;
 
-  localparam int TILES  = 32;
-  localparam int PERIOD = 3125;
-  localparam int CHECKS = 48;
+  localparam int    PERIOD = 3125;
+  localparam int    CHECKS = 48;
+  localparam string TEST   = "gate_x_sched";
+
+  `include "amb_gate_x.svh"
+
+  // Port widths of the build, read from the netlist as in the include
+  localparam int BUDGET_W = $bits(dut.budget_i);
+  localparam int TILES    = $bits(dut.tile_grant_o);
+  localparam int UNITS_W  = $bits(dut.tile_units_i);
 
   // ==========================================================================
-  // Clock and inputs
+  // Inputs
   // ==========================================================================
 
-  logic clk = 1'b0;
-  logic run_clock = 1'b0;
-  logic rst_n = 1'b1;
-
-  always begin
-    #(PERIOD / 2);
-    if (run_clock) clk = ~clk;
-  end
-
-  // Every input idles at a known value, as the SoC holds it during reset
-  logic                  psel = 1'b0;
-  logic                  penable = 1'b0;
-  logic                  pwrite = 1'b0;
-  logic [          11:0] paddr = '0;
-  logic [          31:0] pwdata = '0;
-  logic [           3:0] pstrb = '0;
-  logic [           2:0] pprot = '0;
-  logic [          12:0] budget = 13'd100;
-  logic [   TILES-1:0]   tile_req = '0;
-  logic [TILES*8-1:0]    tile_units = '0;
-  logic [   TILES-1:0]   tile_active = '0;
+  // Idle tiles and a known budget
+  logic [BUDGET_W-1:0] budget = BUDGET_W'(100);
+  logic [   TILES-1:0] tile_req = '0;
+  logic [ UNITS_W-1:0] tile_units = '0;
+  logic [   TILES-1:0] tile_active = '0;
 
   // ==========================================================================
   // Netlist
   // ==========================================================================
 
-  wire             pready;
-  wire [     31:0] prdata;
-  wire             pslverr;
   wire [TILES-1:0] tile_grant;
   wire             irq;
 
@@ -72,59 +60,13 @@ module amb_sched_gate_x_tb;
   // ==========================================================================
 
   // The reset value of every output is 0, and idle tiles get no grant
-  int errors = 0;
-  int unknown_at_start = 0;
-
-  task automatic check_port(input string name, input logic [31:0] value, input string when);
-    if ((^value) === 1'bx) begin
-      errors++;
-      if (errors <= 40) $display("FAIL %s unknown %s: %b", name, when, value);
-    end else if (value != '0) begin
-      errors++;
-      if (errors <= 40) $display("FAIL %s %s: %h, expected 0", name, when, value);
-    end
-  endtask
-
   task automatic check_outputs(input string when);
-    check_port("pready_o", 32'(pready), when);
-    check_port("prdata_o", prdata, when);
-    check_port("pslverr_o", 32'(pslverr), when);
-    check_port("tile_grant_o", 32'(tile_grant), when);
-    check_port("irq_o", 32'(irq), when);
+    `AMB_GATE_X_PORT("tile_grant_o", tile_grant);
+    `AMB_GATE_X_PORT("irq_o", irq);
   endtask
 
-  // ==========================================================================
-  // Sequence
-  // ==========================================================================
-
-  // A run whose flops do not start unknown proves nothing, so it fails
-  initial begin
-    #(PERIOD / 4);
-    unknown_at_start = (^{pready, prdata, pslverr, tile_grant, irq}) === 1'bx;
-    if (!unknown_at_start) begin
-      errors++;
-      $display("FAIL outputs known before reset, so the flops did not start unknown");
-    end
-
-    rst_n = 1'b0;
-    #(PERIOD / 4);
-    run_clock = 1'b1;
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    check_outputs("in reset");
-
-    rst_n = 1'b1;
-    for (int cycle = 1; cycle <= CHECKS; cycle++) begin
-      @(negedge clk);
-      check_outputs($sformatf("%0d cycles after reset", cycle));
-    end
-
-    if (errors == 0) begin
-      $display("PASS gate_x_sched: every output known and 0 for %0d cycles after reset", CHECKS);
-    end else begin
-      $display("FAIL gate_x_sched: %0d output errors", errors);
-    end
-    $finish;
-  end
+  function automatic bit outputs_unknown();
+    return (^{tile_grant, irq}) === 1'bx;
+  endfunction
 
 endmodule

@@ -95,11 +95,12 @@ gate-sim: $(GATE_BUILD)/sim/Vamb_tb_top
 # Reset from unknown state (Icarus)
 # ============================================================================
 
-$(GATE_BUILD)/x/amb_gate_x_tb.vvp: $(GATE_NETLIST) $(GATE_ROOT)/dv/gate/amb_gate_x_tb.sv $(GATE_RAM)
+$(GATE_BUILD)/x/amb_gate_x_tb.vvp: $(GATE_NETLIST) $(GATE_ROOT)/dv/gate/amb_gate_x_tb.sv $(GATE_ROOT)/dv/gate/amb_gate_x.svh \
+                                   $(GATE_RAM)
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate netlist $(GATE_NETLIST) missing"; exit 1; }
-	iverilog -g2012 -o $@ -s amb_gate_x_tb $(GATE_CELLS) $(GATE_RAM) $(GATE_NETLIST) \
+	iverilog -g2012 -I $(GATE_ROOT)/dv/gate -o $@ -s amb_gate_x_tb $(GATE_CELLS) $(GATE_RAM) $(GATE_NETLIST) \
 	  $(GATE_ROOT)/dv/gate/amb_gate_x_tb.sv > $(dir $@)build.log 2>&1 \
 	  || { tail -n 40 $(dir $@)build.log; echo "FAIL gate-x build"; exit 1; }
 
@@ -123,11 +124,12 @@ GATE_SCHED_NETLIST ?= $(firstword $(wildcard $(GATE_SCHED_RESULTS)/6_final.v) $(
 
 .PHONY: gate-sched-x
 
-$(GATE_BUILD)/sched_x/amb_sched_gate_x_tb.vvp: $(GATE_SCHED_NETLIST) $(GATE_ROOT)/dv/gate/amb_sched_gate_x_tb.sv
+$(GATE_BUILD)/sched_x/amb_sched_gate_x_tb.vvp: $(GATE_SCHED_NETLIST) $(GATE_ROOT)/dv/gate/amb_sched_gate_x_tb.sv \
+                                               $(GATE_ROOT)/dv/gate/amb_gate_x.svh
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	@test -f $(GATE_SCHED_NETLIST) || { echo "FAIL gate netlist $(GATE_SCHED_NETLIST) missing"; exit 1; }
-	iverilog -g2012 -o $@ -s amb_sched_gate_x_tb $(GATE_CELLS) $(GATE_SCHED_NETLIST) \
+	iverilog -g2012 -I $(GATE_ROOT)/dv/gate -o $@ -s amb_sched_gate_x_tb $(GATE_CELLS) $(GATE_SCHED_NETLIST) \
 	  $(GATE_ROOT)/dv/gate/amb_sched_gate_x_tb.sv > $(dir $@)build.log 2>&1 \
 	  || { tail -n 40 $(dir $@)build.log; echo "FAIL gate-sched-x build"; exit 1; }
 
