@@ -2,6 +2,8 @@
 // miter_bus_port.sv : original and mutated amb_bus_port side by side
 // ============================================================================
 
+`include "miter.svh"
+
 module miter_bus_port
   import amb_pkg::*;
 #(
@@ -27,59 +29,35 @@ module miter_bus_port
   logic              store_want [2];
   logic [STORE_AW:0] store_addr [2];
 
-  amb_bus_port #(
+`define MITER_PARAMS \
     .STORE_WORDS(STORE_WORDS)
-  ) u_original (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .bus_req_i    (bus_req_i),
-    .busy_i       (busy_i),
-    .reg_error_i  (reg_error_i),
-    .reg_rdata_i  (reg_rdata_i),
-    .store_done_i (store_done_i),
-    .store_rdata_i(store_rdata_i),
-    .bus_rsp_o    (bus_rsp[0]),
-    .take_o       (take[0]),
-    .take_addr_o  (take_addr[0]),
-    .commit_o     (commit[0]),
-    .write_o      (write[0]),
-    .entry_o      (entry[0]),
-    .wdata_o      (wdata[0]),
-    .store_want_o (store_want[0]),
-    .store_addr_o (store_addr[0])
-  );
 
-  amb_bus_port_mutant #(
-    .STORE_WORDS(STORE_WORDS)
-  ) u_mutant (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .bus_req_i    (bus_req_i),
-    .busy_i       (busy_i),
-    .reg_error_i  (reg_error_i),
-    .reg_rdata_i  (reg_rdata_i),
-    .store_done_i (store_done_i),
-    .store_rdata_i(store_rdata_i),
-    .bus_rsp_o    (bus_rsp[1]),
-    .take_o       (take[1]),
-    .take_addr_o  (take_addr[1]),
-    .commit_o     (commit[1]),
-    .write_o      (write[1]),
-    .entry_o      (entry[1]),
-    .wdata_o      (wdata[1]),
-    .store_want_o (store_want[1]),
-    .store_addr_o (store_addr[1])
-  );
+`define MITER_PORTS(COPY) \
+    .clk_i        (clk_i), \
+    .rst_ni       (rst_ni), \
+    .bus_req_i    (bus_req_i), \
+    .busy_i       (busy_i), \
+    .reg_error_i  (reg_error_i), \
+    .reg_rdata_i  (reg_rdata_i), \
+    .store_done_i (store_done_i), \
+    .store_rdata_i(store_rdata_i), \
+    .bus_rsp_o    (bus_rsp[COPY]), \
+    .take_o       (take[COPY]), \
+    .take_addr_o  (take_addr[COPY]), \
+    .commit_o     (commit[COPY]), \
+    .write_o      (write[COPY]), \
+    .entry_o      (entry[COPY]), \
+    .wdata_o      (wdata[COPY]), \
+    .store_want_o (store_want[COPY]), \
+    .store_addr_o (store_addr[COPY])
+
+  `MITER_PAIR(amb_bus_port)
 
   // ==========================================================================
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) begin
@@ -96,3 +74,6 @@ module miter_bus_port
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS

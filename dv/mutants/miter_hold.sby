@@ -19,4 +19,5 @@ amb_poly_table.svh
 amb_assert.svh
 amb_hold.sv
 mutant.sv
+miter.svh
 miter_hold.sv

@@ -2,6 +2,8 @@
 // miter_hold.sv : original and mutated amb_hold side by side
 // ============================================================================
 
+`include "miter.svh"
+
 module miter_hold
   import amb_pkg::*;
 #(
@@ -18,31 +20,20 @@ module miter_hold
 
   logic [CHAINS-1:0] chain_shift_en [2];
 
-  amb_hold #(
+`define MITER_PARAMS \
     .CHAINS(CHAINS)
-  ) u_original (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cfg_i           (cfg_i),
-    .load_ctl_i      (load_ctl_i),
-    .tick_i          (tick_i),
-    .abort_i         (abort_i),
-    .unload_mask_i   (unload_mask_i),
-    .chain_shift_en_o(chain_shift_en[0])
-  );
 
-  amb_hold_mutant #(
-    .CHAINS(CHAINS)
-  ) u_mutant (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cfg_i           (cfg_i),
-    .load_ctl_i      (load_ctl_i),
-    .tick_i          (tick_i),
-    .abort_i         (abort_i),
-    .unload_mask_i   (unload_mask_i),
-    .chain_shift_en_o(chain_shift_en[1])
-  );
+`define MITER_PORTS(COPY) \
+    .clk_i           (clk_i), \
+    .rst_ni          (rst_ni), \
+    .cfg_i           (cfg_i), \
+    .load_ctl_i      (load_ctl_i), \
+    .tick_i          (tick_i), \
+    .abort_i         (abort_i), \
+    .unload_mask_i   (unload_mask_i), \
+    .chain_shift_en_o(chain_shift_en[COPY])
+
+  `MITER_PAIR(amb_hold)
 
   // ==========================================================================
   // Load order of the sequencer
@@ -80,14 +71,13 @@ module miter_hold
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) assert (chain_shift_en[0] == chain_shift_en[1]);
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS

@@ -20,4 +20,5 @@ amb_assert.svh
 amb_sync.sv
 amb_ijtag.sv
 mutant.sv
+miter.svh
 miter_ijtag.sv

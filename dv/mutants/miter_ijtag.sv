@@ -2,6 +2,8 @@
 // miter_ijtag.sv : original and mutated amb_ijtag side by side
 // ============================================================================
 
+`include "miter.svh"
+
 module miter_ijtag
   import amb_pkg::*;
 (
@@ -21,47 +23,30 @@ module miter_ijtag
   logic     so        [2];
   bus_req_t bus_req   [2];
 
-  amb_ijtag u_original (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .tck_i       (tck_i),
-    .reset_ni    (reset_ni),
-    .select_i    (select_i),
-    .capture_en_i(capture_en_i),
-    .shift_en_i  (shift_en_i),
-    .update_en_i (update_en_i),
-    .si_i        (si_i),
-    .so_o        (so[0]),
-    .status_i    (status_i),
-    .bus_req_o   (bus_req[0]),
-    .bus_rsp_i   (bus_rsp_i)
-  );
+`define MITER_PARAMS
 
-  amb_ijtag_mutant u_mutant (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .tck_i       (tck_i),
-    .reset_ni    (reset_ni),
-    .select_i    (select_i),
-    .capture_en_i(capture_en_i),
-    .shift_en_i  (shift_en_i),
-    .update_en_i (update_en_i),
-    .si_i        (si_i),
-    .so_o        (so[1]),
-    .status_i    (status_i),
-    .bus_req_o   (bus_req[1]),
+`define MITER_PORTS(COPY) \
+    .clk_i       (clk_i), \
+    .rst_ni      (rst_ni), \
+    .tck_i       (tck_i), \
+    .reset_ni    (reset_ni), \
+    .select_i    (select_i), \
+    .capture_en_i(capture_en_i), \
+    .shift_en_i  (shift_en_i), \
+    .update_en_i (update_en_i), \
+    .si_i        (si_i), \
+    .so_o        (so[COPY]), \
+    .status_i    (status_i), \
+    .bus_req_o   (bus_req[COPY]), \
     .bus_rsp_i   (bus_rsp_i)
-  );
+
+  `MITER_PAIR(amb_ijtag)
 
   // ==========================================================================
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) begin
@@ -71,3 +56,6 @@ module miter_ijtag
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS

@@ -19,4 +19,5 @@ amb_poly_table.svh
 amb_assert.svh
 amb_occ.sv
 mutant.sv
+miter.svh
 miter_occ.sv

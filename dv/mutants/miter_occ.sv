@@ -2,6 +2,8 @@
 // miter_occ.sv : original and mutated amb_occ side by side
 // ============================================================================
 
+`include "miter.svh"
+
 module miter_occ
   import amb_pkg::*;
 #(
@@ -22,47 +24,30 @@ module miter_occ
   logic [GROUPS-1:0] capture_en[PAIRS][2];
   logic              occ_done  [PAIRS][2];
 
-  for (genvar p = 0; p < PAIRS; p++) begin : g_pair
-    amb_occ #(
-      .GROUPS (GROUPS),
-      .SE_PIPE(p)
-    ) u_original (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_i       (cfg_i),
-      .scan_on_i   (scan_on_i),
-      .occ_start_i (occ_start_i),
-      .abort_i     (abort_i),
-      .scan_en_o   (scan_en[p][0]),
-      .capture_en_o(capture_en[p][0]),
-      .occ_done_o  (occ_done[p][0])
-    );
+`define MITER_PARAMS \
+    .GROUPS (GROUPS), \
+    .SE_PIPE(p)
 
-    amb_occ_mutant #(
-      .GROUPS (GROUPS),
-      .SE_PIPE(p)
-    ) u_mutant (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_i       (cfg_i),
-      .scan_on_i   (scan_on_i),
-      .occ_start_i (occ_start_i),
-      .abort_i     (abort_i),
-      .scan_en_o   (scan_en[p][1]),
-      .capture_en_o(capture_en[p][1]),
-      .occ_done_o  (occ_done[p][1])
-    );
+`define MITER_PORTS(COPY) \
+    .clk_i       (clk_i), \
+    .rst_ni      (rst_ni), \
+    .cfg_i       (cfg_i), \
+    .scan_on_i   (scan_on_i), \
+    .occ_start_i (occ_start_i), \
+    .abort_i     (abort_i), \
+    .scan_en_o   (scan_en[p][COPY]), \
+    .capture_en_o(capture_en[p][COPY]), \
+    .occ_done_o  (occ_done[p][COPY])
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_pair
+    `MITER_PAIR(amb_occ)
   end
 
   // ==========================================================================
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) begin
@@ -75,3 +60,6 @@ module miter_occ
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS

@@ -2,6 +2,8 @@
 // miter_prpg.sv : original and mutated amb_prpg side by side
 // ============================================================================
 
+`include "miter.svh"
+
 // Two seed words, so both fetch addresses are used
 module miter_prpg
   import amb_pkg::*;
@@ -24,51 +26,31 @@ module miter_prpg
   logic [CHAINS-1:0]   data     [2];
   logic [CHAINS-1:0]   ctrl     [2];
 
-  amb_prpg #(
-    .CHAINS  (CHAINS),
-    .PRPG_W  (PRPG_W),
+`define MITER_PARAMS \
+    .CHAINS  (CHAINS), \
+    .PRPG_W  (PRPG_W), \
     .CHANNELS(CHANNELS)
-  ) u_original (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .cfg_i     (cfg_i),
-    .load_ctl_i(load_ctl_i),
-    .tick_i    (tick_i),
-    .inject_i  (inject_i),
-    .seed_req_o(seed_req[0]),
-    .seed_rsp_i(seed_rsp_i),
-    .ready_o   (ready[0]),
-    .data_o    (data[0]),
-    .ctrl_o    (ctrl[0])
-  );
 
-  amb_prpg_mutant #(
-    .CHAINS  (CHAINS),
-    .PRPG_W  (PRPG_W),
-    .CHANNELS(CHANNELS)
-  ) u_mutant (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .cfg_i     (cfg_i),
-    .load_ctl_i(load_ctl_i),
-    .tick_i    (tick_i),
-    .inject_i  (inject_i),
-    .seed_req_o(seed_req[1]),
-    .seed_rsp_i(seed_rsp_i),
-    .ready_o   (ready[1]),
-    .data_o    (data[1]),
-    .ctrl_o    (ctrl[1])
-  );
+`define MITER_PORTS(COPY) \
+    .clk_i     (clk_i), \
+    .rst_ni    (rst_ni), \
+    .cfg_i     (cfg_i), \
+    .load_ctl_i(load_ctl_i), \
+    .tick_i    (tick_i), \
+    .inject_i  (inject_i), \
+    .seed_req_o(seed_req[COPY]), \
+    .seed_rsp_i(seed_rsp_i), \
+    .ready_o   (ready[COPY]), \
+    .data_o    (data[COPY]), \
+    .ctrl_o    (ctrl[COPY])
+
+  `MITER_PAIR(amb_prpg)
 
   // ==========================================================================
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) begin
@@ -80,3 +62,6 @@ module miter_prpg
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS

@@ -20,4 +20,5 @@ amb_assert.svh
 amb_sched_pkg.sv
 amb_sched_regs.sv
 mutant.sv
+miter.svh
 miter_sched_regs.sv

@@ -2,6 +2,8 @@
 // miter_sched_regs.sv : original and mutated amb_sched_regs side by side
 // ============================================================================
 
+`include "miter.svh"
+
 module miter_sched_regs
   import amb_pkg::PWR_UNITS_W;
   import amb_sched_pkg::*;
@@ -36,75 +38,43 @@ module miter_sched_regs
   logic [  HOLD_W-1:0] hold [2];
   logic                irq [2];
 
-  amb_sched_regs #(
+`define MITER_PARAMS \
     .TILES(TILES)
-  ) u_original (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .psel_i       (psel_i),
-    .penable_i    (penable_i),
-    .pwrite_i     (pwrite_i),
-    .paddr_i      (paddr_i),
-    .pwdata_i     (pwdata_i),
-    .pstrb_i      (pstrb_i),
-    .pready_o     (pready[0]),
-    .prdata_o     (prdata[0]),
-    .pslverr_o    (pslverr[0]),
-    .budget_i     (budget_i),
-    .limit_i      (limit_i),
-    .charged_sum_i(charged_sum_i),
-    .granted_sum_i(granted_sum_i),
-    .grant_i      (grant_i),
-    .flags_i      (flags_i),
-    .cost_i       (cost_i),
-    .wait_i       (wait_i),
-    .over_event_i (over_event_i),
-    .withdraw_i   (withdraw_i),
-    .cap_o        (cap[0]),
-    .age_o        (age[0]),
-    .hold_o       (hold[0]),
-    .irq_o        (irq[0])
-  );
 
-  amb_sched_regs_mutant #(
-    .TILES(TILES)
-  ) u_mutant (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .psel_i       (psel_i),
-    .penable_i    (penable_i),
-    .pwrite_i     (pwrite_i),
-    .paddr_i      (paddr_i),
-    .pwdata_i     (pwdata_i),
-    .pstrb_i      (pstrb_i),
-    .pready_o     (pready[1]),
-    .prdata_o     (prdata[1]),
-    .pslverr_o    (pslverr[1]),
-    .budget_i     (budget_i),
-    .limit_i      (limit_i),
-    .charged_sum_i(charged_sum_i),
-    .granted_sum_i(granted_sum_i),
-    .grant_i      (grant_i),
-    .flags_i      (flags_i),
-    .cost_i       (cost_i),
-    .wait_i       (wait_i),
-    .over_event_i (over_event_i),
-    .withdraw_i   (withdraw_i),
-    .cap_o        (cap[1]),
-    .age_o        (age[1]),
-    .hold_o       (hold[1]),
-    .irq_o        (irq[1])
-  );
+`define MITER_PORTS(COPY) \
+    .clk_i        (clk_i), \
+    .rst_ni       (rst_ni), \
+    .psel_i       (psel_i), \
+    .penable_i    (penable_i), \
+    .pwrite_i     (pwrite_i), \
+    .paddr_i      (paddr_i), \
+    .pwdata_i     (pwdata_i), \
+    .pstrb_i      (pstrb_i), \
+    .pready_o     (pready[COPY]), \
+    .prdata_o     (prdata[COPY]), \
+    .pslverr_o    (pslverr[COPY]), \
+    .budget_i     (budget_i), \
+    .limit_i      (limit_i), \
+    .charged_sum_i(charged_sum_i), \
+    .granted_sum_i(granted_sum_i), \
+    .grant_i      (grant_i), \
+    .flags_i      (flags_i), \
+    .cost_i       (cost_i), \
+    .wait_i       (wait_i), \
+    .over_event_i (over_event_i), \
+    .withdraw_i   (withdraw_i), \
+    .cap_o        (cap[COPY]), \
+    .age_o        (age[COPY]), \
+    .hold_o       (hold[COPY]), \
+    .irq_o        (irq[COPY])
+
+  `MITER_PAIR(amb_sched_regs)
 
   // ==========================================================================
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) begin
@@ -119,3 +89,6 @@ module miter_sched_regs
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS

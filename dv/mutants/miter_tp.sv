@@ -2,6 +2,8 @@
 // miter_tp.sv : original and mutated amb_tp side by side
 // ============================================================================
 
+`include "miter.svh"
+
 module miter_tp
   import amb_pkg::*;
 #(
@@ -21,37 +23,23 @@ module miter_tp
   logic [TP_CTRL-1:0] tp_ctrl_en [2];
   logic [ TP_OBS-1:0] tp_obs_en  [2];
 
-  amb_tp #(
-    .PHASES (PHASES),
-    .TP_CTRL(TP_CTRL),
+`define MITER_PARAMS \
+    .PHASES (PHASES), \
+    .TP_CTRL(TP_CTRL), \
     .TP_OBS (TP_OBS)
-  ) u_original (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cfg_i           (cfg_i),
-    .load_ctl_i      (load_ctl_i),
-    .tick_i          (tick_i),
-    .abort_i         (abort_i),
-    .test_mode_next_i(test_mode_next_i),
-    .tp_ctrl_en_o    (tp_ctrl_en[0]),
-    .tp_obs_en_o     (tp_obs_en[0])
-  );
 
-  amb_tp_mutant #(
-    .PHASES (PHASES),
-    .TP_CTRL(TP_CTRL),
-    .TP_OBS (TP_OBS)
-  ) u_mutant (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cfg_i           (cfg_i),
-    .load_ctl_i      (load_ctl_i),
-    .tick_i          (tick_i),
-    .abort_i         (abort_i),
-    .test_mode_next_i(test_mode_next_i),
-    .tp_ctrl_en_o    (tp_ctrl_en[1]),
-    .tp_obs_en_o     (tp_obs_en[1])
-  );
+`define MITER_PORTS(COPY) \
+    .clk_i           (clk_i), \
+    .rst_ni          (rst_ni), \
+    .cfg_i           (cfg_i), \
+    .load_ctl_i      (load_ctl_i), \
+    .tick_i          (tick_i), \
+    .abort_i         (abort_i), \
+    .test_mode_next_i(test_mode_next_i), \
+    .tp_ctrl_en_o    (tp_ctrl_en[COPY]), \
+    .tp_obs_en_o     (tp_obs_en[COPY])
+
+  `MITER_PAIR(amb_tp)
 
   // ==========================================================================
   // Load order of the sequencer
@@ -80,11 +68,7 @@ module miter_tp
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) begin
@@ -94,3 +78,6 @@ module miter_tp
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS

@@ -21,4 +21,5 @@ amb_xmask.sv
 amb_xor_tree.sv
 amb_mask_fetch.sv
 mutant.sv
+miter.svh
 miter_xmask.sv

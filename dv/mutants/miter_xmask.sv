@@ -2,6 +2,8 @@
 // miter_xmask.sv : original and mutated amb_xmask side by side
 // ============================================================================
 
+`include "miter.svh"
+
 module miter_xmask
   import amb_pkg::*;
 #(
@@ -28,61 +30,36 @@ module miter_xmask
   logic [CHANNELS-1:0]   chan_comp         [2];
   logic                  chan_comp_valid   [2];
 
-  amb_xmask #(
-    .CHAINS  (CHAINS),
-    .MISR_W  (MISR_W),
+`define MITER_PARAMS \
+    .CHAINS  (CHAINS), \
+    .MISR_W  (MISR_W), \
     .CHANNELS(CHANNELS)
-  ) u_original (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cfg_i              (cfg_i),
-    .load_ctl_i         (load_ctl_i),
-    .tick_i             (tick_i),
-    .scan_out_i         (scan_out_i),
-    .chain_shift_en_i   (chain_shift_en_i),
-    .mask_req_o         (mask_req[0]),
-    .mask_rsp_i         (mask_rsp_i),
-    .unload_mask_o      (unload_mask[0]),
-    .ready_o            (ready[0]),
-    .comp_o             (comp[0]),
-    .comp_valid_o       (comp_valid[0]),
-    .comp_interval_end_o(comp_interval_end[0]),
-    .chan_comp_o        (chan_comp[0]),
-    .chan_comp_valid_o  (chan_comp_valid[0])
-  );
 
-  amb_xmask_mutant #(
-    .CHAINS  (CHAINS),
-    .MISR_W  (MISR_W),
-    .CHANNELS(CHANNELS)
-  ) u_mutant (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cfg_i              (cfg_i),
-    .load_ctl_i         (load_ctl_i),
-    .tick_i             (tick_i),
-    .scan_out_i         (scan_out_i),
-    .chain_shift_en_i   (chain_shift_en_i),
-    .mask_req_o         (mask_req[1]),
-    .mask_rsp_i         (mask_rsp_i),
-    .unload_mask_o      (unload_mask[1]),
-    .ready_o            (ready[1]),
-    .comp_o             (comp[1]),
-    .comp_valid_o       (comp_valid[1]),
-    .comp_interval_end_o(comp_interval_end[1]),
-    .chan_comp_o        (chan_comp[1]),
-    .chan_comp_valid_o  (chan_comp_valid[1])
-  );
+`define MITER_PORTS(COPY) \
+    .clk_i              (clk_i), \
+    .rst_ni             (rst_ni), \
+    .cfg_i              (cfg_i), \
+    .load_ctl_i         (load_ctl_i), \
+    .tick_i             (tick_i), \
+    .scan_out_i         (scan_out_i), \
+    .chain_shift_en_i   (chain_shift_en_i), \
+    .mask_req_o         (mask_req[COPY]), \
+    .mask_rsp_i         (mask_rsp_i), \
+    .unload_mask_o      (unload_mask[COPY]), \
+    .ready_o            (ready[COPY]), \
+    .comp_o             (comp[COPY]), \
+    .comp_valid_o       (comp_valid[COPY]), \
+    .comp_interval_end_o(comp_interval_end[COPY]), \
+    .chan_comp_o        (chan_comp[COPY]), \
+    .chan_comp_valid_o  (chan_comp_valid[COPY])
+
+  `MITER_PAIR(amb_xmask)
 
   // ==========================================================================
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) begin
@@ -98,3 +75,6 @@ module miter_xmask
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS
