@@ -16,3 +16,19 @@
   always_ff @(posedge clk_i) begin \
     if (!rst_ni) reset_seen <= 1'b1; \
   end
+
+// Clock, reset and the sequencer's configuration, load and tick, as the
+// miter declares them and as both copies take them
+`define MITER_LOOP_INPUTS \
+  input logic      clk_i, \
+  input logic      rst_ni, \
+  input cfg_t      cfg_i, \
+  input load_ctl_t load_ctl_i, \
+  input tick_t     tick_i
+
+`define MITER_LOOP_PORTS \
+    .clk_i     (clk_i), \
+    .rst_ni    (rst_ni), \
+    .cfg_i     (cfg_i), \
+    .load_ctl_i(load_ctl_i), \
+    .tick_i    (tick_i)

@@ -19,4 +19,5 @@ amb_poly_table.svh
 amb_assert.svh
 amb_bisect.sv
 mutant.sv
+miter.svh
 miter_bisect.sv

@@ -2,6 +2,8 @@
 // miter_bisect.sv : original and mutated amb_bisect side by side
 // ============================================================================
 
+`include "miter.svh"
+
 module miter_bisect
   import amb_pkg::*;
 #(
@@ -27,59 +29,35 @@ module miter_bisect
   bisect_result_t      result [2];
   logic                post [2];
 
-  amb_bisect #(
+`define MITER_PARAMS \
     .MISR_W(MISR_W)
-  ) u_original (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .length_i    (length_i),
-    .interval_i  (interval_i),
-    .accept_i    (accept_i),
-    .search_i    (search_i),
-    .replay_i    (replay_i),
-    .stop_i      (stop_i),
-    .stop_cause_i(stop_cause_i),
-    .post_i      (post_i),
-    .clear_i     (clear_i),
-    .replay_sig_i(replay_sig_i),
-    .prefix_o    (prefix[0]),
-    .verdict_o   (verdict[0]),
-    .complete_o  (complete[0]),
-    .result_o    (result[0]),
-    .post_o      (post[0])
-  );
 
-  amb_bisect_mutant #(
-    .MISR_W(MISR_W)
-  ) u_mutant (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .length_i    (length_i),
-    .interval_i  (interval_i),
-    .accept_i    (accept_i),
-    .search_i    (search_i),
-    .replay_i    (replay_i),
-    .stop_i      (stop_i),
-    .stop_cause_i(stop_cause_i),
-    .post_i      (post_i),
-    .clear_i     (clear_i),
-    .replay_sig_i(replay_sig_i),
-    .prefix_o    (prefix[1]),
-    .verdict_o   (verdict[1]),
-    .complete_o  (complete[1]),
-    .result_o    (result[1]),
-    .post_o      (post[1])
-  );
+`define MITER_PORTS(COPY) \
+    .clk_i       (clk_i), \
+    .rst_ni      (rst_ni), \
+    .length_i    (length_i), \
+    .interval_i  (interval_i), \
+    .accept_i    (accept_i), \
+    .search_i    (search_i), \
+    .replay_i    (replay_i), \
+    .stop_i      (stop_i), \
+    .stop_cause_i(stop_cause_i), \
+    .post_i      (post_i), \
+    .clear_i     (clear_i), \
+    .replay_sig_i(replay_sig_i), \
+    .prefix_o    (prefix[COPY]), \
+    .verdict_o   (verdict[COPY]), \
+    .complete_o  (complete[COPY]), \
+    .result_o    (result[COPY]), \
+    .post_o      (post[COPY])
+
+  `MITER_PAIR(amb_bisect)
 
   // ==========================================================================
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) begin
@@ -92,3 +70,6 @@ module miter_bisect
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS

@@ -9,11 +9,7 @@ module miter_hold
 #(
   parameter int unsigned CHAINS = 8
 ) (
-  input logic              clk_i,
-  input logic              rst_ni,
-  input cfg_t              cfg_i,
-  input load_ctl_t         load_ctl_i,
-  input tick_t             tick_i,
+  `MITER_LOOP_INPUTS,
   input logic              abort_i,
   input logic [CHAINS-1:0] unload_mask_i
 );
@@ -24,11 +20,7 @@ module miter_hold
     .CHAINS(CHAINS)
 
 `define MITER_PORTS(COPY) \
-    .clk_i           (clk_i), \
-    .rst_ni          (rst_ni), \
-    .cfg_i           (cfg_i), \
-    .load_ctl_i      (load_ctl_i), \
-    .tick_i          (tick_i), \
+    `MITER_LOOP_PORTS, \
     .abort_i         (abort_i), \
     .unload_mask_i   (unload_mask_i), \
     .chain_shift_en_o(chain_shift_en[COPY])

@@ -23,4 +23,5 @@ amb_poly_table.svh
 amb_assert.svh
 amb_misr.sv
 mutant.sv
+miter.svh
 miter_misr.sv

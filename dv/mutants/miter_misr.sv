@@ -2,6 +2,8 @@
 // miter_misr.sv : original and mutated amb_misr side by side
 // ============================================================================
 
+`include "miter.svh"
+
 module miter_misr
   import amb_pkg::*;
 #(
@@ -9,11 +11,7 @@ module miter_misr
   parameter int unsigned INTERVALS = 4,
   parameter int unsigned CHANNELS  = 2
 ) (
-  input logic                clk_i,
-  input logic                rst_ni,
-  input cfg_t                cfg_i,
-  input load_ctl_t           load_ctl_i,
-  input tick_t               tick_i,
+  `MITER_LOOP_INPUTS,
   input logic                abort_i,
   input logic [  MISR_W-1:0] comp_i,
   input logic                comp_valid_i,
@@ -34,63 +32,32 @@ module miter_misr
   logic                chan_sig [2];
   logic                idle [2];
 
-  amb_misr #(
-    .MISR_W   (MISR_W),
-    .INTERVALS(INTERVALS),
+`define MITER_PARAMS \
+    .MISR_W   (MISR_W), \
+    .INTERVALS(INTERVALS), \
     .CHANNELS (CHANNELS)
-  ) u_original (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cfg_i              (cfg_i),
-    .load_ctl_i         (load_ctl_i),
-    .tick_i             (tick_i),
-    .abort_i            (abort_i),
-    .comp_i             (comp_i),
-    .comp_valid_i       (comp_valid_i),
-    .comp_interval_end_i(comp_interval_end_i),
-    .chan_comp_i        (chan_comp_i),
-    .chan_comp_valid_i  (chan_comp_valid_i),
-    .gold_rsp_i         (gold_rsp_i),
-    .dump_rsp_i         (dump_rsp_i),
-    .gold_req_o         (gold_req[0]),
-    .dump_req_o         (dump_req[0]),
-    .sig_report_o       (sig_report[0]),
-    .replay_sig_o       (replay_sig[0]),
-    .sig_room_o         (sig_room[0]),
-    .chan_out_o         (chan_out[0]),
-    .chan_out_valid_o   (chan_out_valid[0]),
-    .chan_sig_o         (chan_sig[0]),
-    .idle_o             (idle[0])
-  );
 
-  amb_misr_mutant #(
-    .MISR_W   (MISR_W),
-    .INTERVALS(INTERVALS),
-    .CHANNELS (CHANNELS)
-  ) u_mutant (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cfg_i              (cfg_i),
-    .load_ctl_i         (load_ctl_i),
-    .tick_i             (tick_i),
-    .abort_i            (abort_i),
-    .comp_i             (comp_i),
-    .comp_valid_i       (comp_valid_i),
-    .comp_interval_end_i(comp_interval_end_i),
-    .chan_comp_i        (chan_comp_i),
-    .chan_comp_valid_i  (chan_comp_valid_i),
-    .gold_rsp_i         (gold_rsp_i),
-    .dump_rsp_i         (dump_rsp_i),
-    .gold_req_o         (gold_req[1]),
-    .dump_req_o         (dump_req[1]),
-    .sig_report_o       (sig_report[1]),
-    .replay_sig_o       (replay_sig[1]),
-    .sig_room_o         (sig_room[1]),
-    .chan_out_o         (chan_out[1]),
-    .chan_out_valid_o   (chan_out_valid[1]),
-    .chan_sig_o         (chan_sig[1]),
-    .idle_o             (idle[1])
-  );
+`define MITER_PORTS(COPY) \
+    `MITER_LOOP_PORTS, \
+    .abort_i            (abort_i), \
+    .comp_i             (comp_i), \
+    .comp_valid_i       (comp_valid_i), \
+    .comp_interval_end_i(comp_interval_end_i), \
+    .chan_comp_i        (chan_comp_i), \
+    .chan_comp_valid_i  (chan_comp_valid_i), \
+    .gold_rsp_i         (gold_rsp_i), \
+    .dump_rsp_i         (dump_rsp_i), \
+    .gold_req_o         (gold_req[COPY]), \
+    .dump_req_o         (dump_req[COPY]), \
+    .sig_report_o       (sig_report[COPY]), \
+    .replay_sig_o       (replay_sig[COPY]), \
+    .sig_room_o         (sig_room[COPY]), \
+    .chan_out_o         (chan_out[COPY]), \
+    .chan_out_valid_o   (chan_out_valid[COPY]), \
+    .chan_sig_o         (chan_sig[COPY]), \
+    .idle_o             (idle[COPY])
+
+  `MITER_PAIR(amb_misr)
 
   // ==========================================================================
   // Load order of the sequencer
@@ -122,11 +89,7 @@ module miter_misr
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) begin
@@ -143,3 +106,6 @@ module miter_misr
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS

@@ -12,11 +12,7 @@ module miter_prpg
   parameter int unsigned PRPG_W   = 72,
   parameter int unsigned CHANNELS = 1
 ) (
-  input logic                clk_i,
-  input logic                rst_ni,
-  input cfg_t                cfg_i,
-  input load_ctl_t           load_ctl_i,
-  input tick_t               tick_i,
+  `MITER_LOOP_INPUTS,
   input logic [CHANNELS-1:0] inject_i,
   input bank_rsp_t           seed_rsp_i
 );
@@ -32,11 +28,7 @@ module miter_prpg
     .CHANNELS(CHANNELS)
 
 `define MITER_PORTS(COPY) \
-    .clk_i     (clk_i), \
-    .rst_ni    (rst_ni), \
-    .cfg_i     (cfg_i), \
-    .load_ctl_i(load_ctl_i), \
-    .tick_i    (tick_i), \
+    `MITER_LOOP_PORTS, \
     .inject_i  (inject_i), \
     .seed_req_o(seed_req[COPY]), \
     .seed_rsp_i(seed_rsp_i), \

@@ -11,11 +11,7 @@ module miter_tp
   parameter int unsigned TP_CTRL = 2,
   parameter int unsigned TP_OBS  = 2
 ) (
-  input logic      clk_i,
-  input logic      rst_ni,
-  input cfg_t      cfg_i,
-  input load_ctl_t load_ctl_i,
-  input tick_t     tick_i,
+  `MITER_LOOP_INPUTS,
   input logic      abort_i,
   input logic      test_mode_next_i
 );
@@ -29,11 +25,7 @@ module miter_tp
     .TP_OBS (TP_OBS)
 
 `define MITER_PORTS(COPY) \
-    .clk_i           (clk_i), \
-    .rst_ni          (rst_ni), \
-    .cfg_i           (cfg_i), \
-    .load_ctl_i      (load_ctl_i), \
-    .tick_i          (tick_i), \
+    `MITER_LOOP_PORTS, \
     .abort_i         (abort_i), \
     .test_mode_next_i(test_mode_next_i), \
     .tp_ctrl_en_o    (tp_ctrl_en[COPY]), \

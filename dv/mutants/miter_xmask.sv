@@ -11,11 +11,7 @@ module miter_xmask
   parameter int unsigned MISR_W   = 16,
   parameter int unsigned CHANNELS = 1
 ) (
-  input logic              clk_i,
-  input logic              rst_ni,
-  input cfg_t              cfg_i,
-  input load_ctl_t         load_ctl_i,
-  input tick_t             tick_i,
+  `MITER_LOOP_INPUTS,
   input logic [CHAINS-1:0] scan_out_i,
   input logic [CHAINS-1:0] chain_shift_en_i,
   input bank_rsp_t         mask_rsp_i
@@ -36,11 +32,7 @@ module miter_xmask
     .CHANNELS(CHANNELS)
 
 `define MITER_PORTS(COPY) \
-    .clk_i              (clk_i), \
-    .rst_ni             (rst_ni), \
-    .cfg_i              (cfg_i), \
-    .load_ctl_i         (load_ctl_i), \
-    .tick_i             (tick_i), \
+    `MITER_LOOP_PORTS, \
     .scan_out_i         (scan_out_i), \
     .chain_shift_en_i   (chain_shift_en_i), \
     .mask_req_o         (mask_req[COPY]), \
