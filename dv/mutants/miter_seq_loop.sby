@@ -19,4 +19,5 @@ amb_poly_table.svh
 amb_assert.svh
 amb_seq_loop.sv
 mutant.sv
+miter.svh
 miter_seq_loop.sv

@@ -2,6 +2,8 @@
 // miter_seq_loop.sv : original and mutated amb_seq_loop side by side
 // ============================================================================
 
+`include "miter.svh"
+
 module miter_seq_loop
   import amb_pkg::*;
 #(
@@ -37,75 +39,43 @@ module miter_seq_loop
   logic      held     [2];
   logic      rest     [2];
 
-  amb_seq_loop #(
-    .CHAINS (CHAINS),
-    .PRPG_W (PRPG_W),
+`define MITER_PARAMS \
+    .CHAINS (CHAINS), \
+    .PRPG_W (PRPG_W), \
     .SE_PIPE(SE_PIPE)
-  ) u_original (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_i        (cfg_i),
-    .clear_i      (clear_i),
-    .begin_i      (begin_i),
-    .run_i        (run_i),
-    .stop_i       (stop_i),
-    .abort_i      (abort_i),
-    .prpg_ready_i (prpg_ready_i),
-    .xmask_ready_i(xmask_ready_i),
-    .word_ready_i (word_ready_i),
-    .word_count_i (word_count_i),
-    .sig_room_i   (sig_room_i),
-    .replay_i     (replay_i),
-    .prefix_i     (prefix_i),
-    .load_ctl_o   (load_ctl[0]),
-    .port_ctl_o   (port_ctl[0]),
-    .port_tick_o  (tick[0]),
-    .issued_o     (issued[0]),
-    .close_o      (close[0]),
-    .slot_end_o   (slot_end[0]),
-    .held_o       (held[0]),
-    .rest_o       (rest[0])
-  );
 
-  amb_seq_loop_mutant #(
-    .CHAINS (CHAINS),
-    .PRPG_W (PRPG_W),
-    .SE_PIPE(SE_PIPE)
-  ) u_mutant (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_i        (cfg_i),
-    .clear_i      (clear_i),
-    .begin_i      (begin_i),
-    .run_i        (run_i),
-    .stop_i       (stop_i),
-    .abort_i      (abort_i),
-    .prpg_ready_i (prpg_ready_i),
-    .xmask_ready_i(xmask_ready_i),
-    .word_ready_i (word_ready_i),
-    .word_count_i (word_count_i),
-    .sig_room_i   (sig_room_i),
-    .replay_i     (replay_i),
-    .prefix_i     (prefix_i),
-    .load_ctl_o   (load_ctl[1]),
-    .port_ctl_o   (port_ctl[1]),
-    .port_tick_o  (tick[1]),
-    .issued_o     (issued[1]),
-    .close_o      (close[1]),
-    .slot_end_o   (slot_end[1]),
-    .held_o       (held[1]),
-    .rest_o       (rest[1])
-  );
+`define MITER_PORTS(COPY) \
+    .clk_i        (clk_i), \
+    .rst_ni       (rst_ni), \
+    .cfg_i        (cfg_i), \
+    .clear_i      (clear_i), \
+    .begin_i      (begin_i), \
+    .run_i        (run_i), \
+    .stop_i       (stop_i), \
+    .abort_i      (abort_i), \
+    .prpg_ready_i (prpg_ready_i), \
+    .xmask_ready_i(xmask_ready_i), \
+    .word_ready_i (word_ready_i), \
+    .word_count_i (word_count_i), \
+    .sig_room_i   (sig_room_i), \
+    .replay_i     (replay_i), \
+    .prefix_i     (prefix_i), \
+    .load_ctl_o   (load_ctl[COPY]), \
+    .port_ctl_o   (port_ctl[COPY]), \
+    .port_tick_o  (tick[COPY]), \
+    .issued_o     (issued[COPY]), \
+    .close_o      (close[COPY]), \
+    .slot_end_o   (slot_end[COPY]), \
+    .held_o       (held[COPY]), \
+    .rest_o       (rest[COPY])
+
+  `MITER_PAIR(amb_seq_loop)
 
   // ==========================================================================
   // Equal outputs from the first reset on
   // ==========================================================================
 
-  logic reset_seen = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  `MITER_RESET_SEEN
 
   always_comb begin
     if (reset_seen) begin
@@ -133,3 +103,6 @@ module miter_seq_loop
   end
 
 endmodule
+
+`undef MITER_PARAMS
+`undef MITER_PORTS
