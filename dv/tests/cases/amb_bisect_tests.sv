@@ -75,21 +75,21 @@ task automatic test_bisect_found();
   int              interval;
   max_cycles = 4_000_000;
   prepare_session(session);
-  force cut.next[FAULT_FLOP] = 1'b1;
+  force bench.cut.next[FAULT_FLOP] = 1'b1;
   run_prepared_measured(SRC_SM);
   interval = run_model.fail_interval();
   tb_note($sformatf("stuck-at 1 on the capture input of flop %0d, chain %0d: interval %0d fails",
                     FAULT_FLOP, FAULT_CHAIN, interval));
   if (interval < 0) begin
     tb_error("the stuck-at fault was not detected by the model");
-    release cut.next[FAULT_FLOP];
+    release bench.cut.next[FAULT_FLOP];
     return;
   end
   prepare_bisect(interval);
   expected = run_model.bisect_predict();
   if (expected.cause != BISECT_FOUND) tb_error($sformatf("model predicts cause %0d", expected.cause));
   run_bisect(SRC_APB, expected, seen);
-  release cut.next[FAULT_FLOP];
+  release bench.cut.next[FAULT_FLOP];
 
   // The repaired CUT passes replay 1
   run_bisect(SRC_APB, passing_outcome(), seen);
@@ -173,7 +173,7 @@ task automatic bisect_refused(amb_session_cfg session, int unsigned interval, in
   read_kept(earlier, 0);
   start_bisect(source, request_cycle);
   wait_bisect(2000, posted);
-  if (pmu.requests != 0 || tile.quiesce_requests != 0 || tile.isolations != 0) begin
+  if (pmu.requests != 0 || bench.tile.quiesce_requests != 0 || bench.tile.isolations != 0) begin
     tb_error($sformatf("check %0d: a request reached the ports", code));
   end
   expected.cause     = BISECT_REFUSED;
@@ -358,8 +358,8 @@ task automatic abort_in_run(bisect_outcome_t expected, int replay, source_e sour
   int              high;
   bit [31:0]       value;
   int unsigned     target = replay < 0 ? -replay : replay;
-  tile.reset_latency_min = 1;
-  tile.reset_latency_max = 12;
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
   if (post_lag < 0) tb_error("posting lag of irq_o not measured before the abort");
   read_kept(earlier, 0);
   start_bisect(SRC_APB, request_cycle);
@@ -600,8 +600,8 @@ task automatic handshake_timeout_run(source_e source, err_code_e code);
   start_bisect(source, request_cycle);
   wait_bisect(4000, posted);
   run_model.bisect_stop(BISECT_TIMEOUT);
-  if (tile.isolations != 0 || isolate || test_mode) tb_error($sformatf("isolation in a run ended by code %02h", code));
-  if (code != ERR_QUIESCE_TIMEOUT && tile.quiesce_requests != 0) begin
+  if (bench.tile.isolations != 0 || isolate || test_mode) tb_error($sformatf("isolation in a run ended by code %02h", code));
+  if (code != ERR_QUIESCE_TIMEOUT && bench.tile.quiesce_requests != 0) begin
     tb_error($sformatf("quiesce_req_o rose in a run ended by code %02h", code));
   end
   if (code == ERR_HANDSHAKE_BUSY && pmu.requests != 0) tb_error("pwr_req_o rose with the handshakes busy");
@@ -661,11 +661,11 @@ task automatic test_bisect_timeouts();
   set_timeouts(4, 4, cfg.reset_timeout);
 
   // Quiesce acknowledge withheld
-  tile.withhold_quiesce = 1;
+  bench.tile.withhold_quiesce = 1;
   handshake_timeout_run(SRC_IJTAG, ERR_QUIESCE_TIMEOUT);
   wait_cycles(20);
   if (!quiesce_req) tb_error("quiesce_req_o withdrawn before its acknowledge");
-  tile.withhold_quiesce = 0;
+  bench.tile.withhold_quiesce = 0;
   wait_cycles(100);
   if (quiesce_req || quiesce_ack || pwr_req) tb_error("handshakes still open after the acknowledge came");
   set_timeouts(16'h0100, 16'h0100, cfg.reset_timeout);
@@ -694,7 +694,7 @@ task automatic test_bisect_timeouts();
   // Tile reset withheld after the last replay: the result is posted at once
   // and the sequencer halts with the tile isolated
   set_timeouts(16'h0100, 16'h0100, 8);
-  tile.withhold_reset = 1;
+  bench.tile.withhold_reset = 1;
   read_kept(earlier);
   sm_before = sm_outputs;
   rises     = done_rises;
@@ -732,7 +732,7 @@ task automatic test_bisect_timeouts();
   apb.write_ok(REG_CTRL, 32'h4);
   apb.read_ok(REG_STATUS, value);
   if (value[16:12] != 13) tb_error($sformatf("STATUS %08h after a clear in the halt, RESET_WAIT expected", value));
-  tile.withhold_reset = 0;
+  bench.tile.withhold_reset = 0;
   while (isolate && cycle < request_cycle + run_limit(cfg)) begin
     if (sm_busy || sm_outputs != sm_before) tb_error("safety-manager outputs changed in the halt of a run");
     @(negedge clk);
@@ -866,8 +866,8 @@ task automatic test_bisect_watchdog_replay();
   fail_at_pattern(session, rng.range(4, 7), expected);
   run_bisect(SRC_APB, expected, seen);
   if (expected.replays < 2) tb_error($sformatf("model predicts %0d replays", expected.replays));
-  tile.reset_latency_min = 1;
-  tile.reset_latency_max = 12;
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
   cfg.pwr_timeout = 0;
   apb.write_ok(REG_TIMEOUT0, {16'(cfg.quiesce_timeout), 16'(cfg.pwr_timeout)});
 
@@ -1050,10 +1050,10 @@ task automatic test_bisect_abort_post();
   int unsigned     units;
   int unsigned     shift;
   max_cycles = 4_000_000;
-  tile.reset_latency_min   = 4;
-  tile.reset_latency_max   = 4;
-  tile.quiesce_latency_min = 4;
-  tile.quiesce_latency_max = 4;
+  bench.tile.reset_latency_min   = 4;
+  bench.tile.reset_latency_max   = 4;
+  bench.tile.quiesce_latency_min = 4;
+  bench.tile.quiesce_latency_max = 4;
   pmu.latency_min          = 4;
   pmu.latency_max          = 4;
   fail_at_pattern(session, rng.range(4, 7), expected);
