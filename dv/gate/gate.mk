@@ -23,8 +23,9 @@ GATE_RAM      := $(GATE_ROOT)/dv/unit/amb_mem/fakeram7_256x32.sv
 GATE_CELLS_2STATE := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) \
                      $(GATE_ROOT)/dv/gate/asap7_seq_models.v
 
-GATE_TESTS   ?= smoke keyon_short
-GATE_SEED    ?= 1
+# Test and seed pairs, with the seeds of their default-build lines in the
+# fast suite
+GATE_TESTS   ?= smoke:1 keyon_short:1 bisect_found:121 tp_phases:91
 GATE_TIMEOUT ?= 3600
 GATE_JOBS    ?= 2
 
@@ -78,10 +79,12 @@ $(GATE_BUILD)/sim/Vamb_tb_top: $(GATE_MK) $(GATE_BUILD)/amb_top_netlist.v $(GATE
 gate-sim: $(GATE_BUILD)/sim/Vamb_tb_top
 	@echo "netlist: $$(cat $(GATE_BUILD)/netlist_source.txt)"
 	@status=0; \
-	for test in $(GATE_TESTS); do \
-	  log=$(GATE_BUILD)/$$test.$(GATE_SEED).log; \
+	for pair in $(GATE_TESTS); do \
+	  case $$pair in *:?*) ;; *) echo "FAIL gate test $$pair has no seed"; status=1; continue ;; esac; \
+	  test=$${pair%%:*}; seed=$${pair#*:}; \
+	  log=$(GATE_BUILD)/$$test.$$seed.log; \
 	  start=$$(date +%s); \
-	  timeout $(GATE_TIMEOUT) $< +TEST=$$test +SEED=$(GATE_SEED) +verilator+quiet > $$log 2>&1; \
+	  timeout $(GATE_TIMEOUT) $< +TEST=$$test +SEED=$$seed +verilator+quiet > $$log 2>&1; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if grep -q "^PASS $$test\$$" $$log && ! grep -q "^FAIL " $$log; then \
 	    echo "PASS gate.$$test ($$seconds s)"; \
