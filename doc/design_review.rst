@@ -129,7 +129,7 @@ the plan as written, and the design was changed where it held.
      - high
      - A request stays high until its acknowledge is seen, the cycle
        completes in the background, and a new session waits for it.
-     - top-level test ``handshake_race`` and the ``amb_seq`` unit test
+     - top-level test ``handshake_race``, the ``amb_seq`` and ``amb_hs4`` unit tests
    * - C3
      - One strobe could not mark both ``chan_in_i`` sampling and
        ``chan_out_o`` validity, and it missed the warm-up words.
