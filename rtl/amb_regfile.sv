@@ -661,12 +661,36 @@ module amb_regfile
   // Checks
   // ==========================================================================
 
+`ifndef SYNTHESIS
+  // The stability checks compare with these copies instead of $past, which
+  // would keep values from before an rst_ni pulse that spans no rising edge
+  // of clk_i. Each copy is cleared with the register it follows.
+  logic busy_past_q;
+  logic shadow_load_past_q;
+  cfg_t program_past_q;
+  cfg_t cfg_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_past_q        <= 1'b0;
+      shadow_load_past_q <= 1'b0;
+      program_past_q     <= reset_program();
+      cfg_past_q         <= clip_to_build(reset_program());
+    end else begin
+      busy_past_q        <= busy_i;
+      shadow_load_past_q <= shadow_load_i;
+      program_past_q     <= program_q;
+      cfg_past_q         <= cfg_q;
+    end
+  end
+`endif
+
   `AMB_ASSERT(start_has_source, cmd_o.start == (cmd_o.start_source != SRC_NONE))
   `AMB_ASSERT(abort_has_source, cmd_o.abort == (cmd_o.abort_source != SRC_NONE))
   `AMB_ASSERT(bisect_has_source, cmd_o.bisect == (cmd_o.bisect_source != SRC_NONE))
   `AMB_ASSERT(bisect_not_from_sm, cmd_o.bisect_source != SRC_SM)
-  `AMB_ASSERT(locked_program_stable, $past(busy_i) |-> program_q == $past(program_q))
-  `AMB_ASSERT(shadow_stable, $past(shadow_load_i) || $stable(cfg_q))
+  `AMB_ASSERT(locked_program_stable, busy_past_q |-> program_q == program_past_q)
+  `AMB_ASSERT(shadow_stable, shadow_load_past_q || cfg_q == cfg_past_q)
   `AMB_ASSERT(poly_high_zero, (program_seen[PORTS].poly & ~POLY_MASK) == '0)
   `AMB_ASSERT(shadow_groups_exist, (cfg_q.group_enable & ~GROUP_MASK) == '0)
   `AMB_ASSERT_KNOWN(cmd_known, cmd_o)
