@@ -747,9 +747,10 @@ feed cover points, are free.
 4.9 amb_ijtag
 -------------
 
-Every input of the client is free in every cycle, and ``rst_ni`` is low in
-the first cycle only, so client resets, TCK edges and enables arrive in any
-order and at any spacing. The register block is modelled by its contract
+The proofs take in amb_tck_edge, the synchronizer and TCK edge front end
+that the client shares with the TDR. Every input of the client is free in
+every cycle, and ``rst_ni`` is low in the first cycle only, so client
+resets, TCK edges and enables arrive in any order and at any spacing. The register block is modelled by its contract
 alone: ``done`` is raised only while a request is held. The harness keeps its
 own two-flop view of the inputs with edge detection, as section 18.3 of the
 specification states it, and takes select and the enables from the sample
@@ -1178,22 +1179,22 @@ RTL before the fix of section 6 and failed there.
    * - amb_ijtag
      - ``no_command_before_capture``
      - amb_ijtag.sv
-     - ``if (tck_fall && control_q.update) begin``
+     - ``if (tck_fall && control.update) begin``
      - ``if (1'b0) begin``
      - -
      - fails ``no_command_before_capture``
    * - amb_ijtag
      - ``one_command_per_update``
-     - amb_ijtag.sv
-     - ``assign tck_fall     = primed_q[SYNC_STAGES] && !port.tck && tck_q;``
-     - ``assign tck_fall     = primed_q[SYNC_STAGES] && !port.tck;``
+     - amb_tck_edge.sv
+     - ``assign fall_o = primed_q[SYNC_STAGES] && !tck_sync && tck_q;``
+     - ``assign fall_o = primed_q[SYNC_STAGES] && !tck_sync;``
      - -
      - fails ``one_command_per_update``
    * - amb_ijtag
      - ``closed_segment_one_bit``
      - amb_ijtag.sv
-     - ``sib_shift_d = si_q;``
-     - ``sib_shift_d = port.si;``
+     - ``si: 1'b1,``
+     - ``si: 1'b0,``
      - -
      - fails ``closed_segment_one_bit``
    * - amb_sched

@@ -1,6 +1,7 @@
 +incdir+.
 amb_pkg.sv
 amb_sync.sv
+amb_tck_edge.sv
 amb_tdr.sv
 amb_ijtag.sv
 amb_sram_sp.sv

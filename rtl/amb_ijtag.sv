@@ -64,7 +64,6 @@ module amb_ijtag
   end
 
   typedef struct packed {
-    logic tck;
     logic si;
     logic select;
     logic capture;
@@ -81,24 +80,6 @@ module amb_ijtag
   } control_t;
 
   // ==========================================================================
-  // Synchronizers
-  // ==========================================================================
-
-  // The reset value of the wrapper holds the client in its own reset until
-  // the first real samples arrive
-  port_t port;
-
-  amb_sync #(
-    .WIDTH ($bits(port_t)),
-    .STAGES(SYNC_STAGES)
-  ) u_port_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   ({tck_i, si_i, select_i, capture_en_i, shift_en_i, update_en_i, reset_ni}),
-    .q_o   (port)
-  );
-
-  // ==========================================================================
   // TCK edges
   // ==========================================================================
 
@@ -108,21 +89,39 @@ module amb_ijtag
   // same way select and the enables used at a falling edge are those sampled
   // with the last high TCK sample, because a parent SIB can deselect the
   // client at the falling edge that updates it.
-  logic     [SYNC_STAGES:0] primed_q;
-  logic                     tck_q;
-  logic                     si_q;
-  control_t                 control_q;
-  logic                     tck_rise;
-  logic                     tck_fall;
-  logic                     client_reset;
+  localparam port_t BEFORE_EDGE = '{
+      si: 1'b1,
+      select: 1'b1,
+      capture: 1'b1,
+      shift: 1'b1,
+      update: 1'b1,
+      reset_n: 1'b0
+  };
 
-  assign tck_rise     = primed_q[SYNC_STAGES] && port.tck && !tck_q;
-  assign tck_fall     = primed_q[SYNC_STAGES] && !port.tck && tck_q;
+  // The reset value of the synchronizer holds the client in its own reset
+  // until the first real samples arrive
+  port_t    port;
+  control_t control;
+  logic     tck_rise;
+  logic     tck_fall;
+  logic     client_reset;
+
+  amb_tck_edge #(
+    .WIDTH      ($bits(port_t)),
+    .SYNC_STAGES(SYNC_STAGES),
+    .BEFORE_EDGE(BEFORE_EDGE)
+  ) u_tck_edge (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .tck_i (tck_i),
+    .data_i({si_i, select_i, capture_en_i, shift_en_i, update_en_i, reset_ni}),
+    .data_o(port),
+    .rise_o(tck_rise),
+    .fall_o(tck_fall)
+  );
+
+  assign control      = control_t'({port.select, port.capture, port.shift, port.update});
   assign client_reset = !port.reset_n;
-
-  control_t port_control;
-
-  assign port_control = control_t'({port.select, port.capture, port.shift, port.update});
 
   // ==========================================================================
   // State
@@ -185,7 +184,7 @@ module amb_ijtag
   logic in_flight;
 
   // An update counts only after a capture and a shift since the last one
-  assign update    = tck_fall && control_q.select && control_q.update && shifted_q && !client_reset;
+  assign update    = tck_fall && control.select && control.update && shifted_q && !client_reset;
   assign issue     = update && sib_update_q && !req_q.valid;
   assign overrun   = update && sib_update_q && req_q.valid;
   assign in_flight = req_q.valid && !bus_rsp_i.done;
@@ -223,20 +222,20 @@ module amb_ijtag
       if (sib_update_q) begin
         sib_shift_d     = status_shift_q.busy;
         status_shift_d  = status_image_t'({command_shift_q[0], status_shift_q[STATUS_W-1:1]});
-        command_shift_d = command_word_t'({si_q, command_shift_q[COMMAND_W-1:1]});
+        command_shift_d = command_word_t'({port.si, command_shift_q[COMMAND_W-1:1]});
       end else begin
-        sib_shift_d = si_q;
+        sib_shift_d = port.si;
       end
     end
 
     // Falling edge, the enables are acted on at the next rising edge
     if (tck_fall) begin
-      in_capture_d = control_q.select && control_q.capture;
-      in_shift_d   = control_q.select && control_q.shift;
+      in_capture_d = control.select && control.capture;
+      in_shift_d   = control.select && control.shift;
     end
 
     // Every update ends the scan, acted on or not
-    if (tck_fall && control_q.update) begin
+    if (tck_fall && control.update) begin
       captured_d = 1'b0;
       shifted_d  = 1'b0;
     end
@@ -294,10 +293,6 @@ module amb_ijtag
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      primed_q        <= '0;
-      tck_q           <= 1'b0;
-      si_q            <= 1'b0;
-      control_q       <= '0;
       sib_shift_q     <= 1'b0;
       sib_update_q    <= 1'b0;
       status_shift_q  <= '0;
@@ -311,10 +306,6 @@ module amb_ijtag
       discard_q       <= 1'b0;
       busy_q          <= 1'b0;
     end else begin
-      primed_q        <= {primed_q[SYNC_STAGES-1:0], 1'b1};
-      tck_q           <= port.tck;
-      si_q            <= port.si;
-      control_q       <= port_control;
       sib_shift_q     <= sib_shift_d;
       sib_update_q    <= sib_update_d;
       status_shift_q  <= status_shift_d;
@@ -347,7 +338,7 @@ module amb_ijtag
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) update_served_q <= 1'b0;
-    else if (!control_q.update) update_served_q <= 1'b0;
+    else if (!control.update) update_served_q <= 1'b0;
     else if (update) update_served_q <= 1'b1;
   end
 
@@ -359,7 +350,7 @@ module amb_ijtag
     if (!rst_ni) begin
       watch_capture_q <= 1'b0;
       watch_shift_q   <= 1'b0;
-    end else if (client_reset || (tck_fall && control_q.update)) begin
+    end else if (client_reset || (tck_fall && control.update)) begin
       watch_capture_q <= 1'b0;
       watch_shift_q   <= 1'b0;
     end else if (tck_rise && in_capture_q) begin
@@ -379,9 +370,8 @@ module amb_ijtag
                             (bus_req_o))
   `AMB_ASSERT(done_for_request, bus_rsp_i.done |-> bus_req_o.valid)
   `AMB_ASSERT(request_released, bus_rsp_i.done |=> !bus_req_o.valid)
-  `AMB_ASSERT(closed_segment_one_bit, closed_shift |=> so_o == $past(si_q))
+  `AMB_ASSERT(closed_segment_one_bit, closed_shift |=> so_o == $past(port.si))
   `AMB_ASSERT(so_after_rise_only, $changed(so_o) |-> $past(tck_rise || client_reset))
-  `AMB_ASSERT(no_edge_unprimed, !primed_q[SYNC_STAGES] |-> !tck_rise && !tck_fall)
   `AMB_ASSERT_KNOWN(so_known, so_o)
   `AMB_ASSERT_KNOWN(request_known, bus_req_o.valid)
   `AMB_COVER(sib_opened, $rose(sib_update_q))
@@ -390,11 +380,10 @@ module amb_ijtag
   `AMB_COVER(capture_busy, tck_rise && in_capture_q && sib_update_q && req_q.valid)
   `AMB_COVER(command_issued, issue)
   `AMB_COVER(command_dropped, overrun)
-  `AMB_COVER(update_without_capture,
-             tck_fall && control_q.select && control_q.update && !captured_q)
+  `AMB_COVER(update_without_capture, tck_fall && control.select && control.update && !captured_q)
   `AMB_COVER(update_without_shift,
-             tck_fall && control_q.select && control_q.update && captured_q && !shifted_q)
-  `AMB_COVER(update_deselected, tck_fall && !control_q.select && control_q.update && shifted_q)
+             tck_fall && control.select && control.update && captured_q && !shifted_q)
+  `AMB_COVER(update_deselected, tck_fall && !control.select && control.update && shifted_q)
   `AMB_COVER(client_reset_in_flight, client_reset && in_flight)
 `endif
 

@@ -37,7 +37,6 @@ module amb_tdr
   localparam int unsigned TDR_W = $bits(command_word_t);
 
   typedef struct packed {
-    logic tck;
     logic tdi;
     logic select;
     logic capture;
@@ -47,35 +46,26 @@ module amb_tdr
   } tap_t;
 
   // ==========================================================================
-  // Synchronizers
-  // ==========================================================================
-
-  tap_t tap;
-
-  amb_sync #(
-    .WIDTH ($bits(tap_t)),
-    .STAGES(SYNC_STAGES)
-  ) u_tap_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   ({tck_i, tdi_i, tdr_select_i, capture_dr_i, shift_dr_i, update_dr_i, tap_reset_i}),
-    .q_o   (tap)
-  );
-
-  // ==========================================================================
   // TCK edges
   // ==========================================================================
 
-  // The synchronizer shows its reset value for SYNC_STAGES cycles, so edges
-  // are counted only from the second real sample to avoid a false edge when
-  // rst_ni ends with TCK high.
-  logic [SYNC_STAGES:0] primed_q;
-  logic                 tck_q;
-  logic                 tck_rise;
-  logic                 tck_fall;
+  // The state inputs and TDI are used as sampled after the synchronized edge
+  tap_t tap;
+  logic tck_rise;
+  logic tck_fall;
 
-  assign tck_rise = primed_q[SYNC_STAGES] && tap.tck && !tck_q;
-  assign tck_fall = primed_q[SYNC_STAGES] && !tap.tck && tck_q;
+  amb_tck_edge #(
+    .WIDTH      ($bits(tap_t)),
+    .SYNC_STAGES(SYNC_STAGES)
+  ) u_tck_edge (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .tck_i (tck_i),
+    .data_i({tdi_i, tdr_select_i, capture_dr_i, shift_dr_i, update_dr_i, tap_reset_i}),
+    .data_o(tap),
+    .rise_o(tck_rise),
+    .fall_o(tck_fall)
+  );
 
   // ==========================================================================
   // State
@@ -202,8 +192,6 @@ module amb_tdr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      primed_q       <= '0;
-      tck_q          <= 1'b0;
       shift_q        <= '0;
       result_q       <= '0;
       req_q          <= '0;
@@ -214,8 +202,6 @@ module amb_tdr
       discard_q      <= 1'b0;
       tdo_q          <= 1'b0;
     end else begin
-      primed_q       <= {primed_q[SYNC_STAGES-1:0], 1'b1};
-      tck_q          <= tap.tck;
       shift_q        <= shift_d;
       result_q       <= result_d;
       req_q          <= req_d;
@@ -252,7 +238,6 @@ module amb_tdr
                             (bus_req_o))
   `AMB_ASSERT(done_for_request, bus_rsp_i.done |-> bus_req_o.valid)
   `AMB_ASSERT(request_released, bus_rsp_i.done |=> !bus_req_o.valid)
-  `AMB_ASSERT(no_edge_unprimed, !primed_q[SYNC_STAGES] |-> !tck_rise && !tck_fall)
   `AMB_ASSERT_KNOWN(tdo_known, tdo_o)
   `AMB_ASSERT_KNOWN(request_known, bus_req_o.valid)
   `AMB_COVER(capture_seen, tck_rise && in_capture_q)

@@ -67,8 +67,8 @@ CI_PROOFS = {"dv/mutants/miter_prpg.sby", "dv/mutants/miter_occ.sby",
 CONTROL = ["amb_seq", "amb_seq_loop", "amb_seq_check", "amb_seq_wait", "amb_seq_report",
            "amb_seq_cmd", "amb_bisect",
            "amb_hs4", "amb_occ", "amb_hold", "amb_regs", "amb_regfile", "amb_status", "amb_mem",
-           "amb_mem_arb", "amb_mask_fetch", "amb_decomp", "amb_tdr", "amb_sync", "amb_top",
-           "amb_tp", "amb_ijtag", "amb_bus_port", "amb_regfile_tp", "amb_power",
+           "amb_mem_arb", "amb_mask_fetch", "amb_decomp", "amb_tdr", "amb_tck_edge", "amb_sync",
+           "amb_top", "amb_tp", "amb_ijtag", "amb_bus_port", "amb_regfile_tp", "amb_power",
            "amb_sched", "amb_sched_core", "amb_sched_regs", "amb_sched_rr"]
 DATA = ["amb_prpg", "amb_shape", "amb_xmask", "amb_misr", "amb_pkg", "amb_xor_tree",
         "amb_sram_sp"]
@@ -128,6 +128,7 @@ TESTS = {
     "amb_misr": MISR,
     "amb_decomp": DECOMP,
     "amb_tdr": f"{UNIT} amb_tdr -GTCK_DIV=8 -GSCANS=300 +verilator+seed+1",
+    "amb_tck_edge": f"{UNIT} amb_tdr -GTCK_DIV=8 -GSCANS=300 +verilator+seed+1",
     "amb_sync": f"{UNIT} amb_sync -GSEED=1",
     "amb_top": "bash dv/scripts/run_tests.sh dv/mutants/top.cfg",
     "amb_tp": "bash dv/scripts/run_tests.sh dv/mutants/top_tp.cfg",

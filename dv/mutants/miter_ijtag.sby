@@ -10,7 +10,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS amb_pkg.sv amb_sync.sv amb_ijtag.sv mutant.sv miter_ijtag.sv --top miter_ijtag
+read_slang -D SYNTHESIS amb_pkg.sv amb_sync.sv amb_tck_edge.sv amb_ijtag.sv mutant.sv miter_ijtag.sv --top miter_ijtag
 prep -top miter_ijtag
 
 [files]
@@ -18,6 +18,7 @@ amb_pkg.sv
 amb_poly_table.svh
 amb_assert.svh
 amb_sync.sv
+amb_tck_edge.sv
 amb_ijtag.sv
 mutant.sv
 miter_ijtag.sv

@@ -39,7 +39,7 @@ case $unit in
     flags+=(+define+SYNTHESIS)
     ;;
   amb_ijtag)
-    sources="rtl/amb_sync.sv rtl/amb_ijtag.sv"
+    sources="rtl/amb_sync.sv rtl/amb_tck_edge.sv rtl/amb_ijtag.sv"
     flags+=(--timescale 1ps/1ps --no-sched-zero-delay)
     ;;
   amb_regs)   sources="rtl/amb_regfile_tp.sv rtl/amb_regfile.sv rtl/amb_bus_port.sv rtl/amb_regs.sv" ;;
@@ -51,7 +51,7 @@ case $unit in
     flags+=(--timescale 1ps/1ps --no-sched-zero-delay)
     ;;
   amb_tdr)
-    sources="rtl/amb_sync.sv rtl/amb_tdr.sv"
+    sources="rtl/amb_sync.sv rtl/amb_tck_edge.sv rtl/amb_tdr.sv"
     flags+=(--timescale 1ps/1ps --no-sched-zero-delay)
     ;;
   amb_xmask)

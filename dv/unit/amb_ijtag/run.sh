@@ -23,7 +23,8 @@ run_build() {
   local name=$1 high=$2 low=$3 after=$4
   unit_build "amb_ijtag_$name" "$out/$name" 600 "$seeds" "" \
     --binary --timing --assert --timescale 1ps/1ps -Wno-fatal --no-sched-zero-delay -j 2 \
-    -Irtl -Idv/unit rtl/amb_pkg.sv rtl/amb_sync.sv rtl/amb_ijtag.sv dv/unit/amb_ijtag/tb_amb_ijtag.sv \
+    -Irtl -Idv/unit rtl/amb_pkg.sv rtl/amb_sync.sv rtl/amb_tck_edge.sv rtl/amb_ijtag.sv \
+    dv/unit/amb_ijtag/tb_amb_ijtag.sv \
     --top-module tb_amb_ijtag -GTCK_HIGH="$high" -GTCK_LOW="$low" -GAFTER_BITS="$after" \
     -GSCANS="$scans"
 }

@@ -23,7 +23,8 @@ run_build() {
   local name=$1 divider=$2
   unit_build "amb_tdr_$name" "$out/$name" 600 "$seeds" "" \
     --binary --timing --assert --timescale 1ps/1ps -Wno-fatal --no-sched-zero-delay -j 2 \
-    -Irtl -Idv/unit rtl/amb_pkg.sv rtl/amb_sync.sv rtl/amb_tdr.sv dv/unit/amb_tdr/tb_amb_tdr.sv \
+    -Irtl -Idv/unit rtl/amb_pkg.sv rtl/amb_sync.sv rtl/amb_tck_edge.sv rtl/amb_tdr.sv \
+    dv/unit/amb_tdr/tb_amb_tdr.sv \
     --top-module tb_amb_tdr -GTCK_DIV="$divider" -GSCANS="$scans"
 }
 export -f run_build
