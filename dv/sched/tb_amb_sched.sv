@@ -1101,6 +1101,78 @@ module tb_amb_sched
     await_idle(20000);
   endtask
 
+  // Follows a tile from its reset to the grant of the request it makes next.
+  // The request must stay low at the pins until the grant has fallen, the
+  // scheduler must see it low, and the new request must be granted only
+  // after the charge from before the reset has ended, with the new cost.
+  task automatic await_next_grant(int t, int unsigned units, string what);
+    logic [31:0] data;
+    bit          grant_fell = !tile_grant[t];
+    bit          released = 0;
+    int unsigned low = 0;
+    int unsigned waited = 0;
+    int unsigned limit = RELEASE + 2 * HOLD_RESET + 4000;
+
+    while (!(grant_fell && model.grant[t]) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      if (!grant_fell && tile_req[t] && tile_grant[t]) begin
+        fail($sformatf("%s: tile %0d request high again before its grant fell", what, t));
+        grant_fell = 1;
+      end
+      if (!tile_grant[t]) grant_fell = 1;
+      if (!r_view[t]) low++;
+      if (!model.charged[t]) released = 1;
+    end
+    expect_true(grant_fell && model.grant[t],
+                $sformatf("%s: tile %0d not granted again within %0d cycles", what, t, limit));
+    expect_true(low > 0, $sformatf("%s: tile %0d request never seen low", what, t));
+    expect_true(released, $sformatf("%s: tile %0d granted before its old charge ended", what, t));
+    $display("%s: request seen low for %0d cycles (S = %0d), granted after %0d cycles", what, low, S,
+             waited);
+
+    apb_read(ADDR_TILE_STATE + 12'(8 * t), data);
+    expect_true(data[15:8] == 8'(units) && data[7] && !data[5],
+                $sformatf("%s: TILE_STATE 0x%08h, expected cost %0d, taken, not withdrawn", what,
+                          data, units));
+  endtask
+
+  // Reset of one tile with its next session queued, so that its request
+  // rises again as soon as the tile sees its grant low: first with the grant
+  // high and an older request waiting, then with the grant withdrawn and the
+  // charge still held
+  task automatic case_tile_reset_again();
+    $display("case tile reset with the next request queued, grant high then withdrawn");
+    apb_write(ADDR_AGE, 32'hFFFF);
+    set_budget(10);
+    tile_start(tile_A, 6, 4, 200);
+    await_active(tile_A, 1, 2000, "again A");
+    tile_start(tile_B, 5, 1, 30);
+    for (int waited = 0; waited < 200 && !model.waiting(tile_B); waited++) @(posedge clk);
+    expect_true(model.waiting(tile_B), "again: B not waiting");
+    tile_start(tile_A, 3, 1, 20);
+    cycles(2);
+    expect_true(tile_grant[tile_A], "again: A not granted before its reset");
+    tile_reset(tile_A, tile_period[tile_A] + 2, 0);
+    await_next_grant(tile_A, 3, "again, grant high");
+    expect_true(tile_grant[tile_B], "again: A granted ahead of the older request of B");
+    await_idle(20000);
+
+    tile_start(tile_A, 6, 6, 200);
+    await_active(tile_A, 1, 2000, "again A before withdrawal");
+    set_budget(4);
+    await_grant(tile_A, 0, WITHDRAWAL + 4, "again: A withdrawn");
+    expect_true(model.withdrawn[tile_A] && model.charged[tile_A],
+                "again: A not withdrawn and charged before its reset");
+    tile_start(tile_A, 3, 1, 20);
+    cycles(2);
+    tile_reset(tile_A, tile_period[tile_A] + 2, 0);
+    await_next_grant(tile_A, 3, "again, grant withdrawn");
+    set_budget(20);
+    await_idle(20000);
+    apb_write(ADDR_AGE, 32'h100);
+  endtask
+
   // ==========================================================================
   // Random traffic
   // ==========================================================================
@@ -1170,6 +1242,7 @@ module tb_amb_sched
       case_sched_reset();
     end
     case_tile_reset();
+    case_tile_reset_again();
 
     fork
       random_traffic({32'b0, CYCLES});
