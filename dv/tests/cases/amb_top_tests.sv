@@ -86,6 +86,66 @@ task automatic expect_logged(err_code_e code, int detail = -1, int source = -1);
   end
 endtask
 
+// Error log as the specification keeps it: the first eight errors since the
+// last clear, then only the overflow flag
+log_list_t log_stored;
+bit        log_overflow;
+
+function automatic void log_forget();
+  log_stored.delete();
+  log_overflow = 0;
+endfunction
+
+function automatic void log_expect(int code, int detail, source_e source);
+  if (log_stored.size() < ERR_DEPTH) log_stored.push_back('{code, detail, int'(source)});
+  else log_overflow = 1;
+endfunction
+
+// ERR_STATUS and every entry against the expected log; entries past the
+// count read zero, and a negative detail is not compared
+task automatic check_error_log(string when);
+  bit [31:0] value;
+  bit [31:0] entry;
+  apb.read_ok(REG_ERR_STATUS, value);
+  tb_note($sformatf("%s: ERR_STATUS %08h", when, value));
+  if (value != {27'd0, log_overflow, 4'(log_stored.size())}) begin
+    tb_error($sformatf("%s: ERR_STATUS %08h, expected %0d entries and overflow %0b", when, value,
+                       log_stored.size(), log_overflow));
+  end
+  for (int unsigned i = 0; i < ERR_DEPTH; i++) begin
+    apb.read_ok(16'(REG_ERR_LOG0 + 4 * i), entry);
+    if (i >= log_stored.size()) begin
+      if (entry != 0) tb_error($sformatf("%s: ERR_LOG%0d %08h past the last entry", when, i, entry));
+    end else if (entry[7:0] != log_stored[i].code || entry[10:8] != log_stored[i].source ||
+                 entry[15:11] != 0 ||
+                 (log_stored[i].detail >= 0 && int'(entry[31:16]) != log_stored[i].detail)) begin
+      tb_error($sformatf("%s: ERR_LOG%0d %08h, expected code %02h source %0d detail %0d", when, i,
+                         entry, log_stored[i].code, log_stored[i].source, log_stored[i].detail));
+    end
+  end
+endtask
+
+// Ports of the refused requests that fill the log, starts first, then bisect requests
+localparam int unsigned REFUSED_COUNT = 7;
+localparam int unsigned REFUSED_STARTS = 4;
+localparam source_e REFUSED_SOURCES[REFUSED_COUNT] = '{SRC_APB, SRC_SM, SRC_TDR, SRC_IJTAG, SRC_APB,
+                                                        SRC_TDR, SRC_IJTAG};
+
+// A start or bisect request that the block must refuse, from one port
+task automatic refused_request(source_e source, bit bisect);
+  bit [31:0] command = bisect ? 32'h8 : 32'h1;
+  longint    request_cycle;
+  case (source)
+    SRC_SM:    sm_pulse_start(request_cycle);
+    SRC_TDR:   tdr_write(REG_CTRL, command, request_cycle);
+    SRC_IJTAG: ijtag_write(REG_CTRL, command);
+    default:   apb.write_ok(REG_CTRL, command);
+  endcase
+
+  // The TDR command reaches the sequencer a few cycles after Update-DR
+  wait_cycles(24);
+endtask
+
 task automatic clear_results();
   apb.write_ok(REG_CTRL, 32'h4);
   apb.write_ok(REG_IRQ_STATUS, 32'hF);
@@ -326,7 +386,7 @@ task automatic abort_checked(amb_session_cfg session, source_e start_source,
   wait_result(100, posted);
   check_early_result(start_source);
   expect_logged(ERR_ABORT, abort_source);
-  if (tile.reset_requests != 1) tb_error("the abort after isolation did not reset the tile");
+  if (bench.tile.reset_requests != 1) tb_error("the abort after isolation did not reset the tile");
   aborted = 1;
 endtask
 
@@ -337,8 +397,8 @@ task automatic abort_in_loop(amb_session_cfg session, source_e abort_source, bit
   bit          aborted;
   int          target_load;
 
-  tile.reset_latency_min = 1;
-  tile.reset_latency_max = 12;
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
   prepare_session(session);
   start_session(start_source, request_cycle);
   target_load = rng.range(0, session.patterns() - 1);
@@ -395,7 +455,7 @@ task automatic test_abort_handshake();
     bit             posted;
     prepare_session(session);
     pmu.hold_off          = wait_step == 0;
-    tile.withhold_quiesce = wait_step == 1;
+    bench.tile.withhold_quiesce = wait_step == 1;
     start_session(pick_source(), request_cycle);
     if (wait_step == 0) wait (pwr_req);
     else wait (quiesce_req);
@@ -406,7 +466,7 @@ task automatic test_abort_handshake();
     wait_cycles(50);
     if (wait_step == 0 && !pwr_req) tb_error("pwr_req_o withdrawn before the grant");
     if (wait_step == 1 && !quiesce_req) tb_error("quiesce_req_o withdrawn before the acknowledge");
-    if (tile.reset_requests != 0 || tile.isolations != 0) begin
+    if (bench.tile.reset_requests != 0 || bench.tile.isolations != 0) begin
       tb_error("abort before isolation touched the tile");
     end
     if (sm_pass || sm_fail || !sm_error) tb_error("abort before isolation did not post incomplete");
@@ -414,10 +474,10 @@ task automatic test_abort_handshake();
 
     // The handshake completes in the background once the tile answers
     pmu.hold_off          = 0;
-    tile.withhold_quiesce = 0;
+    bench.tile.withhold_quiesce = 0;
     wait_cycles(100);
     if (pwr_req || quiesce_req) tb_error("requests still high after their acknowledges");
-    if (tile.reset_requests != 0) tb_error("tile_reset_req_o rose after an abort before isolation");
+    if (bench.tile.reset_requests != 0) tb_error("tile_reset_req_o rose after an abort before isolation");
     clear_results();
   end
 
@@ -458,10 +518,10 @@ task automatic test_fault_stuck();
   outcome_t        outcome;
   max_cycles = 1_000_000;
   prepare_session(session);
-  force cut.next[FAULT_FLOP] = 1'b1;
+  force bench.cut.next[FAULT_FLOP] = 1'b1;
   start_session(SRC_SM, request_cycle);
   wait_result(session_limit(session), posted);
-  release cut.next[FAULT_FLOP];
+  release bench.cut.next[FAULT_FLOP];
   outcome = expected_result(0);
   tb_note($sformatf("stuck-at 1 on the capture input of flop %0d, chain %0d: first failing interval %0d", FAULT_FLOP,
                     FAULT_CHAIN, outcome.fail_interval));
@@ -589,10 +649,10 @@ task automatic test_config_errors();
     end
     golden.delete();
     pmu.requests = 0;
-    tile.clear_counts();
+    bench.tile.clear_counts();
     start_session(source, request_cycle);
     wait_result(2000, posted);
-    if (pmu.requests != 0 || tile.quiesce_requests != 0 || tile.isolations != 0) begin
+    if (pmu.requests != 0 || bench.tile.quiesce_requests != 0 || bench.tile.isolations != 0) begin
       tb_error($sformatf("check %0d: a request reached the ports", code));
     end
     check_result(expected_result(1), source);
@@ -697,7 +757,7 @@ task automatic test_reset_ack_pending();
   for (int unsigned n = 0; n < 2; n++) begin
     amb_session_cfg session = keyon_cfg(2, 3, 0);
     longint         request_cycle;
-    tile.release_delay = 400;
+    bench.tile.release_delay = 400;
     pmu.release_delay  = 400;
     prepare_session(session);
     start_session(pick_source(), request_cycle);
@@ -710,7 +770,7 @@ task automatic test_reset_ack_pending();
     session = keyon_cfg(2, 3, 0);
     run_session(session, SRC_SM);
   end
-  tile.release_delay = 0;
+  bench.tile.release_delay = 0;
   pmu.release_delay  = 0;
 endtask
 
@@ -821,7 +881,7 @@ task automatic test_reset_timeout();
   max_cycles = 1_000_000;
   session.reset_timeout = 4;
   prepare_session(session);
-  tile.withhold_reset = 1;
+  bench.tile.withhold_reset = 1;
   start_session(SRC_APB, request_cycle);
   wait_result(session_limit(session), posted);
   apb.read_ok(REG_STATUS, value);
@@ -839,7 +899,7 @@ task automatic test_reset_timeout();
   apb.write_ok(REG_CTRL, 32'h4);
   wait_cycles(40);
   if (!isolate) tb_error("isolate_o fell without the acknowledge");
-  tile.withhold_reset = 0;
+  bench.tile.withhold_reset = 0;
   wait_cycles(100);
   if (isolate || tile_reset_req || sm_busy) tb_error("the acknowledge did not release the halt");
   if (done_rises != session_rises + 1) tb_error("a second result was posted after the halt");
@@ -859,12 +919,12 @@ task automatic test_handshake_race();
     prepare_session(session);
     clear_results();
     pmu.hold_off          = step == 0;
-    tile.withhold_quiesce = step == 1;
+    bench.tile.withhold_quiesce = step == 1;
     start_session(SRC_APB, request_cycle);
     wait_result(2000, posted);
     if (sm_pass || sm_fail || !sm_error) tb_error("timeout did not post incomplete");
     expect_logged(step == 0 ? ERR_PWR_TIMEOUT : ERR_QUIESCE_TIMEOUT);
-    if (tile.isolations != 0) tb_error("isolate_o rose after a handshake timeout");
+    if (bench.tile.isolations != 0) tb_error("isolate_o rose after a handshake timeout");
     wait_cycles(30);
     if (step == 0 && !pwr_req) tb_error("pwr_req_o withdrawn before its grant");
     if (step == 1 && !quiesce_req) tb_error("quiesce_req_o withdrawn before its acknowledge");
@@ -876,7 +936,7 @@ task automatic test_handshake_race();
     expect_logged(ERR_HANDSHAKE_BUSY);
 
     pmu.hold_off          = 0;
-    tile.withhold_quiesce = 0;
+    bench.tile.withhold_quiesce = 0;
     wait_cycles(100);
     if (pwr_req || quiesce_req) tb_error("requests still high after their acknowledges");
   end
@@ -1291,8 +1351,8 @@ task automatic test_topup_abort();
   int unsigned sessions = 9;
   void'($value$plusargs("SESSIONS=%d", sessions));
   max_cycles = 400_000 * (sessions + 2);
-  tile.reset_latency_min = 1;
-  tile.reset_latency_max = 12;
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
   for (int unsigned n = 0; n < sessions; n++) begin
     amb_session_cfg session = topup_cfg(2, 2, rng.below(3), random_channels(), rng.chance(40));
     session.sig_unload = rng.chance(50);
@@ -1534,7 +1594,7 @@ task automatic test_ctrl_multi();
   wait_cycles(30);
   if (sm_pass || sm_fail || !sm_error) tb_error("start with abort did not post incomplete");
   expect_logged(ERR_ABORT, SRC_APB);
-  if (tile.isolations != 0 || tile.reset_requests != 0) tb_error("start with abort touched the tile");
+  if (bench.tile.isolations != 0 || bench.tile.reset_requests != 0) tb_error("start with abort touched the tile");
   wait_cycles(100);
   if (pwr_req || quiesce_req) tb_error("requests still high after the abort");
 endtask
@@ -1548,10 +1608,10 @@ task automatic test_abort_at_post();
   longint         span;
   int unsigned    applied = 0;
   max_cycles = 1_000_000;
-  tile.reset_latency_min   = 4;
-  tile.reset_latency_max   = 4;
-  tile.quiesce_latency_min = 4;
-  tile.quiesce_latency_max = 4;
+  bench.tile.reset_latency_min   = 4;
+  bench.tile.reset_latency_max   = 4;
+  bench.tile.quiesce_latency_min = 4;
+  bench.tile.quiesce_latency_max = 4;
   pmu.latency_min          = 4;
   pmu.latency_max          = 4;
 
@@ -1758,7 +1818,7 @@ task automatic test_watchdog();
     tb_error($sformatf("watchdog logged load %0d, the last tick was in load %0d", entries[0][31:16],
                        sb_load));
   end
-  if (tile.reset_requests != 1) tb_error("the watchdog after isolation did not reset the tile");
+  if (bench.tile.reset_requests != 1) tb_error("the watchdog after isolation did not reset the tile");
 
   // Before isolation: no tile reset, the power request completes later
   session = base_cfg(1, 2);
@@ -1770,7 +1830,7 @@ task automatic test_watchdog();
   wait_result(4 * WATCHDOG_UNIT, posted);
   check_early_result(SRC_SM);
   expect_logged(ERR_WATCHDOG);
-  if (tile.isolations != 0 || tile.reset_requests != 0) tb_error("watchdog before isolation touched the tile");
+  if (bench.tile.isolations != 0 || bench.tile.reset_requests != 0) tb_error("watchdog before isolation touched the tile");
   if (!pwr_req) tb_error("pwr_req_o withdrawn before its grant");
   pmu.hold_off = 0;
   wait_cycles(100);
@@ -1886,7 +1946,7 @@ task automatic abort_isolated(source_e start_source, string state, bit bounded =
   wait_result(100, posted);
   check_early_result(start_source);
   expect_logged(ERR_ABORT, SRC_SM);
-  if (tile.reset_requests != 1) tb_error($sformatf("an abort in the %s did not reset the tile", state));
+  if (bench.tile.reset_requests != 1) tb_error($sformatf("an abort in the %s did not reset the tile", state));
   tb_note($sformatf("abort in the %s: idle after %0d cycles", state, idle_cycle - abort_cycle));
 endtask
 
@@ -1900,7 +1960,7 @@ task automatic abort_early(source_e start_source, string state);
   wait_idle(100, idle_cycle);
   if (sm_pass || sm_fail || !sm_error) tb_error($sformatf("abort in the %s did not post incomplete", state));
   expect_logged(ERR_ABORT, SRC_SM);
-  if (tile.reset_requests != 0 || tile.isolations != 0) begin
+  if (bench.tile.reset_requests != 0 || bench.tile.isolations != 0) begin
     tb_error($sformatf("abort in the %s touched the tile", state));
   end
   tb_note($sformatf("abort in the %s: result after %0d cycles", state, done_cycle - abort_cycle));
@@ -1916,8 +1976,8 @@ task automatic test_abort_states();
   bit             posted;
   bit             reached;
   max_cycles = 3_000_000;
-  tile.reset_latency_min = 1;
-  tile.reset_latency_max = 12;
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
 
   // After isolation
   foreach (states[i]) begin
@@ -1985,14 +2045,14 @@ task automatic test_abort_states();
     clear_results();
     prepare_session(session);
     pmu.hold_off          = step == 0;
-    tile.withhold_quiesce = step == 1;
+    bench.tile.withhold_quiesce = step == 1;
     start_session(SRC_APB, request_cycle);
     if (step == 0) wait (pwr_req);
     else wait (quiesce_req);
     wait_cycles(rng.range(2, 20));
     abort_early(SRC_APB, step == 0 ? "power wait" : "quiesce wait");
     pmu.hold_off          = 0;
-    tile.withhold_quiesce = 0;
+    bench.tile.withhold_quiesce = 0;
     wait_cycles(100);
     if (pwr_req || quiesce_req) tb_error("requests still high after their acknowledges");
   end
@@ -2224,14 +2284,14 @@ task automatic test_status_state();
   place_or_fail(session);
   prepare_session(session);
   pmu.hold_off          = 1;
-  tile.withhold_quiesce = 1;
+  bench.tile.withhold_quiesce = 1;
   start_session(SRC_APB, request_cycle);
   read_state_until("pwr_req_o", 200);
   read_state_times(8);
   pmu.hold_off = 0;
   read_state_until("quiesce_req_o", 200);
   read_state_times(8);
-  tile.withhold_quiesce = 0;
+  bench.tile.withhold_quiesce = 0;
   while (sm_busy && cycle < request_cycle + session_limit(session)) begin
     read_state(status, allowed);
     if (!withdrawn && sb_load == 2 && sb_index >= int'(session.length / 2)) begin
@@ -2252,14 +2312,14 @@ task automatic test_status_state();
   session.reset_timeout = 8;
   clear_results();
   prepare_session(session);
-  tile.withhold_reset = 1;
+  bench.tile.withhold_reset = 1;
   start_session(SRC_APB, request_cycle);
   read_state_until("tile_reset_req_o", session_limit(session));
   read_state_until("sm_done_o", 400);
   read_state_times(8);
   check_early_result(SRC_APB);
   expect_logged(ERR_RESET_TIMEOUT);
-  tile.withhold_reset = 0;
+  bench.tile.withhold_reset = 0;
   read_state_while_busy(200);
   read_state_times(4);
 
@@ -2277,6 +2337,268 @@ task automatic test_status_state();
     if (state_exact[code] < minimum[code]) begin
       tb_error($sformatf("state %0d read exactly %0d times, at least %0d expected", code,
                          state_exact[code], minimum[code]));
+    end
+  end
+endtask
+
+// ============================================================================
+// Error log
+// ============================================================================
+
+// Refused starts and bisect requests from every port fill the log inside
+// one session. A ninth error and the abort set only the overflow flag, a
+// clear in the session has no effect, and a clear once idle empties the log.
+task automatic test_err_log_full();
+  amb_session_cfg session = base_cfg(INTERVALS < 8 ? INTERVALS : 8, 16);
+  amb_session_cfg broken;
+  longint         request_cycle;
+  bit             posted;
+  int unsigned    pulses;
+  bit [31:0]      value;
+  max_cycles = 4_000_000;
+  session.divider = 3;
+  ijtag_begin();
+  prepare_session(session);
+  clear_results();
+  log_forget();
+  check_error_log("after a clear");
+  start_session(SRC_SM, request_cycle);
+  wait_load(1);
+  pulses = refused_pulses;
+
+  // Seven refusals, then a start and a bisect request in one write, which log one entry
+  for (int unsigned i = 0; i < REFUSED_COUNT; i++) begin
+    refused_request(REFUSED_SOURCES[i], i >= REFUSED_STARTS);
+    log_expect(ERR_START_REFUSED, 0, REFUSED_SOURCES[i]);
+  end
+  apb.write_ok(REG_CTRL, 32'h9);
+  wait_cycles(4);
+  log_expect(ERR_START_REFUSED, 0, SRC_APB);
+  if (!sm_busy) tb_error("the session ended before the log was full");
+  check_error_log("eight refusals in a session");
+  apb.write_ok(REG_CTRL, 32'h4);
+  check_error_log("after a clear in the session");
+
+  // A ninth error and the abort are not stored
+  refused_request(SRC_SM, 0);
+  log_expect(ERR_START_REFUSED, 0, SRC_SM);
+  check_error_log("nine refusals in a session");
+  if (refused_pulses - pulses != 2) begin
+    tb_error($sformatf("%0d sm_refused_o pulses for two refused sm_start_i", refused_pulses - pulses));
+  end
+  apb.read_ok(REG_IRQ_STATUS, value);
+  if (!value[IRQ_REFUSED] || !value[IRQ_ERROR]) tb_error($sformatf("IRQ_STATUS %02h after the refusals", value));
+  if (!sm_busy) tb_error("the session ended before the abort");
+  abort_session(SRC_APB, request_cycle);
+  log_expect(ERR_ABORT, SRC_APB, SRC_SM);
+  wait_result(session_limit(session), posted);
+  check_early_result(SRC_SM);
+  check_error_log("after the aborted session");
+
+  // Cleared while idle, the log takes the next error as its first entry
+  apb.write_ok(REG_CTRL, 32'h4);
+  log_forget();
+  check_error_log("after a clear while idle");
+  broken = broken_cfg(12);
+  prepare_session(broken, 0);
+  start_session(SRC_APB, request_cycle);
+  wait_result(2000, posted);
+  log_expect(ERR_CONFIG, 12, SRC_APB);
+  check_error_log("one error after the clear");
+endtask
+
+// ============================================================================
+// Acknowledges held across rst_ni
+// ============================================================================
+
+// Rising edges of clk_i after rst_ni rises at which the power grant, the
+// quiesce acknowledge and the tile-reset acknowledge are still high. Holds
+// past about 130 edges outlast the programming, so the next start meets them.
+localparam int unsigned ACK_HOLD_CASES = 11;
+localparam int unsigned ACK_HOLDS[ACK_HOLD_CASES][3] = '{
+  '{0, 0, 0},
+  '{1, 1, 1},
+  '{2, 2, 2},
+  '{3, 3, 3},
+  '{5, 6, 7},
+  '{12, 30, 45},
+  '{0, 2, 240},
+  '{260, 1, 40},
+  '{300, 320, 340},
+  '{3, 0, 180},
+  '{20, 20, 420}
+};
+
+// The last case keeps the tile-reset acknowledge high past the power timeout
+localparam int unsigned ACK_HOLD_BUSY_CASE = ACK_HOLD_CASES - 1;
+
+int unsigned ack_holds[3];
+longint      ack_drop_cycle[3];
+
+// Drops each held acknowledge after its count of rising edges, at a random
+// phase before the next edge. A count of 0 drops it before the first edge.
+task automatic drop_held_acks();
+  int unsigned longest = 0;
+  foreach (ack_holds[h]) if (ack_holds[h] > longest) longest = ack_holds[h];
+  for (int unsigned edges = 0; edges <= longest; edges++) begin
+    if (edges > 0) @(posedge clk);
+    if (ack_holds[0] != edges && ack_holds[1] != edges && ack_holds[2] != edges) continue;
+    if (edges == 0) #(rng.below(CLOCK_PS / 2 - 8) + 2);
+    else #(rng.below(CLOCK_PS - 8) + 2);
+    if (ack_holds[0] == edges) pmu.release_hold();
+    if (ack_holds[1] == edges) bench.tile.release_quiesce_hold();
+    if (ack_holds[2] == edges) bench.tile.release_reset_hold();
+    foreach (ack_holds[h]) if (ack_holds[h] == edges) ack_drop_cycle[h] = cycle;
+  end
+endtask
+
+function automatic bit acks_held();
+  return pmu.hold_high || bench.tile.hold_quiesce_high || bench.tile.hold_reset_high;
+endfunction
+
+// rst_ni falls just after the tile acknowledged reset, before the block
+// has seen it, and rises at a falling edge together with the setup of an
+// APB access, so that the access starts in the first cycle after the reset
+task automatic reset_with_acks_held(int unsigned cycles, bit write_first, int unsigned length);
+  apb_result_t result;
+  #(rng.below(CLOCK_PS / 2 - 8) + 2);
+  if (!(sm_busy && isolate && pwr_req && quiesce_req && tile_reset_req && pwr_grant && quiesce_ack &&
+        tile_reset_ack)) begin
+    tb_error("rst_ni fell outside the tile-reset wait with all three acknowledges high");
+  end
+  rst_n = 1'b0;
+  run_model.reset();
+  gold_model.reset();
+  sb_active              = 0;
+  checkers.window_checks = 0;
+  checkers.quiet_from    = -1;
+  tester.disarm();
+  repeat (cycles) @(posedge clk);
+
+  fork
+    begin
+      @(negedge clk);
+      rst_n <= 1'b1;
+      drop_held_acks();
+    end
+    begin
+      @(negedge clk);
+      @(posedge clk);
+      #1;
+      if (!(apb_bus.psel && !apb_bus.penable)) begin
+        tb_error("the APB access did not start in the first cycle after rst_ni rose");
+      end
+    end
+  join_none
+
+  if (write_first) apb.access(1'b1, REG_LENGTH, 32'(length), 4'b1111, result);
+  else apb.access(1'b0, REG_ID, '0, 4'b0000, result);
+  if (!result.done || result.slverr) tb_error("the first APB access after rst_ni failed");
+  if (!write_first && result.rdata != SPEC_ID) begin
+    tb_error($sformatf("ID %08h in the first access after rst_ni", result.rdata));
+  end
+endtask
+
+// A reset in the tile-reset wait of a session, with the power grant, the
+// quiesce acknowledge and the tile-reset acknowledge held high across it.
+// The checkers flag a request that rises before an edge has sampled its
+// acknowledge low. The next session is programmed from the first cycle
+// after the reset, waits in HS_WAIT while an acknowledge stays high and
+// ends with the model's signatures.
+task automatic test_reset_acks_high();
+  max_cycles = 4_000_000;
+  apb.idle_max = 0;
+  for (int unsigned n = 0; n < ACK_HOLD_CASES; n++) begin
+    amb_session_cfg session = keyon_cfg(2, 3, rng.below(2));
+    source_e        source  = pick_source();
+    bit             busy_case = n == ACK_HOLD_BUSY_CASE;
+    sig_t           stored[$];
+    longint         request_cycle;
+    bit             posted;
+    bit [31:0]      status;
+    int unsigned    requests;
+    int unsigned    held_reads;
+    int unsigned    wait_reads;
+    prepare_session(session);
+    clear_results();
+
+    // The tile-reset acknowledge is held back, then every acknowledge stays high
+    bench.tile.withhold_reset = 1;
+    start_session(source, request_cycle);
+    while (sm_busy && !tile_reset_req) @(negedge clk);
+    wait_cycles(rng.below(8));
+    pmu.hold_high          = 1;
+    bench.tile.hold_quiesce_high = 1;
+    bench.tile.hold_reset_high   = 1;
+    bench.tile.withhold_reset    = 0;
+    while (sm_busy && !tile_reset_ack) @(negedge clk);
+    foreach (ack_holds[h]) begin
+      ack_holds[h]      = ACK_HOLDS[n][h];
+      ack_drop_cycle[h] = -1;
+    end
+    reset_with_acks_held(rng.range(1, 4), n % 2, session.length);
+
+    // Registers again, the store kept its seeds, masks and goldens
+    if (busy_case) session.pwr_timeout = 4;
+    program_registers(apb, session);
+    stored = golden;
+    make_cut_known();
+    compute_goldens();
+    if (golden != stored) begin
+      tb_note("goldens differ from the CUT state after the reset, rewritten");
+      foreach (golden[k]) store.put_sig(session.gold_base, k, golden[k]);
+      for (int unsigned w = 0; w < golden.size() * MW; w++) store_put(session.gold_base + w);
+    end
+
+    // The start meets the held acknowledges in the longer cases. The state
+    // reads CHECK for the few cycles of the check, then HS_WAIT, and POST
+    // once the power timeout has ended the wait.
+    requests   = pmu.requests;
+    held_reads = 0;
+    wait_reads = 0;
+    start_session(source, request_cycle);
+    while (sm_busy && acks_held()) begin
+      apb.read_ok(REG_STATUS, status);
+      if (!acks_held()) break;
+      held_reads++;
+      wait_reads += status[16:12] == STATE_HS_WAIT;
+      if (!status[0] || pwr_req ||
+          !(status[16:12] inside {STATE_CHECK, STATE_HS_WAIT} || (busy_case && status[16:12] == STATE_POST))) begin
+        tb_error($sformatf("case %0d: STATUS %08h pwr_req_o %0b while an acknowledge of the reset session is high",
+                           n, status, pwr_req));
+        break;
+      end
+    end
+    if (held_reads >= 10 && wait_reads == 0) begin
+      tb_error($sformatf("case %0d: STATUS.state never HS_WAIT in %0d reads while an acknowledge was held", n,
+                         held_reads));
+    end
+    tb_note($sformatf("case %0d: holds %0d %0d %0d edges, %0d reads after the start met them (%0d HS_WAIT), first access a %s",
+                      n, ack_holds[0], ack_holds[1], ack_holds[2], held_reads, wait_reads,
+                      n % 2 ? "write" : "read"));
+
+    // Past the power timeout the session gives up at step 3
+    if (busy_case) begin
+      wait_result(2000, posted);
+      check_result(expected_result(1), source);
+      expect_logged(ERR_HANDSHAKE_BUSY, 0, source);
+      if (pmu.requests != requests || bench.tile.quiesce_requests != 0 || bench.tile.isolations != 0) begin
+        tb_error("a request rose while the tile-reset acknowledge of the reset session was high");
+      end
+      wait (!bench.tile.hold_reset_high);
+      wait_cycles(8);
+      clear_results();
+      session.pwr_timeout = 16'h0100;
+      apb.write_ok(REG_TIMEOUT0, {16'(session.quiesce_timeout), 16'(session.pwr_timeout)});
+      run_prepared(source);
+    end else begin
+      wait_result(session_limit(session), posted);
+      if (!posted) continue;
+      check_result(expected_result(0), source);
+      check_complete_session();
+    end
+    foreach (ack_drop_cycle[h]) begin
+      if (ack_drop_cycle[h] < 0) tb_error($sformatf("case %0d: held acknowledge %0d never dropped", n, h));
     end
   end
 endtask
@@ -2309,6 +2631,8 @@ task automatic run_test(string name);
     "reset_mid_session":  test_reset_mid_session();
     "reset_mid_apb":      test_reset_mid_apb();
     "reset_ack_pending":  test_reset_ack_pending();
+    "reset_acks_high":    test_reset_acks_high();
+    "err_log_full":       test_err_log_full();
     "apb_rules":          test_apb_rules();
     "reset_timeout":      test_reset_timeout();
     "handshake_race":     test_handshake_race();
@@ -2354,7 +2678,7 @@ task automatic run_test(string name);
     "register_map":       test_register_map();
     "bisect_found", "bisect_table", "bisect_config", "bisect_ends", "bisect_reseed", "bisect_hold",
         "bisect_modes", "bisect_tp", "bisect_abort", "bisect_grant", "bisect_sources",
-        "bisect_locked", "bisect_reset": run_bisect_test(name);
+        "bisect_locked", "bisect_reset", "bisect_err_log_full": run_bisect_test(name);
     "pwr_units_check":    run_pwr_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
