@@ -628,8 +628,8 @@ reviewed in the same way before its design. The findings are listed below.
 8 Release 1.5 review
 ====================
 
-Release 1.5 was reviewed in the same way before release 2.0. The findings
-are listed below.
+A code review of release 1.5 came before release 2.0. Its findings are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -672,7 +672,9 @@ are listed below.
      - The register-file assertion ``locked_program_stable`` compared with
        values sampled before a reset pulse.
      - low
-     - Its reference follows the asynchronous reset.
+     - Its reference follows the asynchronous reset. The other assertions
+       that compare with an earlier sample leave out the cycle after an
+       ``rst_ni`` pulse that spans no rising edge.
      - top-level test ``reset_short_pulse``
    * - V6
      - A port without a minimum or maximum delay of its own was found only
@@ -742,6 +744,5 @@ project's test targets.
      - closed
      -
    * - V1 to V6
-     - open
-     - closed once the test or run named in each row passes in the
-       project's test targets
+     - closed
+     -

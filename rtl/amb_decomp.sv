@@ -396,6 +396,8 @@ module amb_decomp
   // Checks
   // ==========================================================================
 
+  `AMB_RESET_PULSE()
+
   `AMB_ASSERT(buffer_no_overflow, push && !pop |-> count_q < COUNT_BITS'(DEPTH))
   `AMB_ASSERT(buffer_no_underflow, pop |-> count_q != '0)
   `AMB_ASSERT(buffer_count_in_range, count_q <= COUNT_BITS'(DEPTH))
@@ -404,10 +406,10 @@ module amb_decomp
   `AMB_ASSERT(word_count_covers_ready, word_ready_o |-> (word_count_o != '0))
   `AMB_ASSERT(word_count_covers_buffer,
               word_count_o >= count_q + COUNT_BITS'(landing) - COUNT_BITS'(pop))
-  `AMB_ASSERT(buffer_pop_keeps_order, (pop && count_q > COUNT_BITS'(1)) |=> (inject_o == $past
-                                      (buffer_q[1])))
-  `AMB_ASSERT(buffer_push_at_tail, (push && !flush) |=> (buffer_q[$past(write_index)] == $past
-                                   (push_word)))
+  `AMB_ASSERT(buffer_pop_keeps_order, (pop && count_q > COUNT_BITS'(1)) |=> reset_pulse ||
+                                      (inject_o == $past(buffer_q[1])))
+  `AMB_ASSERT(buffer_push_at_tail, (push && !flush) |=> reset_pulse ||
+                                   (buffer_q[$past(write_index)] == $past(push_word)))
   `AMB_ASSERT(pins_only_in_pin_session, chan_in_req_o |-> pins_on && run_i)
   `AMB_ASSERT(pins_quiet_after_abort, abort_i |=> !chan_in_req_o)
   `AMB_ASSERT(pins_words_counted, admit |-> !done_q)

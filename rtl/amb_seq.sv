@@ -656,6 +656,8 @@ module amb_seq
   // Assertions
   // ==========================================================================
 
+  `AMB_RESET_PULSE()
+
   logic       owed_q;
   logic       loaded_q;
   logic       reset_seen_q;
@@ -717,7 +719,7 @@ module amb_seq
   `AMB_ASSERT(seq_test_mode_in_isolation, test_mode_o |-> isolate_o)
   `AMB_ASSERT(seq_scan_on_in_test_mode, scan_on_o |-> test_mode_o)
   `AMB_ASSERT(seq_isolate_held_until_reset_ack, (isolate_q && !isolate_d) |-> reset_acked)
-  `AMB_ASSERT(seq_isolate_falls_after_ack_seen, $fell(isolate_o) |-> reset_seen_q)
+  `AMB_ASSERT(seq_isolate_falls_after_ack_seen, $fell(isolate_o) && !reset_pulse |-> reset_seen_q)
   `AMB_ASSERT(seq_reset_req_only_isolated, tile_reset_req_o |-> isolate_o)
   `AMB_ASSERT(seq_isolate_only_with_power, $rose(isolate_o) |-> (pwr_req_o && quiesce_req_o))
   `AMB_ASSERT(seq_abort_stops_ticks, abort_o |-> !tick_o.tick)
@@ -743,7 +745,8 @@ module amb_seq
   `AMB_ASSERT(seq_close_in_load, load_close |-> (state_q == SEQ_LOAD))
   `AMB_ASSERT(seq_occ_start_at_close, occ_start_o |-> $past(window_close))
   `AMB_ASSERT(seq_close_starts_capture, (window_close && !abort_out) |=> (occ_start_o || abort_o))
-  `AMB_ASSERT(seq_scan_off_at_close, ($fell(scan_on_o) && !abort_q) |-> $past(session_close))
+  `AMB_ASSERT(seq_scan_off_at_close,
+              ($fell(scan_on_o) && !abort_q && !reset_pulse) |-> $past(session_close))
   `AMB_ASSERT(seq_close_ends_scan, (session_close && !abort_out) |=> !scan_on_o)
   `AMB_ASSERT_KNOWN(seq_state_known, state_q)
   `AMB_ASSERT_KNOWN(seq_ports_known, {pwr_req_o, quiesce_req_o, tile_reset_req_o, isolate_o,

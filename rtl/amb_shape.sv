@@ -113,6 +113,8 @@ module amb_shape
   // Checks
   // ==========================================================================
 
+  `AMB_RESET_PULSE()
+
 `ifndef SYNTHESIS
   logic forced_tick;
   logic topup_tick;
@@ -128,9 +130,10 @@ module amb_shape
   end
 
   `AMB_ASSERT(forced_gate_takes_data, forced_tick |=> scan_in_o == $past(data_i))
-  `AMB_ASSERT(topup_even_takes_data, topup_tick |=> (scan_in_o & ~ODD) == ($past(data_i) & ~ODD))
+  `AMB_ASSERT(topup_even_takes_data,
+              topup_tick |=> reset_pulse || (scan_in_o & ~ODD) == ($past(data_i) & ~ODD))
   `AMB_ASSERT(topup_odd_accumulates,
-              topup_tick && !restart_q |=> (scan_in_o & ODD) == (odd_sum_q & ODD))
+              topup_tick && !restart_q |=> reset_pulse || (scan_in_o & ODD) == (odd_sum_q & ODD))
   `AMB_ASSERT(topup_first_tick_clears, topup_tick && restart_q |=> scan_in_o == $past(data_i))
   `AMB_ASSERT(topup_load_restarts, load_ctl_i.load_start && cfg_i.topup |=> restart_q)
   `AMB_COVER(topup_first_tick, topup_tick && restart_q && !tick_i.force_gate)

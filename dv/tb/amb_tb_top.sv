@@ -346,10 +346,24 @@ module amb_tb_top;
     end
   end
 
+  // An rst_n pulse that spans no rising edge clears pwr_units_o, while the
+  // next edge still compares with samples from before it, so that edge is
+  // left out
+  logic rst_high_q;
+  logic rst_edge_q;
+
+  always_ff @(posedge clk) rst_high_q <= rst_n;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rst_edge_q <= 1'b0;
+    else rst_edge_q <= 1'b1;
+  end
+
   // The grant is seen two cycles after the port, so the handshake is
   // complete only in the second cycle with the port low
   property units_held;
     @(posedge clk) disable iff (!rst_n)
+      !(rst_high_q && !rst_edge_q) &&
       ($past(pwr_req) || $past(pwr_grant) || $past(pwr_grant, 2)) |-> $stable(pwr_units);
   endproperty
 

@@ -6,9 +6,11 @@ found by the top-level testbench. The build is one of the configurations of
 start of the simulation. Every case is reproduced with
 `make tb-run TEST=<test> CFG=<build> SEED=<seed>`.
 
-| Test | Build | Seed | Cycle | Expected | Seen |
-|------|-------|------|-------|----------|------|
-| reset_short_pulse | default | 55 | 390 | an `rst_ni` pulse inside one cycle that spans no rising edge resets the block like any other, because `rst_ni` is asynchronous, and no assertion fires | the register file's assertion `locked_program_stable` fails at the first rising edge after the pulse and stops the simulation, comparing the reset programming registers with their values from before the pulse (seeds 56 and 57 fail the same way) |
+No case is open. The last one, `reset_short_pulse` (an `rst_ni` pulse inside
+one cycle that spans no rising edge), tripped assertions that compared with
+values sampled before the pulse. Those assertions now leave out the cycle
+after such a pulse (`AMB_RESET_PULSE` in `rtl/amb_assert.svh`), or compare
+with copies cleared by `rst_ni`, and the test passes at seeds 55 to 57.
 
 Other tests hold `rst_ni` low across at least one rising edge.
 
