@@ -79,7 +79,7 @@ Specification) and register header (`sw/amb_sched_regs.h`).
 | Capture groups: stuck-at and launch-on-capture, simultaneous or staggered | built, tested, settle and abort rules proved on the unit |
 | Launch-on-shift capture on every enabled group one cycle after the last tick, with the scan enable driven `SE_PIPE` (0 to 4) cycles ahead of the tile's pipeline and the last ticks of every load committed | built, tested at the top level at `SE_PIPE` 0 to 4, launch edge, settle and abort rules proved on the unit |
 | Static and per-pattern X masks, MISR compactor, interval signatures, golden compare, dump | built, tested, dropped-chain independence proved on the unit |
-| Session sequencer: 4-phase handshakes, timeouts, watchdog, abort, grant pause, post-test reset | built, tested, abort bound and handshake rule proved on the unit |
+| Session sequencer: 4-phase handshakes that leave reset only after a pin sample of each acknowledge, timeouts, watchdog, abort, grant pause, post-test reset | built, tested, abort bound and handshake rules proved on the unit |
 | APB4 registers with lock and shadow, TDR port, status, error log, interrupt, safety-manager outputs | built, tested |
 | Store on `fakeram7_256x32` macros, two banks with fixed-priority arbitration | built, tested, arbitration proved on the unit |
 | Top-up sessions: continuous-flow decompressor from the pins or the store, running sum on odd chains, injectors spaced for the programmed channel count, tick hold-back | built, tested, buffer order proved on the unit |
@@ -131,7 +131,7 @@ only where a run was measured, with its conditions.
 | `make diag`, `make bisect` | every fault of the 208-fault diagnosis table, diagnosed and then bisected | `make bisect` 12.7 minutes on a shared machine, `make diag` not measured |
 | `make sched-long` | the scheduler testbench at `TILES` 2, 8 and 32, eight seeds of 400,000 cycles | not measured |
 | `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which fails on a missing report or any breach of the release rule | `make pnr` of the default build 164 minutes and 15.0 GB (release 1.1), of `xmask_full` 144 minutes and 16.8 GB |
-| `make gate-sim`, `make gate-x` | `smoke` and `keyon_short` on the default build's netlist, and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state | not measured |
+| `make gate-sim`, `make gate-x` | `smoke`, `keyon_short`, `bisect_found` and `tp_phases` on the default build's netlist (routed once the layout has run, else synthesized), and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state | not measured |
 | `make gate-sched-sim`, `make gate-sched-x` | the same checks on the scheduler's netlist | not measured |
 | `make ps-separation` | the measured phase-shifter separation of every tested build | not measured |
 
@@ -171,12 +171,16 @@ that measured it.
 | kyupy and SystemVerilog CUT models agree | equal responses over 64 patterns | 264,540 and 261,260 known scan-out bits agree (k = 1 and plain), and the session with phased test points agrees too, X flags equal | `make test` (`make fault-coverage-ci`) |
 | Transition-fault coverage, 4,096 patterns, whole list of 188,142 faults of the CUT netlist before the test points were added (design review L6) | reported | launch-on-capture 95.62% (plain), 95.39% (k = 1, 0% non-shift), 95.49% (k = 1, 20% non-shift); launch-on-shift 98.11%, 97.78% and 97.88%; 33 minutes on two cores. Not measured again on the netlist with test points | `make fault-transition` |
 | Same, sampled in CI | reported | sample of 2,000 faults drawn on seed 1: launch-on-capture 95.35% (plain), 94.85% (k = 1, 0% non-shift), 95.15% (k = 1, 20% non-shift); launch-on-shift 98.35%, 97.85% and 98.00% | `make test` (`make fault-transition-ci`) |
-| Diagnosis: dumped signatures against the C model | at least 98% of detected faults | 200 of 200 detected faults match (100%), failing interval and fail map as predicted, 8 of 8 undetected faults pass, in a run before the test points were added to the CUT. Entries 43 and 201 of the table miss on the CUT with test points (see the known issues), which would give 198 of 200 (99%); the whole table was not run again | `make diag` (gate-level CUT with the faulty net forced) |
+| Diagnosis: dumped signatures against the C model | at least 98% of detected faults | whole table of 208 faults on the gate-level CUT with test points, the netlist driving the observe cells: 200 of 200 detected faults match (100%), failing interval and fail map as predicted, 8 of 8 undetected faults pass, 0 misses (commit 0f276c3, two jobs, 499 s with the build) | `make diag` (gate-level CUT with the faulty net forced) |
 | Same, sampled in CI | at least 98% | every tenth fault of the table and every undetected fault | `make test` (`make diag-ci`) |
 | Top-up encoding, 80% care-bit fill, across the parameter range | at least 95% of cubes | every one of 587 rows passes (CHAINS 8 to 1,024, PRPG_W 24 to 128, every C from 1 to 16 within the channel limit, L 16 to 4,096, separations 0 and 1 included). Worst row 97.0% (8 chains, PRPG_W 128, 16 channels, C = 1, L = 4,096). 19 minutes with 3 jobs | `make topup-sweep` |
 | Same, sampled in CI | at least 95% | 21 rows, among them the formerly failing builds, worst 97.0% | `make test` (`make topup-sweep-ci`) |
 | Encoded cubes loaded through the RTL | every care bit correct | every solved cube loaded from the pins and from the store with all care bits correct at `scan_in_o` | `make test`, test `topup_cubes` (small, default, wide and `chan3`, the last with 3 channels at 128 chains and `SE_PIPE` 3) |
 | Abort to idle | at most 64 cycles | checked by a top-level assertion in every test; worst 23 cycles over the 57 aborts of the fast suite that meet the bound's preconditions (TDR aborts are not seen at the ports). Proved on amb_seq, and an abort in each port-visible sequencer state checked by `abort_states` | `make test`, checker `amb_abort_check`; `make formal-ci`, proof `amb_seq:abort_to_idle` |
+| Handshakes after a reset (specification sections 3.3 and 14) | no request until its acknowledge has been sampled low after the reset | the grant and both acknowledges held high across `rst_ni` for 0 to 420 cycles: no request rises early, the next session waits in HS_WAIT and passes with the model's signatures, an APB access in the first cycle after the reset is served; the acknowledge sampled after reset proved on `amb_hs4` with its synchronizer | `make test`, test `reset_acks_high` and unit test `amb_hs4`; `make formal-ci`, proof `amb_hs4:ack_sampled_after_reset` |
+| Meetings of bisection (specification sections 15, 19.5 and 19.6) | the stated outcome, compared by the scoreboard | bisect requests from two and three ports and with `sm_start_i` swept across their meeting, aborts and the watchdog at the posting cycle and the cycle after, every timeout that ends a run, the watchdog inside a replay, and the load number of ERR_WATCHDOG and ERR_GRANT_TIMEOUT predicted by the model in every test | `make test`, tests `bisect_start_meet`, `bisect_abort_post`, `bisect_timeouts`, `bisect_watchdog_replay` |
+| Full error log (specification section 13) | eight entries, then the overflow flag | filled inside a session and inside a bisection run, every entry, the flag and the clear checked | `make test`, tests `err_log_full`, `bisect_err_log_full` |
+| `rst_ni` pulse inside one cycle | the block clears and no check fires | passes at seeds 55 to 57 | `make test`, test `reset_short_pulse` (seed 55 in the suite) |
 | Invariants of the requirements | hold in every test | checked at the ports in every top-level test by `amb_invariant_check`; chains that are held, masked or outside a tick return random bits instead of the CUT response, and every signature still matches | `make test` |
 | Test-point enables (specification section 17.2) | change only at the first tick of a load, equal the masks of the pattern's phase, low outside test mode and after an abort | held in every top-level test, checked at the ports by `amb_tp_check`, and every interval signature matched with the test points switching | `make test`, tests `tp_*` and every session test |
 | 1687 client at the TCK limits (specification section 18.3) | every bit of the network correct at the limits | no bit lost or borrowed at 2 high and 2 low `clk_i` cycles with a plain segment after the client and at 4 high and 2 low, the TCK phase swept over 1.25 `clk_i` periods, the neighbouring segments' bits checked. The 4 and 2 limit straight into a falling-edge TDO flop is run by the unit test only | `make test`, test `ijtag_timing` and `bash scripts/test.sh unit-amb_ijtag` |
@@ -184,7 +188,7 @@ that measured it.
 | Bisection table and watchdog (design review L8) | an oversized table refused; the largest table that fits runs with the key-on watchdog | 505 entries at word 7 of the small build's store accepted, 506 refused with check 26; the run at 505 entries takes 10 replays and 272,585 cycles with the watchdog at the key-on session's 31 units | `make test`, test `bisect_table` |
 | Bisection run length (specification section 19.7) | the gap between replays stated and the run length given by a formula | gap 96 cycles; every timed run's length from the first tick to the last equals the formula (for example 745 cycles for 3 replays and 5,947 for 4) | `make test`, tests `bisect_found`, `bisect_ends`, `bisect_modes` |
 | Per-pattern overhead inside a replay | at most 6 cycles | 2 cycles at every boundary of the sessions and replays of the bisection tests | `make test`, checker `amb_tb_checkers` in the `bisect_*` tests |
-| Bisection on a faulty CUT | every run of a failing session matches the model | 208 diagnosis-table faults injected into the gate-level CUT: 198 failing sessions give cause found with the model's first failing pattern, signature and replay count (94 runs of four replays, 104 of five), the 10 passing sessions give not reproduced after one replay, 0 misses; the expectation comes from kyupy's faulty-circuit responses through the C model | `make bisect` |
+| Bisection on a faulty CUT | every run of a failing session matches the model | 208 diagnosis-table faults injected into the gate-level CUT, the netlist driving the observe cells: 200 failing sessions give cause found with the model's first failing pattern, signature and replay count (95 runs of four replays, 105 of five), the 8 passing sessions give not reproduced after one replay, 208 of 208 runs match, 0 misses; the expectation comes from kyupy's faulty-circuit responses through the C model (commit 0f276c3, 432 s on two jobs) | `make bisect` |
 | Same, sampled in CI | every run matches | the first 6 faults of the table, 6 of 6 match | `make test` (`make bisect-ci`) |
 | Scheduler against its reference model (`amb_sched`, Amble-LBIST Power Scheduler Specification) | every grant and withdrawal as the model predicts; the charged sum within the limit except within the stated bound after a drop | every cycle matches at `TILES` 2, 8 and 32 (seeds 1 and 2 of 40,000 cycles each in CI, seeds 1 to 10 once), with random costs, sessions, pauses, budget and cap changes, APB errors and wait states and resets of the scheduler and of tiles; the directed cases of design review L1, L3 and L10, the age bypass at AGE - 1, AGE and AGE + 1 and the cap lowered in mid-traffic | `make test` (suite `unit-amb_sched`), `make sched-long` |
 | Scheduler with real instances (design review L1) | every session passes; the charged sum within the limit except within the stated bound after a drop | three small-build instances with clocks of 3,125, 2,903 and 3,571 ps under a scheduler at 4,013 ps: every session passes with matching signatures and dumps, the L1 case and a drop inside a split final unload directed, the charged sum asserted in every scheduler cycle | `make test` (`make sched-int`) |
@@ -234,8 +238,6 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 |---|---|
 | Layout of `amb_top` of releases 1.2 to 2.0 not run | the routed figures are of release 1.1 (commit 0065ae5), before the test points, the 1687 client, the power outputs and bisection. Releases 1.2 to 1.5 were synthesized and timed before placement only, and the synthesized netlist of release 1.5 was checked from X and simulated. The figures of `amb_top` before placement are of release 1.5 (commit cd90952) |
 | Layout of `amb_sched` at `TILES` 32 not finished | two attempts. The first ran from synthesis through global routing and stopped in the first detailed-routing iteration when its process group ended. The second resumed from the global-route database and was stopped at 60% of the first detailed-routing iteration, because detailed routing at the lowest priority beside the CI run would not have finished in the time left and its 8.5 GB left the CI run short of memory. The best figures are those after global routing (the `amb_sched` routed row of the results). The synthesized netlist passes a unit test and the check from X, but no routed netlist was simulated |
-| Diagnosis entries 43 and 201 miss on the gate-level CUT with test points | the gate-level CUT takes its observe cells from the behavioural CUT model, where a low enable holds the value, so a stuck-at fault on an observe cell's hold path (entry 43, `state_i[2919]` stuck-at 1, and entry 201, `_30013_` stuck-at 1) has no effect there while kyupy predicts one. Each misses in a `make diag` run of the two entries alone; `make diag-ci` samples neither, and `make bisect` drops differences held only in an observe cell from its expectation. The fix is to let the netlist drive the observe cells in the gate-level build |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
 | CI run time above the half hour | a whole `.ci/run` of release 1.5 (commit 5a8fe35) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 2,034 s (34 minutes) and ended with 781 passed, 0 failed and 9 known. Its steps took 1,902 s (test, 7,374 CPU s), 1,677 s (formal-ci), 1,128 s (mutants, 6,655 CPU s), 686 s (lint), 282 s (elab) and 128 s (coverage), side by side; within the test step the top-level suite took 1,657 s and the fault samples 1,679 s. The 43 mutant rows of this release more than doubled the CPU time of the mutant step. An earlier run of the same steps, with a layout run beside it for its first eleven minutes, took 2,343 s. These are the two attempts at the figure; the limit of 120 minutes is met |
-| Test `reset_short_pulse` fails | an `rst_ni` pulse that spans no rising edge is outside the reset contract of the specification. The flops clear, but the register file's assertion `locked_program_stable` compares with values sampled before the pulse |
