@@ -130,7 +130,7 @@ only where a run was measured, with its conditions.
 | `make fault-transition` | transition-fault coverage of the whole list at 4,096 patterns, both launch modes, plain and at k = 1 with 0% and 20% non-shift chains | 33 minutes on two cores |
 | `make diag`, `make bisect` | every fault of the 208-fault diagnosis table, diagnosed and then bisected | `make bisect` 12.7 minutes on a shared machine, `make diag` not measured |
 | `make sched-long` | the scheduler testbench at `TILES` 2, 8 and 32, eight seeds of 400,000 cycles | not measured |
-| `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which fails on a missing report or any breach of the release rule | `make pnr` of the default build 164 minutes and 15.0 GB (release 1.1), of `xmask_full` 144 minutes and 16.8 GB |
+| `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which fails on a missing report or any breach of the release rule. `make synth-timing` fails when a port lacks its own minimum or maximum delay and names it | `make pnr` of the default build 152 minutes and 19.5 GB at the peak step (commit 69e0500), of `xmask_full` 144 minutes and 16.8 GB |
 | `make gate-sim`, `make gate-x` | `smoke`, `keyon_short`, `bisect_found` and `tp_phases` on the default build's netlist (routed once the layout has run, else synthesized), and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state | not measured |
 | `make gate-sched-sim`, `make gate-sched-x` | the same checks on the scheduler's netlist | not measured |
 | `make ps-separation` | the measured phase-shifter separation of every tested build | not measured |
@@ -194,7 +194,7 @@ that measured it.
 | Scheduler with real instances (design review L1) | every session passes; the charged sum within the limit except within the stated bound after a drop | three small-build instances with clocks of 3,125, 2,903 and 3,571 ps under a scheduler at 4,013 ps: every session passes with matching signatures and dumps, the L1 case and a drop inside a split final unload directed, the charged sum asserted in every scheduler cycle | `make test` (`make sched-int`) |
 | Scheduler grant latency (specification section 4.1) | stated and measured | `S + 1` scheduler cycles from the edge that first samples the request (3 at two synchronizer stages), checked cycle by cycle against the model | `make test` (suite `unit-amb_sched`) |
 | Session cost check (design review L9) | a zero and an over-limit cost refused | refused with check 23 on the small (`PWR_LIMIT` 1), mixed (100) and default (255) builds, nothing raised at the ports, legal costs run passing sessions | `make test`, test `pwr_units_check` |
-| 320 MHz on ASAP7, `amb_sched` before placement | no negative slack | `TILES` 8: +1,902.7 ps, 4,829 cells; `TILES` 32: +1,644.3 ps, 22,632 cells | `make synth PNR_BUILD=sched8` and `sched32`, `make synth-timing` |
+| 320 MHz on ASAP7, `amb_sched` before placement | no negative slack | `TILES` 8: +1,902.7 ps, 4,829 cells; `TILES` 32: +1,644.3 ps, 22,632 cells. Release 2.0 at `TILES` 8: +1,902.7 ps, 191 of 191 ports with a minimum and a maximum delay | `make synth PNR_BUILD=sched8` and `sched32`, `make synth-timing` |
 | `amb_sched` netlist (`TILES` 32, synthesized) | one unit test passes; every output known after reset from X | the unit testbench's seed 1 passes on the netlist; every output known and zero in reset and for 48 cycles after it in Icarus | `make gate-sched-sim`, `make gate-sched-x` |
 | 320 MHz on ASAP7, `amb_sched` at `TILES` 32, routed | the release rule of the routed rows | not met: the layout did not reach the end of detailed routing (known issues). After global routing (RTL of commit 39fb130, whose synthesized logic is that of release 1.5): 28,632 cells at 42% utilization, no routing overflow, setup slack +1,055.4 ps and hold slack +25.1 ps at the slow corner, no slew, capacitance or fanout violation, 1,676 hold buffers from clock-tree repair | `make pnr PNR_BUILD=sched32` (stopped in detailed routing) |
 | Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.7% of lines and 97.0% of branches, all files 2,507 of 2,517 lines (99.6%) and 2,657 of 2,671 branches (99.5%); lowest `amb_seq_check`; `amb_bisect`, `amb_seq_cmd` and `amb_power` 100% of lines and branches. 120 of the 121 `AMB_COVER` points hit and `replay_golden_late` listed as unreachable with its reason. The scheduler's files, from its own testbench: `amb_sched_core` 100% of lines and 99.4% of branches, `amb_sched_regs` 99.1% and 99.2%, the others 100%, 11 of 11 cover points, every port toggle | `make coverage` (the CI run of commit 5a8fe35) |
@@ -203,11 +203,12 @@ that measured it.
 | Formal proofs | complete proofs of the unit invariants | 52 proofs at small builds (`doc/formal.rst`), among them the handshake acknowledge sampled after reset on `amb_hs4` with its synchronizer, the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 47 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal`. In `make formal` at commit 1e6a4cb, beside a layout run, 51 were proved and `amb_misr:word_order` timed out at 900 s, and that proof passed when run again by itself (172 s) | `make formal`, `make formal-ci`, `make formal-mutants` |
 | Mutants | every one killed or proved equivalent, at most two waived | 171 rows, one waived (M179). Of the 43 rows of release 1.5, 38 killed, M157 proved equivalent in `make mutants`, M167 to M169 proved in `make mutants-proofs`, M179 waived. In the CI run of commit 5a8fe35 every row ran: 163 killed or proved by the fast miters, seven proofs left to `make mutants-proofs` (M04, M11, M113, M117, M167 to M169) and M179 waived. `make mutants-proofs` at commit 1e6a4cb proved all 17 equivalences again, M04, M11, M113 and M117 among them | `make mutants`, `make mutants-proofs` |
 | 320 MHz on ASAP7, full-size build of release 1.5, before placement | no negative slack | worst setup slack +1,400.3 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,632.5 ps, `u_seq` +1,684.0 ps, `u_bisect` +1,735.6 ps, `u_power` +2,238.1 ps, `u_tp` +2,099.2 ps, `u_ijtag` +2,097.5 ps; 106,853 cells, 15,486 flip-flops and 32 macros (RTL of commit cd90952) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
+| 320 MHz on ASAP7, default build of release 2.0, before placement | no negative slack, a minimum and a maximum delay on every port | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,639.5 ps, `u_seq` +1,617.5 ps, `u_bisect` +1,725.8 ps, `u_power` +2,207.1 ps, `u_tp` +2,041.3 ps, `u_ijtag` +2,097.5 ps, `u_tdr` +2,591.5 ps; 50,350 cells and four macros; 974 of 974 ports with a minimum and a maximum delay (RTL of commit 2dc4bd6, whose RTL is that of the release) | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build of release 1.5, before placement | no negative slack | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` and `pwr_units_o` against their half-period output delay; inside the units `u_regs` +1,698.7 ps, `u_seq` +1,748.2 ps, `u_bisect` +1,732.2 ps, `u_power` +2,238.1 ps, `u_tp` +2,075.0 ps, `u_ijtag` +2,097.5 ps; 50,450 cells, 7,302 flip-flops and four macros (RTL of commit cd90952) | `make synth`, `make synth-timing` |
-| 320 MHz on ASAP7, default build, routed (RTL of release 1.1, commit 0065ae5, before the test points and the 1687 client) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,280.1 ps (WC) and +1,845.6 ps (BC); hold slack +72.9 ps (WC) and +16.4 ps (BC); 924 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 15,808 um2 at 42.9% utilization, 44,116 cells and 4 macros, 8.8 mW (WC, default activity), 164 minutes and 15.0 GB | `make pnr`, `make pnr-report` |
+| 320 MHz on ASAP7, default build, routed (commit 69e0500, the RTL of release 1.5 with the handshake reset rule of specification section 3.3; the differences from release 2.0 are in the known issues) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,016.8 ps (WC) and +1,239.5 ps (BC); hold slack +69.8 ps (WC) and +11.1 ps (BC); 974 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 20,024 um2 at 42.9% utilization, 59,196 cells and 4 macros, 10.0 mW (WC, default activity), 150 minutes of flow steps and 19.5 GB at the peak step (detailed routing), beside other builds at two jobs | `make pnr`, `make pnr-report` (the report also run again with the port check of release 2.0 on the same results, same figures) |
 | 320 MHz on ASAP7, `amb_xmask` alone at full size (1,024 chains, MISR_W 128, 16 channels), routed (commit 0bbdbc4, whose `amb_xmask` RTL is that of this release) | the release rule of the routed row | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +687.2 ps (WC) and +958.7 ps (BC); hold slack +71.8 ps (WC) and +20.6 ps (BC); minimum and maximum delays on all 5,240 ports but the clock; no unconstrained endpoint. 21,439 um2 at 20.8% utilization (placed at 18%, because its 5,241 ports need a die perimeter of about 503 um), 35,538 cells, 6.6 mW (WC, default activity), 144 minutes and 16.8 GB | `make pnr PNR_BUILD=xmask_full`, `make pnr-report PNR_BUILD=xmask_full` |
-| Routed netlist simulation (commit 0065ae5, the routed row) | `smoke` and `keyon_short` pass | both pass, every scan-in bit and signature checked | `make gate-sim` |
-| Routed netlist from X (commit 0065ae5, the routed row) | every output known and at its reset value after reset | pass in Icarus | `make gate-x` |
+| Routed netlist simulation (commit 69e0500, the routed row) | `smoke`, `keyon_short`, one bisection and one test-point test pass | `smoke`, `keyon_short`, `bisect_found` and `tp_phases` pass under the testbench of release 2.0, every scan-in bit and signature checked, 14 s to 53 s each | `make gate-sim` |
+| Routed netlist from X (commit 69e0500, the routed row) | every output known and at its reset value after reset | pass in Icarus, every output known and zero for 32 cycles after reset, the power, 1687 and test-point outputs included, widths taken from the netlist's ports | `make gate-x` |
 | Synthesized netlist of release 1.5 from X | every output known and at its reset value after reset | pass in Icarus, the 1687 client, test-point and power outputs included (netlist of `make synth` at commit cd90952) | `make gate-x` |
 | Synthesized netlist simulation of release 1.5 (netlist of `make synth` at commit cd90952) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked | `make gate-sim` |
 
@@ -236,8 +237,8 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 
 | Issue | Reason |
 |---|---|
-| Layout of `amb_top` of releases 1.2 to 2.0 not run | the routed figures are of release 1.1 (commit 0065ae5), before the test points, the 1687 client, the power outputs and bisection. Releases 1.2 to 1.5 were synthesized and timed before placement only, and the synthesized netlist of release 1.5 was checked from X and simulated. The figures of `amb_top` before placement are of release 1.5 (commit cd90952) |
-| Layout of `amb_sched` at `TILES` 32 not finished | two attempts. The first ran from synthesis through global routing and stopped in the first detailed-routing iteration when its process group ended. The second resumed from the global-route database and was stopped at 60% of the first detailed-routing iteration, because detailed routing at the lowest priority beside the CI run would not have finished in the time left and its 8.5 GB left the CI run short of memory. The best figures are those after global routing (the `amb_sched` routed row of the results). The synthesized netlist passes a unit test and the check from X, but no routed netlist was simulated |
+| Layout of `amb_top` made from commit 69e0500, not from the release 2.0 RTL | the layout started when the handshake reset rule landed and took 152 minutes, so the later changes of release 2.0 were not laid out: in `amb_seq`, an abort or the watchdog in the cycle of an early posting is ignored and a 17-flop register holds the load of the last tick for the error details; in `amb_tdr` and `amb_ijtag`, the TCK edge front end moved into `amb_tck_edge` (the new and old `amb_tdr` and `amb_ijtag` were proved equivalent by a SymbiYosys miter at the default build's parameters, a run that is not part of the project's targets); the ID registers read release 2.0; the rest is simulation-only assertion code. The release 2.0 RTL was synthesized and timed before placement (results), and its routed figures are those of commit 69e0500 |
+| Layout of `amb_sched` at `TILES` 32 not finished | not run for release 2.0, whose scheduler RTL differs from release 1.5 only in its ID value. In release 1.5, two attempts. The first ran from synthesis through global routing and stopped in the first detailed-routing iteration when its process group ended. The second resumed from the global-route database and was stopped at 60% of the first detailed-routing iteration, because detailed routing at the lowest priority beside the CI run would not have finished in the time left and its 8.5 GB left the CI run short of memory. The best figures are those after global routing (the `amb_sched` routed row of the results). The synthesized netlist passes a unit test and the check from X, but no routed netlist was simulated |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
 | CI run time above the half hour | a whole `.ci/run` of release 1.5 (commit 5a8fe35) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 2,034 s (34 minutes) and ended with 781 passed, 0 failed and 9 known. Its steps took 1,902 s (test, 7,374 CPU s), 1,677 s (formal-ci), 1,128 s (mutants, 6,655 CPU s), 686 s (lint), 282 s (elab) and 128 s (coverage), side by side; within the test step the top-level suite took 1,657 s and the fault samples 1,679 s. The 43 mutant rows of this release more than doubled the CPU time of the mutant step. An earlier run of the same steps, with a layout run beside it for its first eleven minutes, took 2,343 s. These are the two attempts at the figure; the limit of 120 minutes is met |
