@@ -1230,6 +1230,7 @@ module tb_amb_sched
     cycles(4);
     apb_read(ADDR_ID, data);
     expect_true(data == ID_VALUE, $sformatf("ID 0x%08h", data));
+    apb_read(ADDR_ERR_LOG, data);
 
     case_key_on();
     if (TILES >= 3) begin
