@@ -256,7 +256,8 @@ def main():
     for point in points:
         if point["t"] == "toggle" and rtl_name(point["f"]) == args.top:
             signal = re.sub(r"[\[:].*$", "", point.get("o", ""))
-            if signal in ports and point.get("h", "").count(".") == 1:
+            # The benches name the block's instance dut, inside a wrapper or not
+            if signal in ports and point.get("h", "").rsplit(".", 1)[-1] == "dut":
                 toggles[point["o"]] += point["count"]
     if not toggles:
         problem(f"no toggle data for the ports of {args.top}")

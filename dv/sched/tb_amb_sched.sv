@@ -1170,6 +1170,15 @@ module tb_amb_sched
     await_next_grant(tile_A, 3, "again, grant withdrawn");
     set_budget(20);
     await_idle(20000);
+
+    // Scheduler reset while the grant of A is withdrawn and its charge stands
+    tile_start(tile_A, 6, 6, 200);
+    await_active(tile_A, 1, 2000, "again A before the scheduler reset");
+    set_budget(4);
+    await_grant(tile_A, 0, WITHDRAWAL + 4, "again: A withdrawn before the scheduler reset");
+    sched_reset(2);
+    set_budget(20);
+    await_idle(20000);
     apb_write(ADDR_AGE, 32'h100);
   endtask
 
