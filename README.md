@@ -101,18 +101,22 @@ From four cores up the CI steps run side by side, and job counts follow
 `nproc`.
 
 The CI targets are listed below. The times are those of one whole
-`.ci/run` of release 1.5 (commit 5a8fe35) on a clean clone with an empty
+`.ci/run` of release 2.0 (commit fa87db3) on a clean clone with an empty
 HOME, on an otherwise idle 8-core machine, with the steps side by side.
+Such figures differ between machines of the same kind. Whole runs of
+release 1.5 in the same conditions took about 17 minutes on one 8-core
+machine (commit 4fdbf73) and 34 minutes (2,034 s) on another (commit
+5a8fe35, whose checks are the same).
 
 | Command | What it checks | Time |
 |---|---|---|
-| `make ci` | the six targets below, 781 passed, 0 failed and 9 known in that run | 34 minutes (2,034 s) |
-| `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` | 686 s |
-| `make elab` | Yosys (`read_slang`) on the default and largest builds, failing on latches, loops, undriven or multiply driven nets | 282 s |
-| `make formal-ci` | every SymbiYosys proof of the formal verification notes except the five slowest (the signature word order, the 13-chain rotation, the two test-point proofs at four phases and the bounded charged-sum proof of the scheduler) | 1,677 s |
-| `make test` | unit tests, the CUT self-test, the C model self-test, the top-up encoding sample (21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), built with coverage in CI, and the kyupy cross-check, a 10,000-fault stuck-at sample, a 2,000-fault transition sample of both launch modes, the diagnosis and bisection samples and `make sched-int` (three small-build instances under one `amb_sched`) | 1,902 s, of which the top-level suite 1,657 s and the fault samples 1,679 s |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` against its test, and the miter proofs that take seconds | 1,128 s |
-| `make coverage` | line and branch coverage per RTL file (at least 90% each, exclusions in `dv/coverage/exclusions.txt` with their reasons), every `AMB_COVER` point, the top's port toggles and the covergroups of the top level and the scheduler. In CI it reports on the data of the test step | 128 s |
+| `make ci` | the six targets below, 800 passed, 0 failed and 8 known in that run | 39 minutes (2,327 s) |
+| `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` | 852 s |
+| `make elab` | Yosys (`read_slang`) on the default and largest builds, failing on latches, loops, undriven or multiply driven nets | 329 s |
+| `make formal-ci` | every SymbiYosys proof of the formal verification notes except the five slowest (the signature word order, the 13-chain rotation, the two test-point proofs at four phases and the bounded charged-sum proof of the scheduler) | 1,861 s |
+| `make test` | unit tests, the CUT self-test, the C model self-test, the top-up encoding sample (21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), built with coverage in CI, and the kyupy cross-check, a 10,000-fault stuck-at sample, a 2,000-fault transition sample of both launch modes, the diagnosis and bisection samples and `make sched-int` (three small-build instances under one `amb_sched`) | 2,171 s (8,787 CPU s), of which the top-level suite 1,868 s and the fault samples 1,923 s |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` against its test, and the miter proofs that take seconds | 1,222 s (7,251 CPU s) |
+| `make coverage` | line and branch coverage per RTL file (at least 90% each, exclusions in `dv/coverage/exclusions.txt` with their reasons), every `AMB_COVER` point, the top's port toggles and the covergroups of the top level and the scheduler. In CI it reports on the data of the test step | 152 s |
 
 The runs below stay outside CI because of their length. A time is given
 only where a run was measured, with its conditions.
@@ -135,7 +139,7 @@ only where a run was measured, with its conditions.
 | `make gate-sched-sim`, `make gate-sched-x` | the same checks on the scheduler's netlist | not measured |
 | `make ps-separation` | the measured phase-shifter separation of every tested build | not measured |
 
-The mutant table holds 171 one-line RTL faults, drawn with shuf by
+The mutant table holds 170 one-line RTL faults, drawn with shuf by
 `scripts/mutants.py draw` from a fixed operator list, first over every RTL
 file but the generated polynomial table and the assertion macros, and then
 over the lines that each later feature added or changed.
@@ -197,11 +201,11 @@ that measured it.
 | 320 MHz on ASAP7, `amb_sched` before placement | no negative slack | `TILES` 8: +1,902.7 ps, 4,829 cells; `TILES` 32: +1,644.3 ps, 22,632 cells. Release 2.0 at `TILES` 8: +1,902.7 ps, 191 of 191 ports with a minimum and a maximum delay | `make synth PNR_BUILD=sched8` and `sched32`, `make synth-timing` |
 | `amb_sched` netlist (`TILES` 32, synthesized) | one unit test passes; every output known after reset from X | the unit testbench's seed 1 passes on the netlist; every output known and zero in reset and for 48 cycles after it in Icarus | `make gate-sched-sim`, `make gate-sched-x` |
 | 320 MHz on ASAP7, `amb_sched` at `TILES` 32, routed | the release rule of the routed rows | not met: the layout did not reach the end of detailed routing (known issues). After global routing (RTL of commit 39fb130, whose synthesized logic is that of release 1.5): 28,632 cells at 42% utilization, no routing overflow, setup slack +1,055.4 ps and hold slack +25.1 ps at the slow corner, no slew, capacitance or fanout violation, 1,676 hold buffers from clock-tree repair | `make pnr PNR_BUILD=sched32` (stopped in detailed routing) |
-| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 96.7% of lines and 97.0% of branches, all files 2,507 of 2,517 lines (99.6%) and 2,657 of 2,671 branches (99.5%); lowest `amb_seq_check`; `amb_bisect`, `amb_seq_cmd` and `amb_power` 100% of lines and branches. 120 of the 121 `AMB_COVER` points hit and `replay_golden_late` listed as unreachable with its reason. The scheduler's files, from its own testbench: `amb_sched_core` 100% of lines and 99.4% of branches, `amb_sched_regs` 99.1% and 99.2%, the others 100%, 11 of 11 cover points, every port toggle | `make coverage` (the CI run of commit 5a8fe35) |
-| Functional coverage at the top level | every bin hit or listed | 298 of 298 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state and the three-way register meeting | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit 5a8fe35) |
-| Functional coverage of the scheduler | every bin hit or listed | 68 of 68 bins hit: tile state x limit change, withdrawals, the age bypass, each reset | `make coverage` (`make sched-coverage`, the CI run of commit 5a8fe35) |
+| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 93.1% of lines and 94.6% of branches, all files 2,533 of 2,545 lines (99.5%) and 2,725 of 2,741 branches (99.4%); lowest `amb_hs4`, whose branch for an acknowledge raised unasked in idle no bench reaches, then `amb_seq_check` (96.7% and 97.0%); `amb_bisect`, `amb_seq_cmd`, `amb_power` and `amb_tck_edge` 100% of lines and branches. 123 of the 125 `AMB_COVER` points hit, and `replay_golden_late` and `hs4_stale_ack` listed as unreachable with their reasons. Port toggles of `amb_top`: 2,153 of 2,170 transitions (the upper bits of `sm_fail_interval_o` stay low in the default build's tests). The scheduler's files, from its own testbench: `amb_sched_core` 100% of lines and 99.4% of branches, `amb_sched_regs` 99.1% and 99.2%, the others 100%, 11 of 11 cover points, every port toggle | `make coverage` (the CI run of commit fa87db3) |
+| Functional coverage at the top level | every bin hit or listed | 313 of 313 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state, the three-way register meeting and the meetings of bisection (`cg_bisect_meet`) | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit fa87db3) |
+| Functional coverage of the scheduler | every bin hit or listed | 68 of 68 bins hit: tile state x limit change, withdrawals, the age bypass, each reset, a scheduler reset with a grant withdrawn (directed) | `make coverage` (`make sched-coverage`, the CI run of commit fa87db3) |
 | Formal proofs | complete proofs of the unit invariants | 52 proofs at small builds (`doc/formal.rst`), among them the handshake acknowledge sampled after reset on `amb_hs4` with its synchronizer, the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 47 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal`. In `make formal` at commit 1e6a4cb, beside a layout run, 51 were proved and `amb_misr:word_order` timed out at 900 s, and that proof passed when run again by itself (172 s) | `make formal`, `make formal-ci`, `make formal-mutants` |
-| Mutants | every one killed or proved equivalent, at most two waived | 171 rows, one waived (M179). Of the 43 rows of release 1.5, 38 killed, M157 proved equivalent in `make mutants`, M167 to M169 proved in `make mutants-proofs`, M179 waived. In the CI run of commit 5a8fe35 every row ran: 163 killed or proved by the fast miters, seven proofs left to `make mutants-proofs` (M04, M11, M113, M117, M167 to M169) and M179 waived. `make mutants-proofs` at commit 1e6a4cb proved all 17 equivalences again, M04, M11, M113 and M117 among them | `make mutants`, `make mutants-proofs` |
+| Mutants | every one killed or proved equivalent, at most two waived | 170 rows, one waived (M179); M129 moved to `dv/mutants/dropped.tsv` when its line of `amb_ijtag` moved into `amb_tck_edge`. In the CI run of commit fa87db3 every row ran: 162 killed or proved by the fast miters, seven proofs left to `make mutants-proofs` (M04, M11, M113, M117, M167 to M169) and M179 waived. `make mutants-proofs` at commit 1e6a4cb proved all 17 equivalences of that table, M04, M11, M113 and M117 among them, and the miters changed since were proved again one by one | `make mutants`, `make mutants-proofs` |
 | 320 MHz on ASAP7, full-size build of release 1.5, before placement | no negative slack | worst setup slack +1,400.3 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,632.5 ps, `u_seq` +1,684.0 ps, `u_bisect` +1,735.6 ps, `u_power` +2,238.1 ps, `u_tp` +2,099.2 ps, `u_ijtag` +2,097.5 ps; 106,853 cells, 15,486 flip-flops and 32 macros (RTL of commit cd90952) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
 | 320 MHz on ASAP7, default build of release 2.0, before placement | no negative slack, a minimum and a maximum delay on every port | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,639.5 ps, `u_seq` +1,617.5 ps, `u_bisect` +1,725.8 ps, `u_power` +2,207.1 ps, `u_tp` +2,041.3 ps, `u_ijtag` +2,097.5 ps, `u_tdr` +2,591.5 ps; 50,350 cells and four macros; 974 of 974 ports with a minimum and a maximum delay (RTL of commit 2dc4bd6, whose RTL is that of the release) | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build of release 1.5, before placement | no negative slack | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` and `pwr_units_o` against their half-period output delay; inside the units `u_regs` +1,698.7 ps, `u_seq` +1,748.2 ps, `u_bisect` +1,732.2 ps, `u_power` +2,238.1 ps, `u_tp` +2,075.0 ps, `u_ijtag` +2,097.5 ps; 50,450 cells, 7,302 flip-flops and four macros (RTL of commit cd90952) | `make synth`, `make synth-timing` |
@@ -241,4 +245,4 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 | Layout of `amb_sched` at `TILES` 32 not finished | not run for release 2.0, whose scheduler RTL differs from release 1.5 only in its ID value. In release 1.5, two attempts. The first ran from synthesis through global routing and stopped in the first detailed-routing iteration when its process group ended. The second resumed from the global-route database and was stopped at 60% of the first detailed-routing iteration, because detailed routing at the lowest priority beside the CI run would not have finished in the time left and its 8.5 GB left the CI run short of memory. The best figures are those after global routing (the `amb_sched` routed row of the results). The synthesized netlist passes a unit test and the check from X, but no routed netlist was simulated |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
-| CI run time above the half hour | a whole `.ci/run` of release 1.5 (commit 5a8fe35) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 2,034 s (34 minutes) and ended with 781 passed, 0 failed and 9 known. Its steps took 1,902 s (test, 7,374 CPU s), 1,677 s (formal-ci), 1,128 s (mutants, 6,655 CPU s), 686 s (lint), 282 s (elab) and 128 s (coverage), side by side; within the test step the top-level suite took 1,657 s and the fault samples 1,679 s. The 43 mutant rows of this release more than doubled the CPU time of the mutant step. An earlier run of the same steps, with a layout run beside it for its first eleven minutes, took 2,343 s. These are the two attempts at the figure; the limit of 120 minutes is met |
+| CI run time above the half hour | a whole `.ci/run` of release 2.0 (commit fa87db3) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 2,327 s (39 minutes) and ended with 800 passed, 0 failed and 8 known. Its steps took 2,171 s (test, 8,787 CPU s), 1,861 s (formal-ci), 1,222 s (mutants, 7,251 CPU s), 852 s (lint), 329 s (elab) and 152 s (coverage), side by side; within the test step the top-level suite took 1,868 s and the fault samples 1,923 s. Release 1.5 took 34 minutes on one such machine and about 17 on another, so the figure depends on the machine; the limit of 120 minutes is met |
