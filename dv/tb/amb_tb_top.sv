@@ -4,6 +4,8 @@
 
 `timescale 1ps / 1ps
 
+`include "amb_assert.svh"
+
 module amb_tb_top;
 
   import amb_pkg::*;
@@ -349,21 +351,13 @@ module amb_tb_top;
   // An rst_n pulse that spans no rising edge clears pwr_units_o, while the
   // next edge still compares with samples from before it, so that edge is
   // left out
-  logic rst_high_q;
-  logic rst_edge_q;
-
-  always_ff @(posedge clk) rst_high_q <= rst_n;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rst_edge_q <= 1'b0;
-    else rst_edge_q <= 1'b1;
-  end
+  `AMB_RESET_PULSE(clk, rst_n)
 
   // The grant is seen two cycles after the port, so the handshake is
   // complete only in the second cycle with the port low
   property units_held;
     @(posedge clk) disable iff (!rst_n)
-      !(rst_high_q && !rst_edge_q) &&
+      !reset_pulse &&
       ($past(pwr_req) || $past(pwr_grant) || $past(pwr_grant, 2)) |-> $stable(pwr_units);
   endproperty
 
