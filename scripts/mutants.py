@@ -48,8 +48,11 @@ FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 HEADER = ("# Deliberate test bugs: one-line RTL faults that scripts/mutants.py applies "
           "to a copy of rtl/, never to the product\n")
 
-# Wall-clock limit of one row. Reaching it is a failure, never a kill.
-ROW_SECONDS = int(os.environ.get("MUTANT_ROW_SECONDS") or 420)
+# Wall-clock limit of one row. Reaching it is a failure, never a kill. A unit
+# row that fills the compiler cache takes about 80 s on an idle machine, but in
+# CI it builds at low priority beside the test step, which can hold every core
+# for half an hour: one such row once took more than 420 s.
+ROW_SECONDS = int(os.environ.get("MUTANT_ROW_SECONDS") or 1500)
 PROOF_SECONDS = 1800
 
 # Proofs that close within seconds, re-run with every mutant run. The others
