@@ -853,9 +853,9 @@ window, but no scenario longer than 30 cycles.
 5 Fault injection
 =================
 
-Every proof was run against a copy of the RTL with one line changed, and
-each of them failed with a counterexample of its own property. The changes
-are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
+Every proof but three was run against a copy of the RTL with one line
+changed, and each of them failed with a counterexample of its own property.
+The changes are listed below, as kept in ``dv/formal/mutants.tsv`` and rerun by
 ``make formal-mutants`` (1 min 11 s before the launch-on-shift rows were
 added, 35 s for the twelve amb_occ rows alone, 8 s for the three amb_tp
 rows alone, 11 s for the four amb_ijtag rows alone and 26 s for the two
@@ -863,7 +863,10 @@ rows alone, 11 s for the four amb_ijtag rows alone and 26 s for the two
 drain between replays fails ``abort_to_idle`` only after about 120 cycles,
 and its BMC reached step 96 of 130 in the 900 s limit, so it has no row.
 ``zero_hold_any_stride`` has no row, because it was first run against the
-RTL before the fix of section 6 and failed there.
+RTL before the fix of section 6 and failed there. The amb_tp proofs
+``enables_follow_table_p1`` and ``switch_rule_p4`` have no row, so they have
+not been shown to fail on a broken copy. Their properties are those of
+``enables_follow_table`` and ``switch_rule`` at another phase count.
 
 .. list-table::
    :header-rows: 1
@@ -878,15 +881,15 @@ RTL before the fix of section 6 and failed there.
    * - amb_hold
      - ``shift_within_chains``
      - amb_hold.sv
-     - ``assign next_start_d = (start_sum >= CHAIN_COUNT) ? start_sum - CHAIN_COUNT : start_sum;``
-     - ``assign next_start_d = start_q;``
+     - ``assign wrapped_start = (start_sum >= CHAIN_COUNT) ? start_sum - CHAIN_COUNT : start_sum;``
+     - ``assign wrapped_start = start_q;``
      - 60
      - fails ``shift_within_chains``
    * - amb_hold
      - ``shift_within_chains_c13``
      - amb_hold.sv
-     - ``assign next_start_d = (start_sum >= CHAIN_COUNT) ? start_sum - CHAIN_COUNT : start_sum;``
-     - ``assign next_start_d = start_q;``
+     - ``assign wrapped_start = (start_sum >= CHAIN_COUNT) ? start_sum - CHAIN_COUNT : start_sum;``
+     - ``assign wrapped_start = start_q;``
      - 70
      - fails ``shift_within_chains``
    * - amb_hold
