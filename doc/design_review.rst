@@ -461,8 +461,9 @@ timing of section 18.3 and covered by the network tests.
      - At ``clk_i/6`` a store command is still in progress at the next
        capture.
      - low
-     - Section 18.3 asks for one Run-Test/Idle cycle, which the PDL
-       procedures give.
+     - Section 18.3 states the Run-Test/Idle cycles that a store command
+       needs at each TCK rate (one at ``clk_i/6``, three at ``clk_i/4``),
+       and the PDL read procedure takes them as an argument.
      - PDL store access at the TCK limit
    * - J7
      - An APB store access waiting behind a TDR or client store access
