@@ -124,7 +124,7 @@ only where a run was measured, with its conditions.
 | Command | What it checks | Time |
 |---|---|---|
 | `make formal` | every proof, 52 of them, two at a time | 29 minutes (1,046 CPU s) at commit 1e6a4cb, two jobs beside a layout run and other builds with a load average of up to 21. 51 of 52 proved, and `amb_misr:word_order` timed out at its 900 s limit. Run again by itself at a load average of about 8 it was proved in 172 s |
-| `make formal-mutants` | that each proof fails on a broken copy of its unit | not measured for this release |
+| `make formal-mutants` | that each proof with a row in `dv/formal/mutants.tsv` (49 of the 52) fails on a broken copy of its unit | not measured for this release |
 | `make mutants-proofs` | every equivalence proof of the mutant table, among them the seven that take minutes (M04, M11, M113, M117, M167, M168, M169) | 31 minutes (1,747 CPU s) at commit 1e6a4cb, one proof at a time beside a layout run and other builds, 17 of 17 proved. M04, M11, M113 and M117 took 268 s to 409 s each |
 | `make coverage` alone | the unit tests and the fast suite with coverage, then the report | not measured |
 | `make tb-checker-mutants` | deliberate one-line bugs in copies of the testbench (`dv/tb/checker_mutants.tsv`), each of which the port checkers must catch, in each capture mode | not measured |
@@ -188,7 +188,7 @@ that measured it.
 | Invariants of the requirements | hold in every test | checked at the ports in every top-level test by `amb_invariant_check`; chains that are held, masked or outside a tick return random bits instead of the CUT response, and every signature still matches | `make test` |
 | Test-point enables (specification section 17.2) | change only at the first tick of a load, equal the masks of the pattern's phase, low outside test mode and after an abort | held in every top-level test, checked at the ports by `amb_tp_check`, and every interval signature matched with the test points switching | `make test`, tests `tp_*` and every session test |
 | 1687 client at the TCK limits (specification section 18.3) | every bit of the network correct at the limits | no bit lost or borrowed at 2 high and 2 low `clk_i` cycles with a plain segment after the client and at 4 high and 2 low, the TCK phase swept over 1.25 `clk_i` periods, the neighbouring segments' bits checked. The 4 and 2 limit straight into a falling-edge TDO flop is run by the unit test only | `make test`, test `ijtag_timing` and `bash scripts/test.sh unit-amb_ijtag` |
-| Bisection after a failing session (design review L7, specification section 19) | first failing pattern, its signature and the replay count match the model; safety-manager outputs, fail map, failing interval and dumps unchanged; a passing CUT gives not reproduced after one replay | every one matches in the 15 `bisect_*` lines of the fast suite (small, mixed and default builds): every scan-in bit of every replay checked, the results against the model, the safety outputs every cycle, every store word after the run | `make test`, tests `bisect_found`, `bisect_ends` and the other `bisect_*` tests |
+| Bisection after a failing session (design review L7, specification section 19) | first failing pattern, its signature and the replay count match the model; safety-manager outputs, fail map, failing interval and dumps unchanged; a passing CUT gives not reproduced after one replay | every one matches in the 20 `bisect_*` lines of the fast suite (small, mixed and default builds) in the CI run of commit fa87db3: every scan-in bit of every replay checked, the results against the model, the safety outputs every cycle, every store word after the run | `make test`, tests `bisect_found`, `bisect_ends` and the other `bisect_*` tests |
 | Bisection table and watchdog (design review L8) | an oversized table refused; the largest table that fits runs with the key-on watchdog | 505 entries at word 7 of the small build's store accepted, 506 refused with check 26; the run at 505 entries takes 10 replays and 272,585 cycles with the watchdog at the key-on session's 31 units | `make test`, test `bisect_table` |
 | Bisection run length (specification section 19.7) | the gap between replays stated and the run length given by a formula | gap 96 cycles; every timed run's length from the first tick to the last equals the formula (for example 745 cycles for 3 replays and 5,947 for 4) | `make test`, tests `bisect_found`, `bisect_ends`, `bisect_modes` |
 | Per-pattern overhead inside a replay | at most 6 cycles | 2 cycles at every boundary of the sessions and replays of the bisection tests | `make test`, checker `amb_tb_checkers` in the `bisect_*` tests |
