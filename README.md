@@ -112,7 +112,7 @@ machine (commit 4fdbf73) and 34 minutes (2,034 s) on another (commit
 |---|---|---|
 | `make ci` | the six targets below, 800 passed, 0 failed and 8 known in that run | 39 minutes (2,327 s) |
 | `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` | 852 s |
-| `make elab` | Yosys (`read_slang`) on the default and largest builds, failing on latches, loops, undriven or multiply driven nets | 329 s |
+| `make elab` | Yosys (`read_slang`) on the default and largest builds and on `amb_sched` at `TILES` 2, 8 and 32, failing on latches, loops, undriven or multiply driven nets | 329 s |
 | `make formal-ci` | every SymbiYosys proof of the formal verification notes except the five slowest (the signature word order, the 13-chain rotation, the two test-point proofs at four phases and the bounded charged-sum proof of the scheduler) | 1,861 s |
 | `make test` | unit tests, the CUT self-test, the C model self-test, the top-up encoding sample (21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), built with coverage in CI, and the kyupy cross-check, a 10,000-fault stuck-at sample, a 2,000-fault transition sample of both launch modes, the diagnosis and bisection samples and `make sched-int` (three small-build instances under one `amb_sched`) | 2,171 s (8,787 CPU s), of which the top-level suite 1,868 s and the fault samples 1,923 s |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` against its test, and the miter proofs that take seconds | 1,222 s (7,251 CPU s) |
