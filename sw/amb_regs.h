@@ -91,6 +91,7 @@
 #define AMB_ID_VALUE               0x414D4220u
 #define AMB_LENGTH_RESET           0x00000010u
 #define AMB_CAPTURE_RESET          0x00000112u
+/* k = 1 in each of 8 groups; a build with G groups resets to the low 3G bits */
 #define AMB_SHAPE_RESET            0x00249249u
 #define AMB_HOLD_RESET             0x00010000u
 #define AMB_PATTERNS_RESET         0x00010001u
