@@ -123,9 +123,9 @@ only where a run was measured, with its conditions.
 
 | Command | What it checks | Time |
 |---|---|---|
-| `make formal` | every proof, 52 of them, two at a time | 29 minutes (1,046 CPU s) at commit 1e6a4cb, two jobs beside a layout run and other builds with a load average of up to 21. 51 of 52 proved, and `amb_misr:word_order` timed out at its 900 s limit. Run again by itself at a load average of about 8 it was proved in 172 s |
+| `make formal` | every proof, 52 of them, two at a time | 9 minutes (1,013 CPU s) at commit 07d9ae5, whose RTL is that of the release, two jobs beside a layout run and other builds with a load average of up to 18: 52 of 52 proved |
 | `make formal-mutants` | that each proof with a row in `dv/formal/mutants.tsv` (49 of the 52) fails on a broken copy of its unit | not measured for this release |
-| `make mutants-proofs` | every equivalence proof of the mutant table, among them the seven that take minutes (M04, M11, M113, M117, M167, M168, M169) | 31 minutes (1,747 CPU s) at commit 1e6a4cb, one proof at a time beside a layout run and other builds, 17 of 17 proved. M04, M11, M113 and M117 took 268 s to 409 s each |
+| `make mutants-proofs` | every equivalence proof of the mutant table, among them the seven that take minutes (M04, M11, M113, M117, M167, M168, M169) | 23 minutes (1,375 CPU s) at commit 07d9ae5, one proof at a time beside a layout run and other builds: 16 of 16 proved |
 | `make coverage` alone | the unit tests and the fast suite with coverage, then the report | not measured |
 | `make tb-checker-mutants` | deliberate one-line bugs in copies of the testbench (`dv/tb/checker_mutants.tsv`), each of which the port checkers must catch, in each capture mode | not measured |
 | `make tb-long` | the long top-level tests on the largest builds and the 4,096-pattern launch-on-shift key-on session | not measured |
@@ -204,8 +204,8 @@ that measured it.
 | Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 93.1% of lines and 94.6% of branches, all files 2,533 of 2,545 lines (99.5%) and 2,725 of 2,741 branches (99.4%); lowest `amb_hs4`, whose branch for an acknowledge raised unasked in idle no bench reaches, then `amb_seq_check` (96.7% and 97.0%); `amb_bisect`, `amb_seq_cmd`, `amb_power` and `amb_tck_edge` 100% of lines and branches. 123 of the 125 `AMB_COVER` points hit, and `replay_golden_late` and `hs4_stale_ack` listed as unreachable with their reasons. Port toggles of `amb_top`: 2,153 of 2,170 transitions (the upper bits of `sm_fail_interval_o` stay low in the default build's tests). The scheduler's files, from its own testbench: `amb_sched_core` 100% of lines and 99.4% of branches, `amb_sched_regs` 99.1% and 99.2%, the others 100%, 11 of 11 cover points, every port toggle | `make coverage` (the CI run of commit fa87db3) |
 | Functional coverage at the top level | every bin hit or listed | 313 of 313 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state, the three-way register meeting and the meetings of bisection (`cg_bisect_meet`) | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit fa87db3) |
 | Functional coverage of the scheduler | every bin hit or listed | 68 of 68 bins hit: tile state x limit change, withdrawals, the age bypass, each reset, a scheduler reset with a grant withdrawn (directed) | `make coverage` (`make sched-coverage`, the CI run of commit fa87db3) |
-| Formal proofs | complete proofs of the unit invariants | 52 proofs at small builds (`doc/formal.rst`), among them the handshake acknowledge sampled after reset on `amb_hs4` with its synchronizer, the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 47 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal`. In `make formal` at commit 1e6a4cb, beside a layout run, 51 were proved and `amb_misr:word_order` timed out at 900 s, and that proof passed when run again by itself (172 s) | `make formal`, `make formal-ci`, `make formal-mutants` |
-| Mutants | every one killed or proved equivalent, at most two waived | 170 rows, one waived (M179); M129 moved to `dv/mutants/dropped.tsv` when its line of `amb_ijtag` moved into `amb_tck_edge`. In the CI run of commit fa87db3 every row ran: 162 killed or proved by the fast miters, seven proofs left to `make mutants-proofs` (M04, M11, M113, M117, M167 to M169) and M179 waived. `make mutants-proofs` at commit 1e6a4cb proved all 17 equivalences of that table, M04, M11, M113 and M117 among them, and the miters changed since were proved again one by one | `make mutants`, `make mutants-proofs` |
+| Formal proofs | complete proofs of the unit invariants | 52 proofs at small builds (`doc/formal.rst`), among them the handshake acknowledge sampled after reset on `amb_hs4` with its synchronizer, the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 47 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal`. `make formal` at commit 07d9ae5, whose RTL is that of the release, proved all 52 | `make formal`, `make formal-ci`, `make formal-mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 170 rows, one waived (M179); M129 moved to `dv/mutants/dropped.tsv` when its line of `amb_ijtag` moved into `amb_tck_edge`. In the CI run of commit fa87db3 every row ran: 162 killed or proved by the fast miters, seven proofs left to `make mutants-proofs` (M04, M11, M113, M117, M167 to M169) and M179 waived. `make mutants-proofs` at commit 07d9ae5, whose RTL is that of the release, proved all 16 equivalences of the table, M04, M11, M113 and M117 among them | `make mutants`, `make mutants-proofs` |
 | 320 MHz on ASAP7, full-size build of release 1.5, before placement | no negative slack | worst setup slack +1,400.3 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,632.5 ps, `u_seq` +1,684.0 ps, `u_bisect` +1,735.6 ps, `u_power` +2,238.1 ps, `u_tp` +2,099.2 ps, `u_ijtag` +2,097.5 ps; 106,853 cells, 15,486 flip-flops and 32 macros (RTL of commit cd90952) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
 | 320 MHz on ASAP7, default build of release 2.0, before placement | no negative slack, a minimum and a maximum delay on every port | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,639.5 ps, `u_seq` +1,617.5 ps, `u_bisect` +1,725.8 ps, `u_power` +2,207.1 ps, `u_tp` +2,041.3 ps, `u_ijtag` +2,097.5 ps, `u_tdr` +2,591.5 ps; 50,350 cells and four macros; 974 of 974 ports with a minimum and a maximum delay (RTL of commit 2dc4bd6, whose RTL is that of the release) | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build of release 1.5, before placement | no negative slack | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` and `pwr_units_o` against their half-period output delay; inside the units `u_regs` +1,698.7 ps, `u_seq` +1,748.2 ps, `u_bisect` +1,732.2 ps, `u_power` +2,238.1 ps, `u_tp` +2,075.0 ps, `u_ijtag` +2,097.5 ps; 50,450 cells, 7,302 flip-flops and four macros (RTL of commit cd90952) | `make synth`, `make synth-timing` |
