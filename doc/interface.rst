@@ -1806,7 +1806,8 @@ logs nothing, because a failing replay is its expected outcome. A bisect
 request that is refused logs ERR_START_REFUSED with its own source. When a
 start and a bisect request are both refused in one cycle, one entry is
 logged, with the source of the start. Every logged entry sets the ``error``
-interrupt bit.
+interrupt bit. An error that only sets the overflow flag also sets the
+``error`` interrupt bit.
 
 13.2 Outputs
 ------------

@@ -2414,6 +2414,88 @@ task automatic test_err_log_full();
 endtask
 
 // ============================================================================
+// Error interrupt on a full log
+// ============================================================================
+
+// Error bit written off, then read back clear with irq_o low
+task automatic clear_error_bit(string when);
+  bit [31:0] value;
+  apb.write_ok(REG_IRQ_STATUS, 32'(1 << IRQ_ERROR));
+  wait_cycles(3);
+  apb.read_ok(REG_IRQ_STATUS, value);
+  if (value[IRQ_ERROR] || irq) tb_error($sformatf("%s: IRQ_STATUS %02h irq_o %0b after the error bit was cleared",
+                                                  when, value, irq));
+endtask
+
+// Software counts on the error bit to tell it that the error state changed,
+// so an error that only sets the overflow flag must set the bit again
+task automatic expect_error_bit(string when, longint request_cycle);
+  bit [31:0] value;
+  wait_cycles(3);
+  apb.read_ok(REG_IRQ_STATUS, value);
+  tb_note($sformatf("%s: request in cycle %0d, IRQ_STATUS %02h read in cycle %0d, irq_o %0b", when,
+                    request_cycle, value, apb.last_cycle, irq));
+  if (!value[IRQ_ERROR] || !irq) begin
+    tb_error($sformatf("%s (seed %0d, request in cycle %0d): IRQ_STATUS %02h irq_o %0b in cycle %0d, error bit and irq_o expected set",
+                       when, seed, request_cycle, value, irq, apb.last_cycle));
+  end
+endtask
+
+// A start that the configuration check refuses
+task automatic refused_config(amb_session_cfg broken, int unsigned code, output longint request_cycle);
+  bit posted;
+  start_session(SRC_APB, request_cycle);
+  wait_result(2000, posted);
+  check_result(expected_result(1), SRC_APB);
+  log_expect(ERR_CONFIG, code, SRC_APB);
+endtask
+
+// Eight configuration refusals fill the log and the error bit is cleared.
+// A ninth refusal while idle, and later a start refused in a session, each
+// only set the overflow flag and must set the error bit and irq_o again.
+// The session then passes.
+task automatic test_err_log_overflow_irq();
+  amb_session_cfg broken = broken_cfg(12);
+  amb_session_cfg session = base_cfg(INTERVALS < 4 ? INTERVALS : 4, 8);
+  longint         request_cycle;
+  bit             posted;
+  max_cycles = 2_000_000;
+  clear_results();
+  log_forget();
+  check_error_log("after a clear");
+  apb.write_ok(REG_IRQ_ENABLE, 32'(1 << IRQ_ERROR));
+
+  // Log filled while idle
+  prepare_session(broken, 0);
+  for (int unsigned i = 0; i < ERR_DEPTH; i++) refused_config(broken, 12, request_cycle);
+  check_error_log("eight refusals");
+
+  // Ninth refusal
+  clear_error_bit("eight entries");
+  refused_config(broken, 12, request_cycle);
+  check_error_log("nine refusals");
+  expect_error_bit("ninth refusal, overflow set by it", request_cycle);
+
+  // Start refused in a session, with the overflow flag already set
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  wait_load(1);
+  clear_error_bit("session running on a full log");
+  if (!sm_busy) tb_error("the session ended before the refused start");
+  sm_pulse_start(request_cycle);
+  wait_cycles(4);
+  log_expect(ERR_START_REFUSED, 0, SRC_SM);
+  expect_error_bit("start refused in a session, overflow already set", request_cycle);
+  wait_result(session_limit(session), posted);
+  if (posted) begin
+    check_result(expected_result(0), SRC_APB);
+    check_complete_session();
+  end
+  check_error_log("after the session");
+  apb.write_ok(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// ============================================================================
 // Acknowledges held across rst_ni
 // ============================================================================
 
@@ -2639,6 +2721,7 @@ task automatic run_test(string name);
     "reset_ack_pending":  test_reset_ack_pending();
     "reset_acks_high":    test_reset_acks_high();
     "err_log_full":       test_err_log_full();
+    "err_log_overflow_irq": test_err_log_overflow_irq();
     "apb_rules":          test_apb_rules();
     "reset_timeout":      test_reset_timeout();
     "handshake_race":     test_handshake_race();
