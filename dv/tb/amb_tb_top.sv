@@ -1714,10 +1714,10 @@ module amb_tb_top;
         end
       end
 
-      // Errors past the eighth entry since the last clear are not stored and
-      // set the overflow flag, so they need not set the error interrupt bit
+      // Errors past the eighth entry since the last clear are not stored.
+      // They set the overflow flag and the error interrupt bit.
       added = earlier.log_count + entries.size() > ERR_DEPTH ? ERR_DEPTH - earlier.log_count : entries.size();
-      if (added > 0 && !after.irq_status[IRQ_ERROR]) tb_error("error interrupt bit not set by a logged entry");
+      if (entries.size() > 0 && !after.irq_status[IRQ_ERROR]) tb_error("error interrupt bit not set by an error");
       for (int unsigned i = 0; i < earlier.log_count && i < ERR_DEPTH; i++) begin
         if (after.log[i] != earlier.log[i]) begin
           tb_error($sformatf("error log entry %0d is %08h after the run, %08h before", i, after.log[i],
