@@ -1632,13 +1632,20 @@ module amb_tb_top;
 
     // A watchdog that acts in some cycle from lo to hi names the load of the
     // last tick before it, so a load whose first tick falls in that window
-    // allows two numbers
-    function automatic void watchdog_loads(longint lo, longint hi, output int low, output int high);
+    // allows two numbers. A replay is in progress from its ISOLATE cycle, so
+    // when a test gives that cycle of a replay that has not ticked, a
+    // watchdog from then on names load 0.
+    function automatic void watchdog_loads(longint lo, longint hi, output int low, output int high,
+                                           input longint replay_from = -1);
       low  = 0;
       high = 0;
       foreach (load_first_tick[p]) begin
         if (load_first_tick[p] < lo) low = p & 16'hFFFF;
         if (load_first_tick[p] <= hi) high = p & 16'hFFFF;
+      end
+      if (replay_from >= 0 && last_tick_cycle < replay_from) begin
+        if (lo >= replay_from) low = 0;
+        if (hi >= replay_from) high = 0;
       end
     endfunction
 

@@ -902,6 +902,286 @@ task automatic test_bisect_watchdog_replay();
 endtask
 
 // ============================================================================
+// Watchdog in the gap between two replays
+// ============================================================================
+
+// Cycles of the run that the ports show: the rise of isolate_o, and the
+// fall of the test-point enables with test_mode_o still high, which comes
+// a fixed number of cycles after the watchdog acts
+longint gap_isolate_rise;
+longint gap_enables_fall;
+
+task automatic watch_gap_run();
+  bit enables_seen = 0;
+  bit isolate_q    = 0;
+  gap_isolate_rise = -1;
+  gap_enables_fall = -1;
+  while (run_busy) begin
+    @(negedge clk);
+    if (isolate && !isolate_q && gap_isolate_rise < 0) gap_isolate_rise = cycle;
+    isolate_q = isolate;
+    if (!test_mode || gap_enables_fall >= 0) continue;
+    if (|tp_ctrl_en || |tp_obs_en) enables_seen = 1;
+    else if (enables_seen) gap_enables_fall = cycle;
+  end
+endtask
+
+// Grant withdrawn at the last tick of replay 1, so that replay 2 pauses
+// before its load 0, or else at the first tick of load 1 of replay 2, so
+// that it pauses before its load 2
+task automatic pause_second_replay(bit before_load_0, int unsigned cycles);
+  if (before_load_0) while (run_busy && !(sb_load_ended && sb_load == noise_last)) @(negedge clk);
+  else while (run_busy && !(replay_log.size() >= 2 && sb_load >= 1)) @(negedge clk);
+  if (run_busy) pmu.withdraw(cycles);
+endtask
+
+// What one run with the watchdog showed
+typedef struct {
+  longint acted;       // act cycle counted from the request
+  longint first_tick;  // first tick of replay 1
+  longint fall;        // test-point enables low
+  longint posted;
+  int     ticked;      // replays that ticked
+  int     replays;     // BISECT_STATUS replays
+} gap_run_t;
+
+// Run requested from APB with the grant latency given and the watchdog of
+// the registers. Replay 2 is paused before load 2 (or load 0) for longer
+// than a restarted watchdog needs. The error bit is cleared first, and the
+// log is emptied by a clear and the failing session run again whenever
+// it is full, so that the entry of every run is stored.
+task automatic gap_run(int unsigned latency, bit before_load_0, output gap_run_t seen, output kept_state_t earlier);
+  longint      request_cycle;
+  bit          posted;
+  bit [31:0]   value;
+  apb.read_ok(REG_ERR_STATUS, value);
+  if (value[3:0] == ERR_DEPTH) begin
+    int unsigned units = cfg.watchdog;
+    apb.write_ok(REG_CTRL, 32'h4);
+    cfg.watchdog = 0;
+    apb.write_ok(REG_WATCHDOG, 0);
+    run_prepared_measured(SRC_APB);
+    if (run_model.fail_interval() != int'(cfg.bisect_interval)) tb_error("failing session fails elsewhere");
+    cfg.watchdog = units;
+    apb.write_ok(REG_WATCHDOG, units);
+  end
+  apb.write_ok(REG_IRQ_STATUS, 32'(1 << IRQ_ERROR));
+  pmu.latency_min = latency;
+  pmu.latency_max = latency;
+  read_kept(earlier, 0);
+  start_bisect(SRC_APB, request_cycle);
+  seen.acted = watchdog_cycle(request_cycle + 1, cfg.watchdog);
+  checkers.window_checks = 0;
+  fork
+    watch_gap_run();
+    pause_second_replay(before_load_0, cfg.watchdog * WATCHDOG_UNIT + 1000);
+  join_none
+  wait_bisect(run_limit(cfg) + 2 * cfg.watchdog * WATCHDOG_UNIT, posted);
+  run_model.bisect_stop(BISECT_TIMEOUT);
+  seen.first_tick = replay_log.size() > 0 ? replay_log[0].first_tick : -1;
+  seen.fall       = gap_enables_fall;
+  seen.posted     = run_post_cycle;
+  seen.ticked     = replay_log.size();
+  apb.read_ok(REG_BISECT_STATUS, value);
+  seen.replays = int'(value[12:8]);
+  pmu.latency_min = 1;
+  pmu.latency_max = 1;
+endtask
+
+// Checks every run ended by the watchdog shares: registers, the one log
+// entry with its detail, the error and bisect interrupt bits, the
+// safety-manager outputs, the sequencer idle and every handshake closed
+task automatic check_gap_run(kept_state_t earlier, gap_run_t seen, longint acted, int ticked, int replays,
+                             int detail, string what);
+  bit [31:0] value;
+  if (seen.posted - acted > 64) tb_error($sformatf("%s: posted %0d cycles after the watchdog", what,
+                                                   seen.posted - acted));
+  if (last_tick_cycle > acted + 1) tb_error($sformatf("%s: tick in cycle %0d, the watchdog acted in %0d", what,
+                                                      last_tick_cycle, acted));
+  if (seen.ticked != ticked) tb_error($sformatf("%s: %0d replays ticked, %0d expected", what, seen.ticked, ticked));
+  check_bisect_registers(ended_outcome(BISECT_TIMEOUT, replays));
+  check_kept(earlier, log_entry(ERR_WATCHDOG, detail, SRC_APB), 0);
+  apb.read_ok(REG_IRQ_STATUS, value);
+  if (!value[IRQ_ERROR] || !value[IRQ_BISECT]) tb_error($sformatf("%s: IRQ_STATUS %02h", what, value));
+  apb.read_ok(REG_STATUS, value);
+  if (value[0] || value[6] || value[16:12] != 0) tb_error($sformatf("%s: STATUS %08h, idle expected", what,
+                                                                   value));
+  if (sm_outputs != sm_held) tb_error($sformatf("%s: safety-manager outputs %0h, %0h before", what, sm_outputs,
+                                                sm_held));
+  wait (!pmu.withdrawn);
+  wait (!pwr_grant && !quiesce_ack && !tile_reset_ack);
+  wait_cycles(20);
+  if (isolate || test_mode || tile_reset_req || quiesce_req || pwr_req || scan_en || |chain_shift_en ||
+      |capture_en) begin
+    tb_error($sformatf("%s: tile outputs still asserted after the run", what));
+  end
+endtask
+
+// A failing session and a run of at least two replays at d = 1 with the
+// test-point enables on. The watchdog counts from the request, and the
+// grant latency moves the run so that it acts from four cycles before the
+// last tick of replay 1 to four cycles after the ISOLATE cycle of replay
+// 2. The ISOLATE cycle is found from one run in which the watchdog has
+// restarted there. Before that cycle the entry names load E of replay 1
+// and one replay has begun. After it, the restarted watchdog acts in a
+// pause of replay 2 and names the load of the last tick before the pause,
+// with two replays begun. A last run pauses replay 2 before its load 0,
+// where the entry names load 0.
+task automatic test_bisect_watchdog_gap();
+  amb_session_cfg  session = bisect_cfg(2, 4);
+  bisect_outcome_t expected;
+  bisect_outcome_t seen_run;
+  kept_state_t     earlier;
+  gap_run_t        seen;
+  longint          request_cycle;
+  longint          to_first;
+  longint          replay_length;
+  longint          to_last;
+  longint          expiry;
+  longint          isolate_offset;
+  longint          drop_lag;
+  longint          acted;
+  longint          replay_start;
+  bit              posted;
+  int              last_load;
+  int              low;
+  int              high;
+  int unsigned     base_latency = 4;
+  int unsigned     units;
+  int              restarts = 0;
+  max_cycles = 8_000_000;
+  session.tp_phases  = 1;
+  session.tp_ctrl[0] = (rng.next() | 64'd1) & (TP_CTRL == 64 ? '1 : (64'd1 << TP_CTRL) - 1);
+  session.tp_obs[0]  = (rng.next() | 64'd1) & (TP_OBS == 64 ? '1 : (64'd1 << TP_OBS) - 1);
+  place_or_fail(session);
+  bench.tile.quiesce_latency_min = 4;
+  bench.tile.quiesce_latency_max = 4;
+  bench.tile.reset_latency_min   = 4;
+  bench.tile.reset_latency_max   = 4;
+  fail_at_pattern(session, rng.range(4, 7), expected);
+  if (expected.replays < 2) tb_error($sformatf("model predicts %0d replays", expected.replays));
+  last_load = int'(cfg.bisect_interval * cfg.interval_length + cfg.interval_length);
+  set_timeouts(0, cfg.quiesce_timeout, cfg.reset_timeout);
+
+  // Reference run without the watchdog
+  pmu.latency_min = base_latency;
+  pmu.latency_max = base_latency;
+  read_kept(earlier, 0);
+  start_bisect(SRC_APB, request_cycle);
+  wait_bisect(run_limit(cfg), posted);
+  seen_run = run_model.bisect_result();
+  if (seen_run != expected) tb_error("model run differs from the prediction");
+  check_bisect_registers(seen_run);
+  check_kept(earlier, log_entry(-1, 0, SRC_APB), 0);
+  check_complete_run();
+  to_first      = replay_log[0].first_tick - (request_cycle + 1);
+  replay_length = replay_log[0].last_tick - replay_log[0].first_tick;
+  to_last       = to_first + replay_length;
+  wait (!pwr_grant && !quiesce_ack && !tile_reset_ack);
+  wait_cycles(20);
+
+  // Watchdog past the last tick of replay 1 by more than the gap at the
+  // base latency, so that no latency below has to be negative
+  units = int'((to_last + REPLAY_GAP + 16) / WATCHDOG_UNIT) + 1;
+  cfg.watchdog = units;
+  apb.write_ok(REG_WATCHDOG, units);
+  expiry = watchdog_cycle(0, units);
+  tb_note($sformatf("request to first tick %0d cycles, replay 1 %0d cycles, watchdog %0d units acting %0d cycles after the request",
+                    to_first, replay_length, units, expiry));
+
+  // The enables fall a fixed lag after the watchdog acts inside replay 1
+  gap_run(base_latency + int'(expiry - to_last) + 4, 0, seen, earlier);
+  drop_lag = seen.fall - seen.acted;
+  tb_note($sformatf("watchdog acting in cycle %0d, test-point enables low from cycle %0d", seen.acted, seen.fall));
+  if (drop_lag < 1 || drop_lag > 2) begin
+    tb_error($sformatf("test-point enables low %0d cycles after the watchdog acted, 1 or 2 expected", drop_lag));
+    drop_lag = 2;
+  end
+  check_gap_run(earlier, seen, seen.acted, 1, 1, last_load, "watchdog 4 cycles before the last tick of replay 1");
+
+  // ISOLATE cycle of replay 2 from a restarted watchdog, run past the gap
+  gap_run(base_latency + int'(expiry - to_last) - REPLAY_GAP - 8, 0, seen, earlier);
+  acted          = seen.fall - drop_lag;
+  isolate_offset = acted - expiry - (seen.first_tick + replay_length);
+  tb_note($sformatf("isolate_o rose %0d cycles before the first tick of replay 1; the watchdog restarted in the ISOLATE cycle of replay 2, %0d cycles after the last tick of replay 1",
+                    seen.first_tick - gap_isolate_rise, isolate_offset));
+  if (isolate_offset < 1 || isolate_offset >= REPLAY_GAP) begin
+    tb_error($sformatf("watchdog restarted %0d cycles after the last tick of replay 1, inside the gap of %0d expected",
+                       isolate_offset, REPLAY_GAP));
+    isolate_offset = REPLAY_GAP / 2;
+  end
+  watchdog_loads(acted, acted, low, high);
+  check_gap_run(earlier, seen, acted, 2, 2, low, "watchdog restarted in replay 2");
+  if (low != 1) tb_error($sformatf("watchdog named load %0d in the pause before load 2", low));
+
+  // Sweep over the gap. In the ISOLATE cycle itself the count from the
+  // request still acts, and replay 2 is in progress with no tick, so the
+  // entry names load 0. The specification does not say whether a replay
+  // cut in its ISOLATE cycle counts as begun, so one or two replays are
+  // taken there.
+  for (longint delta = -4; delta <= isolate_offset + 4; delta++) begin
+    string  what = $sformatf("watchdog %0d cycles after the last tick of replay 1", delta);
+    longint last_tick;
+    longint isolate_cycle;
+    gap_run(base_latency + int'(expiry - to_last - delta), 0, seen, earlier);
+    last_tick     = seen.first_tick + replay_length;
+    isolate_cycle = last_tick + isolate_offset;
+    if (seen.first_tick < 0 || seen.acted - last_tick != delta) begin
+      tb_error($sformatf("%s: the run moved, first tick %0d, watchdog %0d", what, seen.first_tick, seen.acted));
+      continue;
+    end
+    if (seen.acted <= isolate_cycle) begin
+      int replays = seen.acted < isolate_cycle || seen.replays != 2 ? 1 : 2;
+      if (seen.fall != seen.acted + drop_lag) begin
+        tb_error($sformatf("%s, the ISOLATE cycle %0d: test-point enables low from cycle %0d, %0d expected", what,
+                           isolate_cycle, seen.fall, seen.acted + drop_lag));
+      end
+      watchdog_loads(seen.acted, seen.acted, low, high, isolate_cycle);
+      if (low != (seen.acted < isolate_cycle ? last_load : 0)) begin
+        tb_error($sformatf("%s: scoreboard names load %0d, load E is %0d", what, low, last_load));
+      end
+      check_gap_run(earlier, seen, seen.acted, 1, replays, low, what);
+    end else begin
+      acted = isolate_cycle + expiry;
+      restarts++;
+      if (seen.fall != acted + drop_lag) begin
+        tb_error($sformatf("%s, after the ISOLATE cycle %0d: test-point enables low from cycle %0d, the restarted watchdog gives %0d",
+                           what, isolate_cycle, seen.fall, acted + drop_lag));
+      end
+      watchdog_loads(acted, acted, low, high);
+      check_gap_run(earlier, seen, acted, 2, 2, low, what);
+    end
+    tb_note($sformatf("%s: acted in cycle %0d, enables low from %0d, %0d replays begun", what, seen.acted, seen.fall,
+                      seen.replays));
+  end
+  if (restarts != 4) tb_error($sformatf("%0d runs restarted the watchdog, 4 expected", restarts));
+
+  // Restarted watchdog in a pause before load 0 of replay 2 names load 0
+  gap_run(base_latency + int'(expiry - to_last) - isolate_offset - 8, 1, seen, earlier);
+  acted        = seen.fall - drop_lag;
+  replay_start = acted - expiry;
+  tb_note($sformatf("pause before load 0: watchdog acted in cycle %0d, restarted in cycle %0d, %0d after the last tick of replay 1",
+                    acted, replay_start, replay_start - (seen.first_tick + replay_length)));
+  if (replay_start - (seen.first_tick + replay_length) != isolate_offset) begin
+    tb_error($sformatf("restart %0d cycles after the last tick of replay 1 with the grant withdrawn, %0d without",
+                       replay_start - (seen.first_tick + replay_length), isolate_offset));
+  end
+  watchdog_loads(acted, acted, low, high, replay_start);
+  if (low != 0) tb_error($sformatf("scoreboard names load %0d for a watchdog before the first tick of replay 2", low));
+  check_gap_run(earlier, seen, acted, 1, 2, 0, "watchdog in the pause before load 0 of replay 2");
+
+  // The run and a session pass afterwards
+  cfg.watchdog = 0;
+  apb.write_ok(REG_WATCHDOG, 0);
+  set_timeouts(16'h0100, cfg.quiesce_timeout, cfg.reset_timeout);
+  pmu.latency_min = 1;
+  pmu.latency_max = 8;
+  run_bisect(SRC_APB, expected, seen_run);
+  flip_load = -1;
+  run_prepared(SRC_APB);
+endtask
+
+// ============================================================================
 // Aborts at the posting of a run
 // ============================================================================
 
@@ -1679,6 +1959,7 @@ task automatic run_bisect_test(string name);
     "bisect_err_log_full": test_bisect_err_log_full();
     "bisect_timeouts": test_bisect_timeouts();
     "bisect_watchdog_replay": test_bisect_watchdog_replay();
+    "bisect_watchdog_gap": test_bisect_watchdog_gap();
     "bisect_abort_post": test_bisect_abort_post();
     "bisect_start_meet": test_bisect_start_meet();
     default:          tb_error($sformatf("unknown test %s", name));

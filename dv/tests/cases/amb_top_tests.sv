@@ -2768,7 +2768,8 @@ task automatic run_test(string name);
     "bisect_found", "bisect_table", "bisect_config", "bisect_ends", "bisect_reseed", "bisect_hold",
         "bisect_modes", "bisect_tp", "bisect_abort", "bisect_grant", "bisect_sources",
         "bisect_locked", "bisect_reset", "bisect_err_log_full", "bisect_timeouts",
-        "bisect_watchdog_replay", "bisect_abort_post", "bisect_start_meet": run_bisect_test(name);
+        "bisect_watchdog_replay", "bisect_watchdog_gap", "bisect_abort_post", "bisect_start_meet":
+        run_bisect_test(name);
     "pwr_units_check":    run_pwr_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
