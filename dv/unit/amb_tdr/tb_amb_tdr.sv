@@ -16,6 +16,7 @@ module tb_amb_tdr
   // Times in ps, the clock rises at CLK_PS/2 + k*CLK_PS
   localparam int unsigned CLK_PS = 3200;
   localparam int unsigned HALF_PS = TCK_DIV / 2 * CLK_PS;
+  localparam int unsigned HIGH_CYCLES = TCK_DIV / 2;
   localparam int unsigned TCO_PS = 300;
   localparam int unsigned SETUP_PS = 2 * CLK_PS;
   localparam int unsigned HOLD_PS = CLK_PS;
@@ -106,6 +107,9 @@ module tb_amb_tdr
     COV_OVERRUN,
     COV_NO_ACCESS_UPDATE,
     COV_SLOW_TCK,
+    COV_MEET_ISSUED,
+    COV_MEET_AT_DONE,
+    COV_MEET_IN_FLIGHT,
     COV_COUNT
   } cover_e;
 
@@ -161,6 +165,30 @@ module tb_amb_tdr
     return resp_state != RESP_IDLE || expected.size() != 0;
   endfunction
 
+  // A command whose done pulse is still to come
+  function automatic bit ref_in_flight();
+    return resp_state == RESP_WAIT || expected.size() != 0;
+  endfunction
+
+  // Synchronized TCK in clk_i cycles, two flops and an edge detector
+  longint unsigned cycle = 0;
+  bit              tck_sync_1;
+  bit              tck_sync_2;
+  bit              tck_sync_3;
+  bit              sync_rise;
+  bit              sync_fall;
+
+  // Update-DR meeting the completion of the command before it. The response
+  // is held until the release cycle, and the update is modelled in the cycle
+  // in which its synchronized falling edge is seen.
+  bit              meet_active = 1'b0;
+  bit              meet_armed = 1'b0;
+  int              meet_offset;
+  longint unsigned meet_release;
+  longint unsigned meet_done;
+  longint unsigned meet_update;
+  bit              meet_dropped;
+
   always @(posedge clk or negedge rst_n) begin
     command_t command;
     if (!rst_n) begin
@@ -168,6 +196,17 @@ module tb_amb_tdr
       resp_state = RESP_IDLE;
       resp_count = 0;
     end else begin
+      cycle++;
+      tck_sync_3 = tck_sync_2;
+      tck_sync_2 = tck_sync_1;
+      tck_sync_1 = tck;
+      sync_rise  = tck_sync_2 && !tck_sync_3;
+      sync_fall  = !tck_sync_2 && tck_sync_3;
+      if (meet_active && meet_armed && meet_release == 0 && sync_rise &&
+          tap_state == UPDATE_DR) begin
+        meet_release = cycle + longint'(HIGH_CYCLES) + longint'(meet_offset);
+      end
+
       // Error and read data carry noise outside done
       bus_rsp.done  <= 1'b0;
       bus_rsp.error <= 1'($urandom);
@@ -204,7 +243,11 @@ module tb_amb_tdr
 
         RESP_WAIT: begin
           if (bus_req !== resp_held) fail("request changed or dropped before done");
-          if (resp_count <= 1) begin
+          if (meet_armed ? cycle == meet_release : resp_count <= 1) begin
+            if (meet_armed) begin
+              meet_armed = 1'b0;
+              meet_done  = cycle;
+            end
             bus_rsp.done  <= 1'b1;
             bus_rsp.error <= resp_error;
             bus_rsp.rdata <= resp_rdata;
@@ -232,6 +275,14 @@ module tb_amb_tdr
 
         default: resp_state = RESP_IDLE;
       endcase
+
+      // Update-DR of the meeting, after this cycle's response
+      if (meet_active && sync_fall && tap_state == UPDATE_DR && select && ref_seen) begin
+        meet_update  = cycle;
+        meet_dropped = ref_pending();
+        model_update(ref_pending(), ref_in_flight());
+        meet_active = 1'b0;
+      end
     end
   end
 
@@ -317,7 +368,7 @@ module tb_amb_tdr
   endfunction
 
   function automatic void tap_reset_ref();
-    if (ref_pending()) ref_discard = 1'b1;
+    if (ref_in_flight()) ref_discard = 1'b1;
     ref_seen    = 1'b0;
     model_known = 1'b0;
     model_sr    = '0;
@@ -351,8 +402,27 @@ module tb_amb_tdr
     last_tdo_change = $time;
   end
 
-  function automatic void on_fall();
+  // A command that meets one still in progress is recorded with the error
+  // flag, and only a response still to come is discarded
+  function automatic void model_update(bit in_progress, bit in_flight);
     command_t command;
+    command.write          = model_sr[WRITE_BIT];
+    command.addr           = model_sr[ADDR_LSB+:16];
+    command.data           = model_sr[31:0];
+    ref_last               = '0;
+    ref_last[WRITE_BIT]    = command.write;
+    ref_last[ADDR_LSB+:16] = command.addr;
+    if (in_progress) begin
+      ref_last[ERROR_BIT] = 1'b1;
+      if (in_flight) ref_discard = 1'b1;
+      covered[COV_OVERRUN]++;
+    end else begin
+      expected.push_back(command);
+      requests_expected++;
+    end
+  endfunction
+
+  function automatic void on_fall();
     unique case (tap_state)
       CAPTURE_DR: begin
         if (select) begin
@@ -397,22 +467,9 @@ module tb_amb_tdr
       end
 
       UPDATE_DR: begin
-        if (select && ref_seen) begin
-          command.write          = model_sr[WRITE_BIT];
-          command.addr           = model_sr[ADDR_LSB+:16];
-          command.data           = model_sr[31:0];
-          ref_last               = '0;
-          ref_last[WRITE_BIT]    = command.write;
-          ref_last[ADDR_LSB+:16] = command.addr;
-          if (ref_pending()) begin
-            ref_last[ERROR_BIT] = 1'b1;
-            ref_discard = 1'b1;
-            covered[COV_OVERRUN]++;
-          end else begin
-            expected.push_back(command);
-            requests_expected++;
-          end
-        end else if (select) begin
+        if (select && ref_seen && !meet_active) begin
+          model_update(ref_pending(), ref_in_flight());
+        end else if (select && !meet_active) begin
           covered[COV_NO_ACCESS_UPDATE]++;
         end
       end
@@ -690,6 +747,49 @@ module tb_amb_tdr
     latency_max = FAST_LATENCY;
   endtask
 
+  // The second Update-DR is seen OFFSET cycles before the first command's
+  // done pulse (negative) or after it. The command still in progress when the
+  // update is seen is the one whose request is held in that cycle, so the
+  // second command is dropped and reported from offset 0 on, and performed
+  // before it. The scan that follows captures the outcome.
+  task automatic meet_sequence(int offset);
+    int unsigned requests_before;
+    drain();
+    timing_mode  = 0;
+    meet_offset  = offset;
+    meet_release = 0;
+    meet_armed   = 1'b1;
+    dr_scan(random_command(), TDR_BITS, -1, DISTURB_NONE, 0);
+    while (resp_state != RESP_WAIT) @(posedge clk);
+    requests_before = requests_expected;
+
+    meet_active = 1'b1;
+    expect_busy = 1'b1;
+    dr_scan(random_command(), TDR_BITS, -1, DISTURB_NONE, 0);
+    expect_busy = 1'b0;
+    while (meet_active || meet_armed) @(posedge clk);
+
+    if (meet_armed || meet_done != meet_update + longint'(offset)) begin
+      fail($sformatf("meeting at offset %0d: done in cycle %0d, update seen in cycle %0d", offset,
+                     meet_done, meet_update));
+    end
+    if (meet_dropped != (offset >= 0)) begin
+      fail($sformatf("meeting at offset %0d modelled as %s", offset,
+                     meet_dropped ? "dropped" : "performed"));
+    end
+    if (requests_expected != requests_before + (meet_dropped ? 0 : 1)) begin
+      fail($sformatf("meeting at offset %0d: %0d requests expected after it, %0d before",
+                     offset, requests_expected, requests_before));
+    end
+    if (offset < 0) covered[COV_MEET_ISSUED]++;
+    else if (offset == 0) covered[COV_MEET_AT_DONE]++;
+    else covered[COV_MEET_IN_FLIGHT]++;
+
+    clock(1'b0);
+    dr_scan(random_command(), TDR_BITS, -1, DISTURB_NONE, 0);
+    drain();
+  endtask
+
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -729,6 +829,9 @@ module tb_amb_tdr
     clock(1'b0);
     dr_scan({1'b0, 1'b0, 16'h0000, 32'h0}, TDR_BITS, -1, DISTURB_NONE, 0);
     drain();
+
+    // Update-DR swept across the completion of the command before it
+    for (int offset = -3; offset <= 3; offset++) meet_sequence(offset);
 
     for (int unsigned scan = 0; scan < SCANS; scan++) begin
       pick = $urandom_range(0, 99);
