@@ -132,6 +132,9 @@ module tb_amb_ijtag
     COV_STATUS,
     COV_AT_LIMIT,
     COV_SLOW_TCK,
+    COV_MEET_ISSUED,
+    COV_MEET_AT_DONE,
+    COV_MEET_IN_FLIGHT,
     COV_COUNT
   } cover_e;
 
@@ -177,6 +180,33 @@ module tb_amb_ijtag
     return resp_state != RESP_IDLE || expected.size() != 0;
   endfunction
 
+  // A command whose done pulse is still to come
+  function automatic bit ref_in_flight();
+    return resp_state == RESP_WAIT || expected.size() != 0;
+  endfunction
+
+  // Client TCK after two synchronizer flops and an edge detector, in clk_i
+  // cycles
+  longint unsigned cycle = 0;
+  bit              tck_sync_1;
+  bit              tck_sync_2;
+  bit              tck_sync_3;
+  bit              sync_rise;
+  bit              sync_fall;
+
+  // Update meeting the completion of the command before it. The response is
+  // held until the release cycle, and the command of the update is modelled
+  // in the cycle in which the client sees its falling edge.
+  bit              meet_active = 1'b0;
+  bit              meet_armed = 1'b0;
+  bit              meet_waiting = 1'b0;
+  command_t        meet_command;
+  int              meet_offset;
+  longint unsigned meet_release;
+  longint unsigned meet_done;
+  longint unsigned meet_update;
+  bit              meet_dropped;
+
   always @(posedge clk or negedge rst_n) begin
     command_t command;
     if (!rst_n) begin
@@ -184,6 +214,17 @@ module tb_amb_ijtag
       resp_state = RESP_IDLE;
       resp_count = 0;
     end else begin
+      cycle++;
+      tck_sync_3 = tck_sync_2;
+      tck_sync_2 = tck_sync_1;
+      tck_sync_1 = tck_client;
+      sync_rise  = tck_sync_2 && !tck_sync_3;
+      sync_fall  = !tck_sync_2 && tck_sync_3;
+      if (meet_active && meet_armed && meet_release == 0 && sync_rise &&
+          tap_state == UPDATE_DR) begin
+        meet_release = cycle + longint'(TCK_HIGH) + longint'(meet_offset);
+      end
+
       // Error and read data carry noise outside done
       bus_rsp.done  <= 1'b0;
       bus_rsp.error <= 1'($urandom);
@@ -197,7 +238,7 @@ module tb_amb_ijtag
             resp_error   = ($urandom_range(0, 3) == 0);
             resp_rdata   = $urandom;
             resp_count   = $urandom_range(latency_min, latency_max);
-            resp_done_at = $time + longint'(resp_count) * CLK_PS;
+            resp_done_at = meet_armed ? '1 : $time + longint'(resp_count) * CLK_PS;
             resp_state   = RESP_WAIT;
             if (expected.size() == 0) begin
               fail($sformatf("unexpected request write %0d addr %h", bus_req.write, bus_req.addr));
@@ -221,7 +262,11 @@ module tb_amb_ijtag
 
         RESP_WAIT: begin
           if (bus_req !== resp_held) fail("request changed or dropped before done");
-          if (resp_count <= 1) begin
+          if (meet_armed ? cycle >= meet_release && meet_release != 0 : resp_count <= 1) begin
+            if (meet_armed) begin
+              meet_armed = 1'b0;
+              meet_done  = cycle;
+            end
             bus_rsp.done  <= 1'b1;
             bus_rsp.error <= resp_error;
             bus_rsp.rdata <= resp_rdata;
@@ -249,6 +294,15 @@ module tb_amb_ijtag
 
         default: resp_state = RESP_IDLE;
       endcase
+
+      // Update of the meeting, after this cycle's response
+      if (meet_waiting && sync_fall) begin
+        meet_update  = cycle;
+        meet_dropped = ref_pending();
+        model_command(meet_command, ref_pending(), ref_in_flight());
+        meet_waiting = 1'b0;
+        meet_active  = 1'b0;
+      end
     end
   end
 
@@ -431,7 +485,7 @@ module tb_amb_ijtag
   endfunction
 
   function automatic void reset_client_ref();
-    if (ref_pending()) ref_discard = 1'b1;
+    if (ref_in_flight()) ref_discard = 1'b1;
     sib_update        = 1'b0;
     capture_seen      = 1'b0;
     shift_seen        = 1'b0;
@@ -500,6 +554,22 @@ module tb_amb_ijtag
     else covered[COV_SCAN_CLOSED]++;
   endfunction
 
+  // A command that meets one still in progress is recorded with the error
+  // flag, and only a response still to come is discarded
+  function automatic void model_command(command_t command, bit in_progress, bit in_flight);
+    ref_last               = '0;
+    ref_last[WRITE_BIT]    = command.write;
+    ref_last[ADDR_LSB+:16] = command.addr;
+    if (in_progress) begin
+      ref_last[ERROR_BIT] = 1'b1;
+      if (in_flight) ref_discard = 1'b1;
+      covered[COV_OVERRUN]++;
+    end else begin
+      expected.push_back(command);
+      requests_expected++;
+    end
+  endfunction
+
   function automatic void on_update();
     command_t command;
     if (!capture_seen) begin
@@ -514,16 +584,11 @@ module tb_amb_ijtag
       command.write          = path.command_sr[WRITE_BIT];
       command.addr           = path.command_sr[ADDR_LSB+:16];
       command.data           = path.command_sr[31:0];
-      ref_last               = '0;
-      ref_last[WRITE_BIT]    = command.write;
-      ref_last[ADDR_LSB+:16] = command.addr;
-      if (ref_pending()) begin
-        ref_last[ERROR_BIT] = 1'b1;
-        ref_discard = 1'b1;
-        covered[COV_OVERRUN]++;
+      if (meet_active) begin
+        meet_command = command;
+        meet_waiting = 1'b1;
       end else begin
-        expected.push_back(command);
-        requests_expected++;
+        model_command(command, ref_pending(), ref_in_flight());
       end
       if (!path.sib_shift) covered[COV_CLOSE_WITH_COMMAND]++;
     end
@@ -978,6 +1043,59 @@ module tb_amb_ijtag
     latency_max = FAST_LATENCY;
   endtask
 
+  // The second update is seen about OFFSET cycles before the first command's
+  // done pulse (negative) or after it, give or take the cycle by which the
+  // client may see a TCK edge late. The command still in progress when the
+  // update is seen is the one whose request is held in that cycle, so the
+  // second command is dropped and reported when done comes in that cycle or
+  // later, and performed otherwise. The scan that follows captures the
+  // outcome.
+  task automatic meet_sequence(int offset);
+    int unsigned   length;
+    int unsigned   requests_before;
+    longint        seen;
+    logic [OPEN_BITS+BEFORE_BITS+AFTER_BITS-1:0] bits;
+    drain();
+    open_sib();
+    timing_mode  = 0;
+    meet_offset  = offset;
+    meet_release = 0;
+    meet_armed   = 1'b1;
+    bits = scan_bits(1'b1, random_command(), length);
+    dr_scan(bits, length, -1, DISTURB_NONE, 0);
+    while (resp_state != RESP_WAIT) @(posedge clk);
+    requests_before = requests_expected;
+
+    meet_active = 1'b1;
+    expect_busy = 1'b1;
+    bits = scan_bits(1'b1, random_command(), length);
+    dr_scan(bits, length, -1, DISTURB_NONE, 0);
+    expect_busy = 1'b0;
+    while (meet_active || meet_armed) @(posedge clk);
+
+    seen = longint'(meet_done) - longint'(meet_update);
+    if (seen < longint'(offset) - 1 || seen > longint'(offset) + 1) begin
+      fail($sformatf("meeting at offset %0d: done in cycle %0d, update seen in cycle %0d", offset,
+                     meet_done, meet_update));
+    end
+    if (meet_dropped != (seen >= 0)) begin
+      fail($sformatf("meeting %0d cycles after done modelled as %s", -seen,
+                     meet_dropped ? "dropped" : "performed"));
+    end
+    if (requests_expected != requests_before + (meet_dropped ? 0 : 1)) begin
+      fail($sformatf("meeting at offset %0d: %0d requests expected after it, %0d before",
+                     offset, requests_expected, requests_before));
+    end
+    if (seen < 0) covered[COV_MEET_ISSUED]++;
+    else if (seen == 0) covered[COV_MEET_AT_DONE]++;
+    else covered[COV_MEET_IN_FLIGHT]++;
+
+    clock(1'b0);
+    bits = scan_bits(1'b1, random_command(), length);
+    dr_scan(bits, length, -1, DISTURB_NONE, 0);
+    drain();
+  endtask
+
   task automatic open_sib();
     int unsigned length;
     logic [OPEN_BITS+BEFORE_BITS+AFTER_BITS-1:0] bits;
@@ -1113,6 +1231,13 @@ module tb_amb_ijtag
       open_sib();
       dr_scan(bits, 0, -1, DISTURB_NONE, 0);
       drain();
+    end
+
+    // Update swept across the completion of the command before it, at a
+    // TCK phase moved by a fifth of a clock period each round
+    for (int round = 0; round < 5; round++) begin
+      #(CLK_PS / 5);
+      for (int offset = 1 - int'(TCK_HIGH); offset <= 2; offset++) meet_sequence(offset);
     end
 
     // Parent SIB over one clock period, and an update with select low
