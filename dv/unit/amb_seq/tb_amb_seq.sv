@@ -669,7 +669,9 @@ module tb_amb_seq
   int       ready_long_percent;
   int       misr_fail_percent;
   int       withdraw_tick;
+  int       withdraw_cycle;
   int       withdraw_len;
+  int       late_offset;
   int       ready_percent;
   int       room_percent;
 
@@ -768,6 +770,8 @@ module tb_amb_seq
   int       cov_hs_waited;
   int       cov_abort_drain;
   int       cov_collide;
+  int       cov_late_withdraw;
+  int       cov_late_regrant;
   int       config_turn;
   int       abort_turn;
   int       halt_turn;
@@ -861,6 +865,16 @@ module tb_amb_seq
   int prpg_until;
   int xmask_until;
   int room_until;
+
+  // The prefetch for load 2 is held from the issue of load 1 until
+  // LATE_READY cycles after the capture of load 1 ends, and the grant falls
+  // late_offset cycles after that capture end, for LATE_GRANT cycles.
+  // ack_port reaches pwr_grant_i three cycles after it is driven.
+  localparam int LATE_READY = 8;
+  localparam int LATE_GRANT = 3;
+  localparam int GRANT_LAG = 3;
+  bit prpg_late;
+  bit prev_pwr_acked;
 
   // MISR model
   // A slice reaches the MISR a few cycles after its tick, so the MISR is
@@ -1082,6 +1096,7 @@ module tb_amb_seq
       prpg_until  = NEVER;
       xmask_until = NEVER;
       room_until  = NEVER;
+      prpg_late   = 1'b0;
       sig_report_i <= '0;
       replay_sig_i <= '0;
       misr_idle_i  <= 1'b1;
@@ -1511,6 +1526,11 @@ module tb_amb_seq
       waiting_tick = lp_tick_wait && lp_tick_exp == NEVER && cyc >= lp_tick_from;
       if (waiting_tick && !pwr_acked_now()) lp_pause_exp = cyc + 1;
       if (waiting_tick && pwr_acked_now() && lp_issued != NEVER) lp_tick_exp = cyc + 1;
+      if (waiting_tick && cyc > lp_tick_from && lp_issued == NEVER &&
+          pwr_acked_now() != prev_pwr_acked) begin
+        if (prev_pwr_acked) cov_late_withdraw++;
+        else cov_late_regrant++;
+      end
 
       if (stall_o && s_active && !s_posted) s_stalls++;
       if (stall_o && !s_active) fail("stall_o outside a session");
@@ -1565,7 +1585,17 @@ module tb_amb_seq
                                               rnd_between(1, 4 * ready_max) : rnd_between(1, ready_max)));
         xmask_until = cyc + (chance(50) ? 0 : rnd_between(1, ready_max));
       end
-      prpg_ready_i  <= (prpg_until == NEVER) || (cyc + 1 > prpg_until);
+      if (late_offset != NEVER && load_ctl_o.load_start && int'(load_ctl_o.pattern) == 1) begin
+        prpg_late   = 1'b1;
+        xmask_until = cyc;
+      end
+      if (prpg_late && occ_start_o && lp_shifted == 1) begin
+        prpg_late      = 1'b0;
+        prpg_until     = occ_due + LATE_READY;
+        withdraw_cycle = occ_due + late_offset - GRANT_LAG;
+        withdraw_len   = LATE_GRANT;
+      end
+      prpg_ready_i  <= !prpg_late && ((prpg_until == NEVER) || (cyc + 1 > prpg_until));
       xmask_ready_i <= (xmask_until == NEVER) || (cyc + 1 > xmask_until);
       ready_last = word_ready_i;
       count_last = int'(word_count_i);
@@ -1587,11 +1617,13 @@ module tb_amb_seq
       // --------------------------------------------------------------------
       // Handshake responders and synchronizer
       // --------------------------------------------------------------------
-      if (withdraw_tick != NEVER && s_ticks >= withdraw_tick && pwr_req_o && ack_port[HS_PWR] &&
+      if (((withdraw_tick != NEVER && s_ticks >= withdraw_tick) ||
+           (withdraw_cycle != NEVER && cyc >= withdraw_cycle)) && pwr_req_o && ack_port[HS_PWR] &&
           !withdrawn && !s_posted) begin
         withdrawn       = 1'b1;
         withdrawn_until = (withdraw_len == NEVER) ? NEVER : cyc + withdraw_len;
         withdraw_tick   = NEVER;
+        withdraw_cycle  = NEVER;
         ack_port[HS_PWR] <= 1'b0;
       end else if (withdrawn && (!pwr_req_o || s_posted ||
                                  (withdrawn_until != NEVER && cyc >= withdrawn_until))) begin
@@ -1666,6 +1698,7 @@ module tb_amb_seq
     prev_req       = hs_req;
     prev_ack_dut   = ack_dut;
     prev_paused    = paused_o;
+    prev_pwr_acked = pwr_acked_now();
     prev_halted    = halted_o;
     prev_busy      = busy_o;
     cyc++;
@@ -1723,7 +1756,9 @@ module tb_amb_seq
     ready_long_percent = chance(30) ? 30 : 0;
     misr_fail_percent  = chance(30) ? rnd_between(10, 50) : 0;
     withdraw_tick      = NEVER;
+    withdraw_cycle     = NEVER;
     withdraw_len       = NEVER;
+    late_offset        = NEVER;
     case (rnd_between(
         0, 5
     ))
@@ -1981,6 +2016,29 @@ module tb_amb_seq
     end
   endtask
 
+  // A passing session in which the grant falls at a set cycle around the
+  // boundary before load 2, whose prefetch is late. The sequencer must pause
+  // at that boundary, resume on the re-grant and wait for the prefetch when
+  // it is still late, as the checks of every session state.
+  task automatic run_grant_late(int offset);
+    cfg_t c;
+    default_knobs();
+    wait_idle(1'b0);
+    s_kind = K_GRANT_PAUSE;
+    c = rand_cfg(1'b0);
+    nx_errs.delete();
+    if (int'(c.interval_length) * int'(c.intervals) < 2) c.interval_length = 16'(2);
+    c.pwr_timeout    = TIMEOUT_W'(8);
+    rise_min[HS_PWR] = 0;
+    rise_max[HS_PWR] = 0;
+    late_offset      = offset;
+    prog             = c;
+    issue_start(rand_source(), 1'b0, SRC_NONE);
+    wait_session_end(session_estimate(c) * 3 + 20000);
+    late_offset    = NEVER;
+    withdraw_cycle = NEVER;
+  endtask
+
   // Shortest possible pattern loop of a configuration
   function automatic int loop_floor(cfg_t c);
     int loads = int'(c.interval_length) * int'(c.intervals) + 1;
@@ -2111,6 +2169,16 @@ module tb_amb_seq
     rst_ni = 1'b1;
     cycles(2);
 
+    // Grant withdrawn at each cycle around a late prefetch
+    for (int offset = -3; offset <= LATE_READY + 2; offset++) begin
+      run_grant_late(offset);
+      if (errors != 0) finish_test();
+    end
+    if (cov_late_withdraw == 0 || cov_late_regrant == 0) begin
+      fail($sformatf("grant withdrawn %0d and returned %0d times while a late load waited",
+                     cov_late_withdraw, cov_late_regrant));
+    end
+
     for (int n = 0; n < int'(SESSIONS); n++) begin
       kind_e kind;
       kind = pick_kind(n);
@@ -2199,6 +2267,8 @@ module tb_amb_seq
              cov_abort[AB_POST], cov_refused[1] + cov_refused[2] + cov_refused[3]);
     $display("tb_amb_seq: held ticks word %0d room %0d first %0d, committed word %0d room %0d",
              cov_hold_word, cov_hold_room, cov_hold_first, cov_commit_word, cov_commit_room);
+    $display("tb_amb_seq: grant withdrawn %0d and returned %0d times while a late load waited",
+             cov_late_withdraw, cov_late_regrant);
     if (errors == 0) begin
       $display("PASS amb_seq");
       $finish;
