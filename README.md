@@ -216,14 +216,27 @@ that measured it.
 | Synthesized netlist of release 1.5 from X | every output known and at its reset value after reset | pass in Icarus, the 1687 client, test-point and power outputs included (netlist of `make synth` at commit cd90952) | `make gate-x` |
 | Synthesized netlist simulation of release 1.5 (netlist of `make synth` at commit cd90952) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked | `make gate-sim` |
 
-Two reachable coverage holes are left, each in files above the limits:
-the grant withdrawn while a late prefetch is still pending (`amb_seq.sv`
-lines 366 to 383, which no test times that closely) and a dropped command
-whose predecessor completes in the same cycle, so that nothing is in flight
-(`amb_tdr.sv` line 183 and `amb_ijtag.sv` line 273). Lines 47 to 49 of
-`amb_seq_check.sv` are a function evaluated at elaboration only, which
-coverage counts but no simulation runs. What each proof leaves out is listed in section 4 of
-`doc/formal.rst`.
+The reachable holes of the CI run of commit fa87db3 are now reached by
+directed unit tests. This was measured on the coverage data of those tests
+alone, not yet in a whole coverage run. The grant withdrawn while the
+sequencer waits at a pattern boundary for a late prefetch, and granted again
+while the prefetch is still late (`amb_seq.sv` lines 411 to 413 and 426 to
+428), is reached by the `amb_seq` unit test, which withdraws the grant at
+every cycle from three before to ten after the end of the capture ahead of a
+late load. A command dropped in the cycle in which its predecessor
+completes, so that nothing is in flight (the else branch of `amb_tdr.sv`
+line 173 and of `amb_ijtag.sv` line 272), is reached by the `amb_tdr` and
+`amb_ijtag` unit tests, which sweep the update across the done cycle of the
+command before it. The check-count function of `amb_seq_check.sv` only
+fills a localparam at elaboration and is excluded. Two holes are left.
+`amb_hs4.sv` lines 64 and 65 need an acknowledge raised unasked in idle,
+which only a PMU or tile that breaks the 4-phase protocol gives, and the
+specification states no outcome for it. `amb_misr.sv` lines 289 and 290
+need a golden read still waiting for the store when a session or replay
+starts. No test reaches them, because the store grants that read within a
+few slots and the next start comes much later, but this rests on the store
+arbitration, so the lines are not excluded. What each proof leaves out is
+listed in section 4 of `doc/formal.rst`.
 
 The coverage and diagnosis sessions use L = 16, a single simultaneous
 capture pulse, the X chains statically masked and, for k > 0, HOLD = 51
