@@ -1978,6 +1978,7 @@ module amb_tb_top;
     `include "amb_ijtag_tests.sv"
     `include "amb_map_tests.sv"
     `include "amb_bisect_tests.sv"
+    `include "amb_watchdog_tests.sv"
     `include "amb_pwr_tests.sv"
   endclass
 

@@ -2665,6 +2665,7 @@ task automatic run_test(string name);
     "idle_commands":      test_idle_commands();
     "start_same_cycle":   test_start_same_cycle();
     "watchdog":           test_watchdog();
+    "watchdog_wide_counts": run_watchdog_test(name);
     "ctrl_multi":         test_ctrl_multi();
     "abort_at_post":      test_abort_at_post();
     "overhead_worst":     test_overhead_worst();
