@@ -613,7 +613,9 @@ An abort reaches idle within 64 cycles of the request when the tile
 acknowledges reset within 16 cycles and the power and quiesce
 acknowledges are already high. The request cycle is the cycle in which
 ``sm_abort_i`` rises, or the last cycle of the APB, TDR or 1687 client
-write.
+write. For the watchdog it is the cycle before the one in which the
+watchdog acts (section 19.6), so the enables are low from the cycle after
+that one.
 
 4 Pattern loop
 ==============
@@ -1707,6 +1709,9 @@ write or an error), the address and write flag of the last command and its
 error flag. A command still in progress at Capture-DR is captured with the
 error flag set and zero data, and an Update-DR while a command is in
 progress records the new command with the error flag and performs nothing.
+A command is in progress while its request is held, the cycle in which it
+completes included, so an Update-DR seen in that cycle also replaces the
+completed command's result with the error record.
 Update-DR is acted on only when Capture-DR has been seen since the last
 ``rst_ni`` or ``tap_reset_i``, so a reset in mid-shift never performs a
 partial command.
@@ -2209,7 +2214,9 @@ update short. They are acted on at the next synchronized rising edge (capture
 and shift), and an update is acted on at the synchronized falling edge that
 ends a TCK high phase with the update enable and select high. A
 command is captured as still in progress when its request is held in the
-cycle in which the rising edge of the capture is seen.
+cycle in which the rising edge of the capture is seen, and an update seen in
+a cycle in which the request is held, the completing cycle included, is
+dropped with the error flag as section 18.2 states.
 
 A TCK edge inside the sampling window of the first synchronizer flop can be
 resolved either way and then be seen one cycle later. Counting this, the
@@ -2532,7 +2539,8 @@ The registers that each cause leaves are listed below.
      - 0
      - 0
 
-A replay counts as begun from the start of its seed load. BISECT_STATUS
+A replay counts as begun from its ISOLATE cycle, the cycle before its seed
+load starts. BISECT_STATUS
 replays also shows the count so far while the run is in progress. The
 results hold until the next accepted bisect request, a CTRL clear while
 idle or ``rst_ni``.
@@ -2623,7 +2631,9 @@ With ``W`` the WATCHDOG value, it acts in cycle ``A + 1024*W + 2 + z``, where
 ``A`` is the cycle in which the request acts (section 15) or the ISOLATE
 cycle of a later replay, and ``z`` (0 to 3) is the number of low-order bytes
 of ``W`` that are zero. A session's watchdog acts in the same cycle counted
-from its accepted start. The power grant is checked before every load of
+from its accepted start. The count of the replay before can still act in the
+ISOLATE cycle of a later replay. That replay then counts as begun, and the
+ERR_WATCHDOG detail is 0 because it has had no tick (section 13.1). The power grant is checked before every load of
 every replay, load 0 included.
 
 A low ``rst_ni`` ends a run as it ends a session (section 14) and clears the

@@ -1116,9 +1116,7 @@ task automatic test_bisect_watchdog_gap();
 
   // Sweep over the gap. In the ISOLATE cycle itself the count from the
   // request still acts, and replay 2 is in progress with no tick, so the
-  // entry names load 0. The specification does not say whether a replay
-  // cut in its ISOLATE cycle counts as begun, so one or two replays are
-  // taken there.
+  // entry names load 0 and two replays have begun.
   for (longint delta = -4; delta <= isolate_offset + 4; delta++) begin
     string  what = $sformatf("watchdog %0d cycles after the last tick of replay 1", delta);
     longint last_tick;
@@ -1131,7 +1129,7 @@ task automatic test_bisect_watchdog_gap();
       continue;
     end
     if (seen.acted <= isolate_cycle) begin
-      int replays = seen.acted < isolate_cycle || seen.replays != 2 ? 1 : 2;
+      int replays = seen.acted < isolate_cycle ? 1 : 2;
       if (seen.fall != seen.acted + drop_lag) begin
         tb_error($sformatf("%s, the ISOLATE cycle %0d: test-point enables low from cycle %0d, %0d expected", what,
                            isolate_cycle, seen.fall, seen.acted + drop_lag));
