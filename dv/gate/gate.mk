@@ -65,7 +65,8 @@ GATE_VERILATOR_FLAGS := $(filter-out -O3,$(TB_VERILATOR_FLAGS)) -Wno-SPECIFYIGN 
 
 $(GATE_BUILD)/sim/Vamb_tb_top: $(GATE_MK) $(GATE_BUILD)/amb_top_netlist.v $(GATE_ROOT)/dv/gate/amb_top_gate.sv \
                                $(GATE_ROOT)/dv/gate/asap7_seq_models.v $(GATE_RAM) \
-                               $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB)
+                               $(TB_CUT_SOURCES) $(TB_SOURCES) $(wildcard $(GATE_ROOT)/dv/tb/*.svh) \
+                               $(TB_MODEL_LIB)
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	@test -n "$(GATE_CELLS)" -a -f $(GATE_CELL_DIR)/empty.v || { echo "FAIL no ASAP7 cell models in $(GATE_CELL_DIR)"; exit 1; }

@@ -231,6 +231,8 @@ module amb_sched_int_tile
 
     int unsigned faults;
 
+    `include "amb_tb_session.svh"
+
     function automatic string name();
       return $sformatf("tile %0d", TILE);
     endfunction
@@ -268,30 +270,6 @@ module amb_sched_int_tile
       return session;
     endfunction
 
-    // Only caller of the CUT logic, because Verilator copies it into each
-    function automatic void reference_pulse(cut_ref_t cut_ref, group_vec_t groups, tp_ctrl_t ctrl,
-                                            tp_obs_t obs);
-      /*verilator no_inline_task*/
-      cut_ref.capture(groups, bench.cut.u_logic.next_state(cut_ref.value, '0, ctrl), obs,
-                      bench.cut.u_logic.observe_nodes(cut_ref.value, ctrl));
-    endfunction
-
-    function automatic void reference_capture(cut_ref_t cut_ref, tp_ctrl_t ctrl, tp_obs_t obs);
-      group_vec_t enable = cfg.group_enable[GROUPS-1:0];
-      if (!cfg.stagger) begin
-        for (int unsigned pulse = 0; pulse < cfg.pulses(); pulse++) begin
-          reference_pulse(cut_ref, enable, ctrl, obs);
-        end
-      end else begin
-        for (int unsigned g = 0; g < GROUPS; g++) begin
-          if (!enable[g]) continue;
-          for (int unsigned pulse = 0; pulse < cfg.pulses(); pulse++) begin
-            reference_pulse(cut_ref, group_vec_t'(1) << g, ctrl, obs);
-          end
-        end
-      end
-    endfunction
-
     // Goldens of the whole session from the model's stimulus and the CUT reference
     function automatic void compute_goldens();
       cut_ref_t    cut_ref = new(GROUP_FIRST);
@@ -326,43 +304,16 @@ module amb_sched_int_tile
       for (int k = 0; k < int'(cfg.intervals); k++) golden.push_back(gold_model.signature(k));
     endfunction
 
-    task automatic store_put(int unsigned word);
-      if (word < STORE_WORDS) apb.store_write(word, store.words[word]);
-    endtask
-
-    // A power-up X in a functional flop would flag every later capture
-    task automatic make_cut_known();
-      logic [CUT_FLOPS-1:0] value;
-      if (cut_x_flag[amb_cut_pkg::functional_count(LANES)-1:0] == '0) return;
-      for (int unsigned f = 0; f < CUT_FLOPS; f += 64) begin
-        word_t word = rng.next();
-        for (int unsigned b = 0; b < 64 && f + b < CUT_FLOPS; b++) value[f+b] = word[b];
-      end
-      @(negedge clk);
-      bench.cut.force_state(value, '0);
-      @(negedge clk);
-    endtask
-
     // Store, registers and goldens of one session
     task automatic prepare_session(amb_session_cfg session, int unsigned units);
       cfg = session;
-      store.put_session(cfg);
-      foreach (cfg.seeds[j]) begin
-        for (int unsigned w = 0; w < SW; w++) store_put(cfg.seed_base + j * SW + w);
-      end
-      for (int unsigned w = 0; w < CW; w++) store_put(cfg.smask_base + w);
+      store_session();
       program_registers(apb, cfg);
       apb.write_ok(REG_POWER, 32'(units));
       expected_units = PWR_UNITS_W'(units);
       make_cut_known();
       compute_goldens();
-      foreach (golden[k]) store.put_sig(cfg.gold_base, k, golden[k]);
-      for (int unsigned w = 0; w < golden.size() * MW; w++) store_put(cfg.gold_base + w);
-
-      // A marker shows a dump word that was never written
-      for (int unsigned w = 0; w < cfg.intervals * MW; w++) begin
-        apb.store_write(cfg.dump_base + w, 64'hDEAD_0000_0000_0000 | 64'(w));
-      end
+      store_goldens();
     endtask
 
     // One session from the APB start to a checked result
@@ -372,7 +323,6 @@ module amb_sched_int_tile
       amb_session_cfg session;
       bit [31:0]      status;
       longint         deadline;
-      word_t          word;
       sig_t           dumped;
       int unsigned    rises;
 
@@ -410,11 +360,7 @@ module amb_sched_int_tile
                            cfg.describe(), units, status[3:2], sm_pass, sm_error));
       end
       for (int k = 0; k < int'(cfg.intervals); k++) begin
-        for (int unsigned w = 0; w < MW; w++) begin
-          apb.store_read(cfg.dump_base + k * MW + w, word);
-          store.words[cfg.dump_base+k*MW+w] = word;
-        end
-        dumped = store.get_sig(cfg.dump_base, k);
+        read_dump(k, dumped);
         if (dumped != golden[k]) begin
           fail($sformatf("%s: interval %0d dumped %0h, model %0h", name(), k, dumped, golden[k]));
         end

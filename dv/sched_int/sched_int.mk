@@ -49,7 +49,7 @@ SCHED_INT_RTL := $(addprefix rtl/,$(filter-out $(shell grep -v '^+' $(SCHED_INT_
                    $(shell grep -v '^+' $(SCHED_INT_ROOT)/rtl/amb_sched.f)))
 
 $(SCHED_INT_BIN): $(wildcard $(SCHED_INT_ROOT)/rtl/*.sv $(SCHED_INT_ROOT)/rtl/*.svh $(SCHED_INT_ROOT)/rtl/*.f) \
-                  $(SCHED_INT_SOURCES) $(SCHED_INT_MODEL_LIB)
+                  $(SCHED_INT_SOURCES) $(wildcard $(SCHED_INT_ROOT)/dv/tb/*.svh) $(SCHED_INT_MODEL_LIB)
 	@mkdir -p $(SCHED_INT_BUILD)
 	@rm -f $@
 	cd $(SCHED_INT_ROOT) && verilator $(SCHED_INT_FLAGS) -Mdir $(SCHED_INT_BUILD) -j $(or $(TB_JOBS),2) \

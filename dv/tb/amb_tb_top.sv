@@ -993,6 +993,8 @@ module amb_tb_top;
   // each call site, which makes one very large coroutine of the test list.
   class amb_tb_runner;
 
+    `include "amb_tb_session.svh"
+
     // Rising level in the cycle returned
     task automatic sm_pulse_start(output longint request_cycle);
       @(negedge clk);
@@ -1107,34 +1109,6 @@ module amb_tb_top;
       rst_n <= 1'b1;
     endtask
 
-    // The only caller of the CUT logic, because Verilator copies it into each
-    function automatic void reference_pulse(cut_ref_t cut_ref, group_vec_t groups, tp_ctrl_t ctrl,
-                                            tp_obs_t obs);
-      /*verilator no_inline_task*/
-      cut_ref.capture(groups, bench.cut.u_logic.next_state(cut_ref.value, '0, ctrl), obs,
-                      bench.cut.u_logic.observe_nodes(cut_ref.value, ctrl));
-    endfunction
-
-    // One pulse of each capture cycle, in the order the capture window gives,
-    // with the test-point enables of the pattern. A launch-on-shift capture
-    // sees the state after the launch, which is the last shift, so it is one
-    // simultaneous pulse like a stuck-at capture.
-    function automatic void reference_capture(cut_ref_t cut_ref, tp_ctrl_t ctrl, tp_obs_t obs);
-      group_vec_t enable = cfg.group_enable[GROUPS-1:0];
-      if (!cfg.stagger || cfg.launch_on_shift) begin
-        for (int unsigned pulse = 0; pulse < cfg.pulses(); pulse++) begin
-          reference_pulse(cut_ref, enable, ctrl, obs);
-        end
-      end else begin
-        for (int unsigned g = 0; g < GROUPS; g++) begin
-          if (!enable[g]) continue;
-          for (int unsigned pulse = 0; pulse < cfg.pulses(); pulse++) begin
-            reference_pulse(cut_ref, group_vec_t'(1) << g, ctrl, obs);
-          end
-        end
-      end
-    endfunction
-
     function automatic void count_shift_toggles(cut_ref_t cut_ref, model_tick_t tick);
       gold_shift_cycles++;
       for (int unsigned c = 0; c < CHAINS; c++) begin
@@ -1206,44 +1180,13 @@ module amb_tb_top;
       for (int k = 0; k < int'(cfg.intervals); k++) golden.push_back(gold_model.signature(k));
     endtask
 
-    task automatic store_put(int unsigned word);
-      if (word < STORE_WORDS) apb.store_write(word, store.words[word]);
-    endtask
-
-    // The session starts from the CUT's present state, so a power-up X in a
-    // functional flop is replaced first: it would flag every later capture.
-    task automatic make_cut_known();
-      logic [CUT_FLOPS-1:0] value;
-      if (cut_x_flag[amb_cut_pkg::functional_count(LANES)-1:0] == '0) return;
-      for (int unsigned f = 0; f < CUT_FLOPS; f += 64) begin
-        word_t word = rng.next();
-        for (int unsigned b = 0; b < 64 && f + b < CUT_FLOPS; b++) value[f+b] = word[b];
-      end
-      @(negedge clk);
-      bench.cut.force_state(value, '0);
-      @(negedge clk);
-    endtask
-
     // Store contents, registers and goldens of one session
     task automatic prepare_session(amb_session_cfg session, bit with_goldens = 1);
       if (mode_forced) session.set_capture_mode(forced_mode);
       cfg = session;
       pmask_of.delete();
       foreach (cfg.pmask_pattern[i]) pmask_of[cfg.pmask_pattern[i]] = cfg.pmask_value[i];
-      store.put_session(cfg);
-      foreach (cfg.seeds[j]) begin
-        for (int unsigned w = 0; w < SW; w++) begin
-          store_put(cfg.seed_base + j * SW + w);
-        end
-      end
-      if (cfg.static_mask_enable) begin
-        for (int unsigned w = 0; w < CW; w++) store_put(cfg.smask_base + w);
-      end
-      if (cfg.pattern_mask_enable) begin
-        for (int unsigned w = 0; w < cfg.pmask_count * (CW + 1); w++) begin
-          store_put(cfg.pmask_base + w);
-        end
-      end
+      store_session();
       if (cfg.topup) prepare_channel_words();
       program_registers(apb, cfg);
       if (cfg.topup && cfg.channels >= 1 && cfg.channels <= CHANNEL_LIMIT &&
@@ -1254,15 +1197,7 @@ module amb_tb_top;
       if (!with_goldens) return;
       make_cut_known();
       compute_goldens();
-      foreach (golden[k]) store.put_sig(cfg.gold_base, k, golden[k]);
-      for (int unsigned w = 0; w < golden.size() * MW; w++) begin
-        store_put(cfg.gold_base + w);
-      end
-
-      // A marker in the dump region shows a signature that was never written
-      for (int unsigned w = 0; w < cfg.intervals * MW; w++) begin
-        apb.store_write(cfg.dump_base + w, dump_marker(w));
-      end
+      store_goldens();
     endtask
 
     // Channel words of a top-up session, from preset_words when a test has set them
@@ -1298,10 +1233,6 @@ module amb_tb_top;
       end
       while (chan_words.size() < total) chan_words.push_back(CHANNELS'(rng.next()));
     endtask
-
-    function automatic word_t dump_marker(int unsigned word);
-      return 64'hDEAD_0000_0000_0000 | 64'(word);
-    endfunction
 
     // Results posted before the current session started
     int unsigned session_rises;
@@ -1525,11 +1456,7 @@ module amb_tb_top;
       end
       if (cfg.dump_enable) begin
         for (int k = 0; k < done; k++) begin
-          for (int unsigned w = 0; w < MW; w++) begin
-            apb.store_read(cfg.dump_base + k * MW + w, word);
-            store.words[cfg.dump_base+k*MW+w] = word;
-          end
-          dumped = store.get_sig(cfg.dump_base, k);
+          read_dump(k, dumped);
           if (dumped != run_model.signature(k)) begin
             tb_error($sformatf("[%s] seed %0d interval %0d: dumped signature %0h, model %0h",
                                cfg.describe(), seed, k, dumped, run_model.signature(k)));

@@ -62,7 +62,7 @@ $(TB_MODEL_LIB): $(MODEL_SRCS) $(MODEL_DPI) $(MODEL_DIR)/amb_model.h $(MODEL_POL
 	ar rcs $@ $(patsubst %.c,$(dir $@)%.o,$(notdir $(MODEL_SRCS) $(MODEL_DPI)))
 
 TB_DEPS := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.svh $(TB_ROOT)/rtl/amb.f) \
-           $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB) \
+           $(TB_CUT_SOURCES) $(TB_SOURCES) $(wildcard $(TB_ROOT)/dv/tb/*.svh) $(TB_MODEL_LIB) \
            $(wildcard $(TB_ROOT)/dv/tests/cases/*.sv)
 
 # Verilator's slow files (one-time set-up code) are most of the C++ and are
