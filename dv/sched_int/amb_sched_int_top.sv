@@ -276,10 +276,7 @@ module amb_sched_int_top;
   end
 
   function automatic void finish_test();
-    $display("[%0t] %s: %0d scheduler cycles, %0d errors", $time, test_name, cycle, error_count);
-    if (error_count == 0) $display("PASS %s", test_name);
-    else $display("FAIL %s (%0d errors)", test_name, error_count);
-    $finish;
+    tb_finish($sformatf("%0d scheduler cycles", cycle));
   endfunction
 
   task automatic wait_cycles(int unsigned cycles);

@@ -180,6 +180,14 @@ package amb_tb_pkg;
     $display("[%0t] %s: %s", $time, test_name, message);
   endfunction
 
+  // Summary line and verdict of the test, then the end of the simulation
+  function automatic void tb_finish(string summary);
+    $display("[%0t] %s: %s, %0d errors", $time, test_name, summary, error_count);
+    if (error_count == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, error_count);
+    $finish;
+  endfunction
+
   // ==========================================================================
   // Reference model
   // ==========================================================================

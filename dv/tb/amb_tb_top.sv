@@ -410,10 +410,7 @@ module amb_tb_top;
   end
 
   function automatic void finish_test();
-    $display("[%0t] %s: %0d cycles, %0d errors", $time, test_name, cycle, error_count);
-    if (error_count == 0) $display("PASS %s", test_name);
-    else $display("FAIL %s (%0d errors)", test_name, error_count);
-    $finish;
+    tb_finish($sformatf("%0d cycles", cycle));
   endfunction
 
   // ==========================================================================
