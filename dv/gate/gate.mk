@@ -100,11 +100,11 @@ gate-sim: $(GATE_BUILD)/sim/Vamb_tb_top
 # ============================================================================
 
 $(GATE_BUILD)/x/amb_gate_x_tb.vvp: $(GATE_NETLIST) $(GATE_ROOT)/dv/gate/amb_gate_x_tb.sv $(GATE_ROOT)/dv/gate/amb_gate_x.svh \
-                                   $(GATE_RAM)
+                                   $(GATE_ROOT)/dv/tb/amb_top_ports.svh $(GATE_RAM)
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate netlist $(GATE_NETLIST) missing"; exit 1; }
-	iverilog -g2012 -I $(GATE_ROOT)/dv/gate -o $@ -s amb_gate_x_tb $(GATE_CELLS) $(GATE_RAM) $(GATE_NETLIST) \
+	iverilog -g2012 -I $(GATE_ROOT)/dv/gate -I $(GATE_ROOT)/dv/tb -o $@ -s amb_gate_x_tb $(GATE_CELLS) $(GATE_RAM) $(GATE_NETLIST) \
 	  $(GATE_ROOT)/dv/gate/amb_gate_x_tb.sv > $(dir $@)build.log 2>&1 \
 	  || { tail -n 40 $(dir $@)build.log; echo "FAIL gate-x build"; exit 1; }
 
