@@ -20,7 +20,6 @@ module tb_amb_decomp
   localparam int unsigned STORE_SIZE = 512;
   localparam int unsigned ERROR_LIMIT = 20;
   localparam int unsigned SETTLE_CYCLES = 6;
-  localparam int unsigned MAX_T = 7;
 
   // ==========================================================================
   // Device under test
@@ -94,31 +93,7 @@ module tb_amb_decomp
   // Reference constants (interface specification 5.2 and 9.2)
   // ==========================================================================
 
-  function automatic longint unsigned choose(int n, int k);
-    longint unsigned value = 1;
-    if (k < 0 || n < 0 || k > n) return 0;
-    for (int i = 1; i <= k; i++)
-    value = value * (longint'(n) - longint'(k) + longint'(i)) / longint'(i);
-    return value;
-  endfunction
-
-  // Visible span V = M + 1 + U
-  function automatic int visible_span();
-    int taps = 0;
-    int shape;
-    int span;
-    int upper;
-    for (int t = 3; t <= MAX_T; t += 2) begin
-      if (taps == 0 && choose(PRPG_W - 8, t - 1) >= longint'(2 * CHAINS)) taps = t;
-    end
-    shape = taps - 1;
-    while (choose(shape, taps - 1) < longint'(2 * CHAINS)) shape++;
-    span  = shape + 7;
-    upper = PRPG_W - 1 - span;
-    if (upper > CHAINS) upper = CHAINS;
-    if (upper > span + 1) upper = span + 1;
-    return span + 1 + upper;
-  endfunction
+  `include "amb_unit_span.svh"
 
   int visible;
   int channel_limit;

@@ -518,29 +518,7 @@ module tb_amb_seq
     return 1 << s_cfg.divider;
   endfunction
 
-  function automatic longint unsigned choose(int n, int k);
-    longint unsigned value = 1;
-    if (k < 0 || n < 0 || k > n) return 0;
-    for (int i = 1; i <= k; i++)
-    value = value * (longint'(n) - longint'(k) + longint'(i)) / longint'(i);
-    return value;
-  endfunction
-
-  // Visible span V of the top-up data (interface specification 5.2 and 9.2)
-  function automatic int visible_span();
-    int taps = 0;
-    int shape;
-    int span;
-    int upper;
-    for (int t = 3; t <= 7; t += 2) begin
-      if (taps == 0 && choose(PRPG_W - 8, t - 1) >= longint'(2 * CHAINS)) taps = t;
-    end
-    shape = taps - 1;
-    while (choose(shape, taps - 1) < longint'(2 * CHAINS)) shape++;
-    span  = shape + 7;
-    upper = imin(PRPG_W - 1 - span, imin(CHAINS, span + 1));
-    return span + 1 + upper;
-  endfunction
+  `include "amb_unit_span.svh"
 
   function automatic int warmup_ticks();
     return (visible_span() + int'(s_cfg.channels) - 1) / int'(s_cfg.channels);
