@@ -59,23 +59,13 @@ module tb_amb_hs4 #(
       .idle_o (idle)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_PS / 2) clk = ~clk;
-  end
+  `include "amb_unit_check.svh"
 
   `include "amb_unit_rand.svh"
 
   // ==========================================================================
   // Errors and cover counts
   // ==========================================================================
-
-  int unsigned errors = 0;
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= ERROR_LIMIT) $display("ERROR at %0t ps: %s", $time, message);
-  endfunction
 
   typedef enum int {
     PHASE_IDLE,
@@ -402,7 +392,8 @@ module tb_amb_hs4 #(
   // ==========================================================================
 
   initial begin
-    bit missing;
+    cover_e kind;
+    bit     missing;
 
     rnd_seed({$urandom, $urandom});
     rst_n         = 1'b0;
@@ -442,11 +433,8 @@ module tb_amb_hs4 #(
       end
     end
     for (int c = 0; c < COV_COUNT; c++) begin
-      $display("  %-20s %0d", cover_e'(c), covered[c]);
-      if (covered[c] == 0) begin
-        $display("ERROR: case %s never reached", cover_e'(c));
-        missing = 1'b1;
-      end
+      kind = cover_e'(c);
+      if (case_missing(kind.name(), 20, covered[c])) missing = 1'b1;
     end
     for (int h = 0; h <= MAX_HOLD; h++) begin
       if (hold_runs[h] < HOLD_REPEATS) begin
@@ -456,20 +444,10 @@ module tb_amb_hs4 #(
     end
 
     $display("ACK_SYNC %0d, resets %0d, errors %0d", ACK_SYNC, RESETS, errors);
-    if (errors == 0 && !missing) begin
-      $display("PASS tb_amb_hs4");
-    end else begin
-      $display("FAIL tb_amb_hs4");
-      $fatal(1);
-    end
-    $finish;
+    finish_unit("tb_amb_hs4", missing);
   end
 
   // Watchdog
-  initial begin
-    #((longint'(RESETS) + 200) * longint'(400 * CLK_PS));
-    $display("FAIL tb_amb_hs4 (timeout)");
-    $fatal(1);
-  end
+  initial watchdog("tb_amb_hs4", (longint'(RESETS) + 200) * longint'(400 * CLK_PS));
 
 endmodule

@@ -84,21 +84,11 @@ module tb_amb_ijtag
       .bus_rsp_i   (bus_rsp)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_PS / 2) clk = ~clk;
-  end
+  `include "amb_unit_check.svh"
 
   // ==========================================================================
   // Checking state
   // ==========================================================================
-
-  int unsigned errors = 0;
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= ERROR_LIMIT) $display("ERROR at %0t ps: %s", $time, message);
-  endfunction
 
   typedef enum int {
     COV_SCAN_CLOSED,
@@ -1052,6 +1042,7 @@ module tb_amb_ijtag
 
   initial begin
     int unsigned pick;
+    cover_e      kind;
     bit          missing;
 
     rst_n              = 1'b0;
@@ -1145,32 +1136,21 @@ module tb_amb_ijtag
 
     missing = 1'b0;
     for (int c = 0; c < COV_COUNT; c++) begin
-      $display("  %-24s %0d", cover_e'(c), covered[c]);
-      if (covered[c] == 0) begin
-        $display("ERROR: case %s never reached", cover_e'(c));
-        missing = 1'b1;
-      end
+      kind = cover_e'(c);
+      if (case_missing(kind.name(), 24, covered[c])) missing = 1'b1;
     end
     if (requests != requests_expected) begin
       fail($sformatf("%0d requests, %0d expected", requests, requests_expected));
     end
     $display("TCK high %0d low %0d cycles, %0d bits after, scans %0d, requests %0d, errors %0d",
              TCK_HIGH, TCK_LOW, AFTER_BITS, SCANS, requests, errors);
-    if (errors == 0 && !missing) begin
-      $display("PASS tb_amb_ijtag");
-    end else begin
-      $display("FAIL tb_amb_ijtag");
-      $fatal(1);
-    end
-    $finish;
+    finish_unit("tb_amb_ijtag", missing);
   end
 
   // Watchdog
   initial begin
-    #(longint'(SCANS) * longint'(1200 * PERIOD_CYCLES * CLK_PS) +
-      longint'(40_000 * PERIOD_CYCLES * CLK_PS));
-    $display("FAIL tb_amb_ijtag (timeout)");
-    $fatal(1);
+    watchdog("tb_amb_ijtag", longint'(SCANS) * longint'(1200 * PERIOD_CYCLES * CLK_PS) +
+                             longint'(40_000 * PERIOD_CYCLES * CLK_PS));
   end
 
 endmodule

@@ -70,21 +70,11 @@ module tb_amb_tdr
       .bus_rsp_i   (bus_rsp)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_PS / 2) clk = ~clk;
-  end
+  `include "amb_unit_check.svh"
 
   // ==========================================================================
   // Checking state
   // ==========================================================================
-
-  int unsigned errors = 0;
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= ERROR_LIMIT) $display("ERROR at %0t ps: %s", $time, message);
-  endfunction
 
   typedef enum int {
     COV_CAPTURE,
@@ -696,6 +686,7 @@ module tb_amb_tdr
 
   initial begin
     int unsigned pick;
+    cover_e      kind;
     bit          missing;
 
     rst_n           = 1'b0;
@@ -754,31 +745,21 @@ module tb_amb_tdr
 
     missing = 1'b0;
     for (int c = 0; c < COV_COUNT; c++) begin
-      $display("  %-22s %0d", cover_e'(c), covered[c]);
-      if (covered[c] == 0) begin
-        $display("ERROR: case %s never reached", cover_e'(c));
-        missing = 1'b1;
-      end
+      kind = cover_e'(c);
+      if (case_missing(kind.name(), 22, covered[c])) missing = 1'b1;
     end
     if (requests != requests_expected) begin
       fail($sformatf("%0d requests, %0d expected", requests, requests_expected));
     end
     $display("TCK = clk/%0d, scans %0d, requests %0d, errors %0d", TCK_DIV, SCANS, requests,
              errors);
-    if (errors == 0 && !missing) begin
-      $display("PASS tb_amb_tdr");
-    end else begin
-      $display("FAIL tb_amb_tdr");
-      $fatal(1);
-    end
-    $finish;
+    finish_unit("tb_amb_tdr", missing);
   end
 
   // Watchdog
   initial begin
-    #(longint'(SCANS) * longint'(400 * TCK_DIV * CLK_PS) + longint'(40_000 * TCK_DIV * CLK_PS));
-    $display("FAIL tb_amb_tdr (timeout)");
-    $fatal(1);
+    watchdog("tb_amb_tdr", longint'(SCANS) * longint'(400 * TCK_DIV * CLK_PS) +
+                           longint'(40_000 * TCK_DIV * CLK_PS));
   end
 
 endmodule
