@@ -65,7 +65,8 @@ GATE_VERILATOR_FLAGS := $(filter-out -O3,$(TB_VERILATOR_FLAGS)) -Wno-SPECIFYIGN 
 
 $(GATE_BUILD)/sim/Vamb_tb_top: $(GATE_MK) $(GATE_BUILD)/amb_top_netlist.v $(GATE_ROOT)/dv/gate/amb_top_gate.sv \
                                $(GATE_ROOT)/dv/gate/asap7_seq_models.v $(GATE_RAM) \
-                               $(TB_CUT_SOURCES) $(TB_SOURCES) $(TB_MODEL_LIB)
+                               $(TB_CUT_SOURCES) $(TB_SOURCES) $(wildcard $(GATE_ROOT)/dv/tb/*.svh) \
+                               $(TB_MODEL_LIB)
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	@test -n "$(GATE_CELLS)" -a -f $(GATE_CELL_DIR)/empty.v || { echo "FAIL no ASAP7 cell models in $(GATE_CELL_DIR)"; exit 1; }
@@ -99,11 +100,11 @@ gate-sim: $(GATE_BUILD)/sim/Vamb_tb_top
 # ============================================================================
 
 $(GATE_BUILD)/x/amb_gate_x_tb.vvp: $(GATE_NETLIST) $(GATE_ROOT)/dv/gate/amb_gate_x_tb.sv $(GATE_ROOT)/dv/gate/amb_gate_x.svh \
-                                   $(GATE_RAM)
+                                   $(GATE_ROOT)/dv/tb/amb_top_ports.svh $(GATE_RAM)
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate netlist $(GATE_NETLIST) missing"; exit 1; }
-	iverilog -g2012 -I $(GATE_ROOT)/dv/gate -o $@ -s amb_gate_x_tb $(GATE_CELLS) $(GATE_RAM) $(GATE_NETLIST) \
+	iverilog -g2012 -I $(GATE_ROOT)/dv/gate -I $(GATE_ROOT)/dv/tb -o $@ -s amb_gate_x_tb $(GATE_CELLS) $(GATE_RAM) $(GATE_NETLIST) \
 	  $(GATE_ROOT)/dv/gate/amb_gate_x_tb.sv > $(dir $@)build.log 2>&1 \
 	  || { tail -n 40 $(dir $@)build.log; echo "FAIL gate-x build"; exit 1; }
 
