@@ -814,7 +814,7 @@ function automatic int load_holding(int replay, longint lo, longint hi);
 endfunction
 
 // Watchdog expiry in cycles lo to hi inside replay r of the run just
-// requested: enables low from two cycles after it, idle within 64 cycles,
+// requested: enables low from the cycle after it, idle within 64 cycles,
 // cause timeout with r replays, and the load number in the log entry
 task automatic expiry_in_replay(int replay, longint lo, longint hi, source_e source, kept_state_t earlier);
   int     target;
@@ -829,7 +829,7 @@ task automatic expiry_in_replay(int replay, longint lo, longint hi, source_e sou
   end
   while (run_busy && !(replay_log.size() == replay && load_first_tick.exists(2))) @(negedge clk);
   checkers.window_checks = 0;
-  checkers.quiet_from    = hi + 2;
+  checkers.quiet_from    = hi + 1;
   load = run_busy ? load_holding(replay, lo, hi) : -1;
   if (load < 0) tb_error($sformatf("watchdog at cycles %0d to %0d is not inside the ticks of one load of replay %0d",
                                    lo, hi, replay));
