@@ -134,9 +134,9 @@ only where a run was measured, with its conditions.
 | `make fault-transition` | transition-fault coverage of the whole list at 4,096 patterns, both launch modes, plain and at k = 1 with 0% and 20% non-shift chains | 33 minutes on two cores |
 | `make diag`, `make bisect` | every fault of the 208-fault diagnosis table, diagnosed and then bisected | `make bisect` 12.7 minutes on a shared machine, `make diag` not measured |
 | `make sched-long` | the scheduler testbench at `TILES` 2, 8 and 32, eight seeds of 400,000 cycles | not measured |
-| `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which fails on a missing report or any breach of the release rule. `make synth-timing` fails when a port lacks its own minimum or maximum delay and names it | `make pnr` of the default build 152 minutes and 19.5 GB at the peak step (commit 69e0500), of `xmask_full` 144 minutes and 16.8 GB |
+| `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which fails on a missing report or any breach of the release rule. `make synth-timing` fails when a port lacks its own minimum or maximum delay and names it | `make pnr` of the default build 152 minutes and 19.5 GB at the peak step (commit 69e0500), of `sched32` 77 minutes and 11.3 GB (commit f6ff816), of `xmask_full` 144 minutes and 16.8 GB |
 | `make gate-sim`, `make gate-x` | `smoke`, `keyon_short`, `bisect_found` and `tp_phases` on the default build's netlist (routed once the layout has run, else synthesized), and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state | not measured |
-| `make gate-sched-sim`, `make gate-sched-x` | the same checks on the scheduler's netlist | not measured |
+| `make gate-sched-sim`, `make gate-sched-x` | the scheduler's unit testbench (seed 1, its directed cases and 5,000 random cycles) and the check from X on the `sched32` netlist (routed once the layout has run, else synthesized) | 4 minutes and 10 s on the routed netlist, on an otherwise idle 8-core machine |
 | `make ps-separation` | the measured phase-shifter separation of every tested build | not measured |
 
 The mutant table holds 170 one-line RTL faults, drawn with shuf by
@@ -200,8 +200,8 @@ that measured it.
 | Scheduler grant latency (specification section 4.1) | stated and measured | `S + 1` scheduler cycles from the edge that first samples the request (3 at two synchronizer stages), checked cycle by cycle against the model | `make test` (suite `unit-amb_sched`) |
 | Session cost check (design review L9) | a zero and an over-limit cost refused | refused with check 23 on the small (`PWR_LIMIT` 1), mixed (100) and default (255) builds, nothing raised at the ports, legal costs run passing sessions | `make test`, test `pwr_units_check` |
 | 320 MHz on ASAP7, `amb_sched` before placement | no negative slack | `TILES` 8: +1,902.7 ps, 4,829 cells; `TILES` 32: +1,644.3 ps, 22,632 cells. Release 2.0 at `TILES` 8: +1,902.7 ps, 191 of 191 ports with a minimum and a maximum delay | `make synth PNR_BUILD=sched8` and `sched32`, `make synth-timing` |
-| `amb_sched` netlist (`TILES` 32, synthesized) | one unit test passes; every output known after reset from X | the unit testbench's seed 1 passes on the netlist; every output known and zero in reset and for 48 cycles after it in Icarus | `make gate-sched-sim`, `make gate-sched-x` |
-| 320 MHz on ASAP7, `amb_sched` at `TILES` 32, routed | the release rule of the routed rows | not met: the layout did not reach the end of detailed routing (known issues). After global routing (RTL of commit 39fb130, whose synthesized logic is that of release 1.5): 28,632 cells at 42% utilization, no routing overflow, setup slack +1,055.4 ps and hold slack +25.1 ps at the slow corner, no slew, capacitance or fanout violation, 1,676 hold buffers from clock-tree repair | `make pnr PNR_BUILD=sched32` (stopped in detailed routing) |
+| Routed `amb_sched` netlist (`TILES` 32, commit f6ff816, the routed row) | one unit test passes; every output known after reset from X | the unit testbench's seed 1 passes on the routed netlist, every grant and withdrawal checked against the model; every output known and zero in reset and for 48 cycles after it in Icarus | `make gate-sched-sim`, `make gate-sched-x` |
+| 320 MHz on ASAP7, `amb_sched` at `TILES` 32, routed (commit f6ff816, whose scheduler RTL is that of release 2.0) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,104.4 ps (WC) and +1,824.9 ps (BC); hold slack +60.5 ps (WC) and +18.5 ps (BC); 455 ports with minimum and maximum delays; 320 unconstrained endpoints, the first synchronizer stages of the tile requests, costs and active levels behind the false path that `syn/sched_constraints.sdc` gives with its reason. 8,697 um2 at 45.3% utilization, 29,428 cells, 4.9 mW (WC, default activity), 77 minutes of flow steps and 11.3 GB at the peak step, beside other builds at two jobs | `make pnr PNR_BUILD=sched32`, `make pnr-report PNR_BUILD=sched32` |
 | Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 93.1% of lines and 94.6% of branches, all files 2,533 of 2,545 lines (99.5%) and 2,725 of 2,741 branches (99.4%); lowest `amb_hs4`, whose branch for an acknowledge raised unasked in idle no bench reaches, then `amb_seq_check` (96.7% and 97.0%); `amb_bisect`, `amb_seq_cmd`, `amb_power` and `amb_tck_edge` 100% of lines and branches. 123 of the 125 `AMB_COVER` points hit, and `replay_golden_late` and `hs4_stale_ack` listed as unreachable with their reasons. Port toggles of `amb_top`: 2,153 of 2,170 transitions (the upper bits of `sm_fail_interval_o` stay low in the default build's tests). The scheduler's files, from its own testbench: `amb_sched_core` 100% of lines and 99.4% of branches, `amb_sched_regs` 99.1% and 99.2%, the others 100%, 11 of 11 cover points, every port toggle | `make coverage` (the CI run of commit fa87db3) |
 | Functional coverage at the top level | every bin hit or listed | 313 of 313 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state, the three-way register meeting and the meetings of bisection (`cg_bisect_meet`) | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit fa87db3) |
 | Functional coverage of the scheduler | every bin hit or listed | 68 of 68 bins hit: tile state x limit change, withdrawals, the age bypass, each reset, a scheduler reset with a grant withdrawn (directed) | `make coverage` (`make sched-coverage`, the CI run of commit fa87db3) |
@@ -256,7 +256,6 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 | Issue | Reason |
 |---|---|
 | Layout of `amb_top` made from commit 69e0500, not from the release 2.0 RTL | the layout started when the handshake reset rule landed and took 152 minutes, so the later changes of release 2.0 were not laid out: in `amb_seq`, an abort or the watchdog in the cycle of an early posting is ignored and a 17-flop register holds the load of the last tick for the error details; in `amb_tdr` and `amb_ijtag`, the TCK edge front end moved into `amb_tck_edge` (the new and old `amb_tdr` and `amb_ijtag` were proved equivalent by a SymbiYosys miter at the default build's parameters, a run that is not part of the project's targets); the ID registers read release 2.0; the rest is simulation-only assertion code. The release 2.0 RTL was synthesized and timed before placement (results), and its routed figures are those of commit 69e0500 |
-| Layout of `amb_sched` at `TILES` 32 not finished | not run for release 2.0, whose scheduler RTL differs from release 1.5 only in its ID value. In release 1.5, two attempts. The first ran from synthesis through global routing and stopped in the first detailed-routing iteration when its process group ended. The second resumed from the global-route database and was stopped at 60% of the first detailed-routing iteration, because detailed routing at the lowest priority beside the CI run would not have finished in the time left and its 8.5 GB left the CI run short of memory. The best figures are those after global routing (the `amb_sched` routed row of the results). The synthesized netlist passes a unit test and the check from X, but no routed netlist was simulated |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
 | CI run time above the half hour | a whole `.ci/run` of release 2.0 (commit fa87db3) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 2,327 s (39 minutes) and ended with 800 passed, 0 failed and 8 known. Its steps took 2,171 s (test, 8,787 CPU s), 1,861 s (formal-ci), 1,222 s (mutants, 7,251 CPU s), 852 s (lint), 329 s (elab) and 152 s (coverage), side by side; within the test step the top-level suite took 1,868 s and the fault samples 1,923 s. Release 1.5 took 34 minutes on one such machine and about 17 on another, so the figure depends on the machine; the limit of 120 minutes is met |
