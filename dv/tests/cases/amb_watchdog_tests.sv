@@ -225,10 +225,10 @@ endtask
 
 // Counts with one zero low byte against their neighbours with none. With
 // +WATCHDOG_UNITS=n the test runs one session at that count instead, which
-// long.cfg uses for 0x10000 because its 67 million cycles take about half an
-// hour of simulation.
+// long.cfg uses for 0x200, 0x300 and 0x10000, the last because its 67
+// million cycles take about half an hour of simulation.
 task automatic test_watchdog_wide_counts();
-  int unsigned units[$] = '{255, 256, 257, 512, 'h300};
+  int unsigned units[$] = '{255, 256, 257};
   int unsigned single;
   if ($value$plusargs("WATCHDOG_UNITS=%d", single)) begin
     max_cycles = longint'(single) * WATCHDOG_UNIT * 3 / 2 + 1_000_000;

@@ -184,7 +184,7 @@ that measured it.
 | Handshakes after a reset (specification sections 3.3 and 14) | no request until its acknowledge has been sampled low after the reset | the grant and both acknowledges held high across `rst_ni` for 0 to 420 cycles: no request rises early, the next session waits in HS_WAIT and passes with the model's signatures, an APB access in the first cycle after the reset is served; the acknowledge sampled after reset proved on `amb_hs4` with its synchronizer | `make test`, test `reset_acks_high` and unit test `amb_hs4`; `make formal-ci`, proof `amb_hs4:ack_sampled_after_reset` |
 | Meetings of bisection (specification sections 15, 19.5 and 19.6) | the stated outcome, compared by the scoreboard | bisect requests from two and three ports and with `sm_start_i` swept across their meeting, aborts and the watchdog at the posting cycle and the cycle after, every timeout that ends a run, the watchdog inside a replay and in every cycle from four before the last tick of one replay to four after the ISOLATE cycle of the next, and the load number of ERR_WATCHDOG and ERR_GRANT_TIMEOUT predicted by the model in every test | `make test`, tests `bisect_start_meet`, `bisect_abort_post`, `bisect_timeouts`, `bisect_watchdog_replay`, `bisect_watchdog_gap` |
 | Full error log (specification section 13) | eight entries, then the overflow flag | filled inside a session and inside a bisection run, every entry, the flag and the clear checked, and the error interrupt bit set again by an error past the eighth | `make test`, tests `err_log_full`, `bisect_err_log_full`, `err_log_overflow_irq` |
-| Watchdog acting cycle (specification section 19.6) | `A + 1024*W + 2 + z`, `z` the zero low bytes of `W` | exactly that cycle, read from the fall of `pwr_active_o` and from the posting before isolation, at `W` = 255, 256, 257, 0x200 and 0x300 in sessions, 255 and 256 before isolation and 256 in a bisection run; the load number of ERR_WATCHDOG checked in each. `W` = 0x10000 (`z` = 2) also acts in its cycle, in a run of 32 minutes | `make test`, test `watchdog_wide_counts`; `make tb-long` for 0x10000 (seed 151, run once) |
+| Watchdog acting cycle (specification section 19.6) | `A + 1024*W + 2 + z`, `z` the zero low bytes of `W` | exactly that cycle, read from the fall of `pwr_active_o` and from the posting before isolation, at `W` = 255, 256 and 257 in sessions, 255 and 256 before isolation and 256 in a bisection run, the load number of ERR_WATCHDOG checked in each. Sessions at 0x200, 0x300 and 0x10000 (`z` = 2) also act in their cycles, each run once, 0x10000 in 32 minutes | `make test`, test `watchdog_wide_counts`; its three lines in `make tb-long` |
 | `rst_ni` pulse inside one cycle | the block clears and no check fires | passes at seeds 55 to 57 | `make test`, test `reset_short_pulse` (seed 55 in the suite) |
 | Invariants of the requirements | hold in every test | checked at the ports in every top-level test by `amb_invariant_check`; chains that are held, masked or outside a tick return random bits instead of the CUT response, and every signature still matches | `make test` |
 | Test-point enables (specification section 17.2) | change only at the first tick of a load, equal the masks of the pattern's phase, low outside test mode and after an abort | held in every top-level test, checked at the ports by `amb_tp_check`, and every interval signature matched with the test points switching | `make test`, tests `tp_*` and every session test |
