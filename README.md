@@ -101,7 +101,7 @@ From four cores up the CI steps run side by side, and job counts follow
 `nproc`.
 
 The CI targets are listed below. The times are those of one whole
-`.ci/run` of release 2.0 (commit fa87db3) on a clean clone with an empty
+`.ci/run` of release 2.0 (commit ecaaf80) on a clean clone with an empty
 HOME, on an otherwise idle 8-core machine, with the steps side by side.
 Such figures differ between machines of the same kind. Whole runs of
 release 1.5 in the same conditions took about 17 minutes on one 8-core
@@ -110,12 +110,12 @@ machine (commit 4fdbf73) and 34 minutes (2,034 s) on another (commit
 
 | Command | What it checks | Time |
 |---|---|---|
-| `make ci` | the six targets below, 800 passed, 0 failed and 8 known in that run | 39 minutes (2,327 s) |
-| `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` | 852 s |
-| `make elab` | Yosys (`read_slang`) on the default and largest builds and on `amb_sched` at `TILES` 2, 8 and 32, failing on latches, loops, undriven or multiply driven nets | 329 s |
-| `make formal-ci` | every SymbiYosys proof of the formal verification notes except the five slowest (the signature word order, the 13-chain rotation, the two test-point proofs at four phases and the bounded charged-sum proof of the scheduler) | 1,861 s |
-| `make test` | unit tests, the CUT self-test, the C model self-test, the top-up encoding sample (21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), built with coverage in CI, and the kyupy cross-check, a 10,000-fault stuck-at sample, a 2,000-fault transition sample of both launch modes, the diagnosis and bisection samples and `make sched-int` (three small-build instances under one `amb_sched`) | 2,171 s (8,787 CPU s), of which the top-level suite 1,868 s and the fault samples 1,923 s |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` against its test, and the miter proofs that take seconds | 1,222 s (7,251 CPU s) |
+| `make ci` | the six targets below, 803 passed, 0 failed and 8 known in that run | 37 minutes (2,221 s) |
+| `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` | 736 s |
+| `make elab` | Yosys (`read_slang`) on the default and largest builds and on `amb_sched` at `TILES` 2, 8 and 32, failing on latches, loops, undriven or multiply driven nets | 360 s |
+| `make formal-ci` | every SymbiYosys proof of the formal verification notes except the five slowest (the signature word order, the 13-chain rotation, the two test-point proofs at four phases and the bounded charged-sum proof of the scheduler) | 1,828 s |
+| `make test` | unit tests, the CUT self-test, the C model self-test, the top-up encoding sample (21 rows), the galois checks and the top-level fast suite (`dv/tests/cases/fast.cfg`), built with coverage in CI, and the kyupy cross-check, a 10,000-fault stuck-at sample, a 2,000-fault transition sample of both launch modes, the diagnosis and bisection samples and `make sched-int` (three small-build instances under one `amb_sched`) | 2,065 s (8,259 CPU s), of which the top-level suite 1,829 s and the fault samples 1,834 s |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` against its test, and the miter proofs that take seconds | 1,195 s (6,986 CPU s) |
 | `make coverage` | line and branch coverage per RTL file (at least 90% each, exclusions in `dv/coverage/exclusions.txt` with their reasons), every `AMB_COVER` point, the top's port toggles and the covergroups of the top level and the scheduler. In CI it reports on the data of the test step | 152 s |
 
 The runs below stay outside CI because of their length. A time is given
@@ -189,7 +189,7 @@ that measured it.
 | Invariants of the requirements | hold in every test | checked at the ports in every top-level test by `amb_invariant_check`; chains that are held, masked or outside a tick return random bits instead of the CUT response, and every signature still matches | `make test` |
 | Test-point enables (specification section 17.2) | change only at the first tick of a load, equal the masks of the pattern's phase, low outside test mode and after an abort | held in every top-level test, checked at the ports by `amb_tp_check`, and every interval signature matched with the test points switching | `make test`, tests `tp_*` and every session test |
 | 1687 client at the TCK limits (specification section 18.3) | every bit of the network correct at the limits | no bit lost or borrowed at 2 high and 2 low `clk_i` cycles with a plain segment after the client and at 4 high and 2 low, the TCK phase swept over 1.25 `clk_i` periods, the neighbouring segments' bits checked. The 4 and 2 limit straight into a falling-edge TDO flop is run by the unit test only | `make test`, test `ijtag_timing` and `bash scripts/test.sh unit-amb_ijtag` |
-| Bisection after a failing session (design review L7, specification section 19) | first failing pattern, its signature and the replay count match the model; safety-manager outputs, fail map, failing interval and dumps unchanged; a passing CUT gives not reproduced after one replay | every one matches in the 20 `bisect_*` lines of the fast suite (small, mixed and default builds) in the CI run of commit fa87db3: every scan-in bit of every replay checked, the results against the model, the safety outputs every cycle, every store word after the run | `make test`, tests `bisect_found`, `bisect_ends` and the other `bisect_*` tests |
+| Bisection after a failing session (design review L7, specification section 19) | first failing pattern, its signature and the replay count match the model; safety-manager outputs, fail map, failing interval and dumps unchanged; a passing CUT gives not reproduced after one replay | every one matches in the 21 `bisect_*` lines of the fast suite (small, mixed and default builds) in the CI run of commit ecaaf80: every scan-in bit of every replay checked, the results against the model, the safety outputs every cycle, every store word after the run | `make test`, tests `bisect_found`, `bisect_ends` and the other `bisect_*` tests |
 | Bisection table and watchdog (design review L8) | an oversized table refused; the largest table that fits runs with the key-on watchdog | 505 entries at word 7 of the small build's store accepted, 506 refused with check 26; the run at 505 entries takes 10 replays and 272,585 cycles with the watchdog at the key-on session's 31 units | `make test`, test `bisect_table` |
 | Bisection run length (specification section 19.7) | the gap between replays stated and the run length given by a formula | gap 96 cycles; every timed run's length from the first tick to the last equals the formula (for example 745 cycles for 3 replays and 5,947 for 4) | `make test`, tests `bisect_found`, `bisect_ends`, `bisect_modes` |
 | Per-pattern overhead inside a replay | at most 6 cycles | 2 cycles at every boundary of the sessions and replays of the bisection tests | `make test`, checker `amb_tb_checkers` in the `bisect_*` tests |
@@ -202,11 +202,11 @@ that measured it.
 | 320 MHz on ASAP7, `amb_sched` before placement | no negative slack | `TILES` 8: +1,902.7 ps, 4,829 cells; `TILES` 32: +1,644.3 ps, 22,632 cells. Release 2.0 at `TILES` 8: +1,902.7 ps, 191 of 191 ports with a minimum and a maximum delay | `make synth PNR_BUILD=sched8` and `sched32`, `make synth-timing` |
 | Routed `amb_sched` netlist (`TILES` 32, commit f6ff816, the routed row) | one unit test passes; every output known after reset from X | the unit testbench's seed 1 passes on the routed netlist, every grant and withdrawal checked against the model; every output known and zero in reset and for 48 cycles after it in Icarus | `make gate-sched-sim`, `make gate-sched-x` |
 | 320 MHz on ASAP7, `amb_sched` at `TILES` 32, routed (commit f6ff816, whose scheduler RTL is that of release 2.0) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,104.4 ps (WC) and +1,824.9 ps (BC); hold slack +60.5 ps (WC) and +18.5 ps (BC); 455 ports with minimum and maximum delays; 320 unconstrained endpoints, the first synchronizer stages of the tile requests, costs and active levels behind the false path that `syn/sched_constraints.sdc` gives with its reason. 8,697 um2 at 45.3% utilization, 29,428 cells, 4.9 mW (WC, default activity), 77 minutes of flow steps and 11.3 GB at the peak step, beside other builds at two jobs | `make pnr PNR_BUILD=sched32`, `make pnr-report PNR_BUILD=sched32` |
-| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 93.1% of lines and 94.6% of branches, all files 2,533 of 2,545 lines (99.5%) and 2,725 of 2,741 branches (99.4%); lowest `amb_hs4`, whose branch for an acknowledge raised unasked in idle no bench reaches, then `amb_seq_check` (96.7% and 97.0%); `amb_bisect`, `amb_seq_cmd`, `amb_power` and `amb_tck_edge` 100% of lines and branches. 123 of the 125 `AMB_COVER` points hit, and `replay_golden_late` and `hs4_stale_ack` listed as unreachable with their reasons. Port toggles of `amb_top`: 2,153 of 2,170 transitions (the upper bits of `sm_fail_interval_o` stay low in the default build's tests). The scheduler's files, from its own testbench: `amb_sched_core` 100% of lines and 99.4% of branches, `amb_sched_regs` 99.1% and 99.2%, the others 100%, 11 of 11 cover points, every port toggle | `make coverage` (the CI run of commit fa87db3) |
-| Functional coverage at the top level | every bin hit or listed | 313 of 313 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state, the three-way register meeting and the meetings of bisection (`cg_bisect_meet`) | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit fa87db3) |
-| Functional coverage of the scheduler | every bin hit or listed | 68 of 68 bins hit: tile state x limit change, withdrawals, the age bypass, each reset, a scheduler reset with a grant withdrawn (directed) | `make coverage` (`make sched-coverage`, the CI run of commit fa87db3) |
+| Code coverage of the RTL | at least 90% of lines and of branches in every file | every file at or above 93.1% of lines and 94.6% of branches, all files 2,539 of 2,542 lines (99.9%) and 2,734 of 2,738 branches (99.9%); lowest `amb_hs4`, whose branch for an acknowledge raised unasked in idle no bench reaches, then `amb_misr` (99.4% and 99.1%); every other file 100% of lines and branches. 123 of the 125 `AMB_COVER` points hit, and `replay_golden_late` and `hs4_stale_ack` listed as unreachable with their reasons. Port toggles of `amb_top`: 2,155 of 2,170 transitions (the upper bits of `sm_fail_interval_o` stay low in the default build's tests). The scheduler's files, from its own testbench: `amb_sched_core` 100% of lines and 99.4% of branches, `amb_sched_regs` 99.1% and 99.2%, the others 100%, 11 of 11 cover points, every port toggle | `make coverage` (the CI run of commit ecaaf80) |
+| Functional coverage at the top level | every bin hit or listed | 313 of 313 bins hit: session kind x divider, k x hold ratio x capture mode, abort in every port-visible sequencer state, every configuration check, every timeout and the watchdog, the requirements' corner cases, phase boundaries on a reseed, an interval end and a masked pattern, every phase, the test-point range ends, SIB state x scan operation, each reset x client state, the three-way register meeting and the meetings of bisection (`cg_bisect_meet`) | `make coverage` (`dv/scripts/fcov.py`, the CI run of commit ecaaf80) |
+| Functional coverage of the scheduler | every bin hit or listed | 68 of 68 bins hit: tile state x limit change, withdrawals, the age bypass, each reset, a scheduler reset with a grant withdrawn (directed) | `make coverage` (`make sched-coverage`, the CI run of commit ecaaf80) |
 | Formal proofs | complete proofs of the unit invariants | 52 proofs at small builds (`doc/formal.rst`), among them the handshake acknowledge sampled after reset on `amb_hs4` with its synchronizer, the bisection search on `amb_bisect` (replay limit, result inside interval `k`, the found prefix failed and the one below it passed, bounds narrowing with every replay) and four complete proofs on `amb_sched` at `TILES` 2 (grants within the limit, no lost grant, no grant to an unsynchronized or over-limit request, one grant per cycle), each also shown to fail on a broken copy. Two scheduler proofs are bounded, not complete: the charged sum after a drop and the progress of the oldest fitting request, by BMC to 30 cycles. `make formal-ci` runs 47 of them; the four slowest of earlier releases and the bounded charged-sum proof run in `make formal`. `make formal` at commit 07d9ae5, whose RTL is that of the release, proved all 52 | `make formal`, `make formal-ci`, `make formal-mutants` |
-| Mutants | every one killed or proved equivalent, at most two waived | 170 rows, one waived (M179); M129 moved to `dv/mutants/dropped.tsv` when its line of `amb_ijtag` moved into `amb_tck_edge`. In the CI run of commit fa87db3 every row ran: 162 killed or proved by the fast miters, seven proofs left to `make mutants-proofs` (M04, M11, M113, M117, M167 to M169) and M179 waived. `make mutants-proofs` at commit 07d9ae5, whose RTL is that of the release, proved all 16 equivalences of the table, M04, M11, M113 and M117 among them | `make mutants`, `make mutants-proofs` |
+| Mutants | every one killed or proved equivalent, at most two waived | 170 rows, one waived (M179); M129 moved to `dv/mutants/dropped.tsv` when its line of `amb_ijtag` moved into `amb_tck_edge`. In the CI run of commit ecaaf80 every row ran: 162 killed or proved by the fast miters, seven proofs left to `make mutants-proofs` (M04, M11, M113, M117, M167 to M169) and M179 waived. `make mutants-proofs` at commit 07d9ae5, whose RTL is that of the release, proved all 16 equivalences of the table, M04, M11, M113 and M117 among them | `make mutants`, `make mutants-proofs` |
 | 320 MHz on ASAP7, full-size build of release 1.5, before placement | no negative slack | worst setup slack +1,400.3 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,632.5 ps, `u_seq` +1,684.0 ps, `u_bisect` +1,735.6 ps, `u_power` +2,238.1 ps, `u_tp` +2,099.2 ps, `u_ijtag` +2,097.5 ps; 106,853 cells, 15,486 flip-flops and 32 macros (RTL of commit cd90952) | `make synth PNR_BUILD=large`, `make synth-timing PNR_BUILD=large` |
 | 320 MHz on ASAP7, default build of release 2.0, before placement | no negative slack, a minimum and a maximum delay on every port | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,639.5 ps, `u_seq` +1,617.5 ps, `u_bisect` +1,725.8 ps, `u_power` +2,207.1 ps, `u_tp` +2,041.3 ps, `u_ijtag` +2,097.5 ps, `u_tdr` +2,591.5 ps; 50,350 cells and four macros; 974 of 974 ports with a minimum and a maximum delay (RTL of commit 2dc4bd6, whose RTL is that of the release) | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build of release 1.5, before placement | no negative slack | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` and `pwr_units_o` against their half-period output delay; inside the units `u_regs` +1,698.7 ps, `u_seq` +1,748.2 ps, `u_bisect` +1,732.2 ps, `u_power` +2,238.1 ps, `u_tp` +2,075.0 ps, `u_ijtag` +2,097.5 ps; 50,450 cells, 7,302 flip-flops and four macros (RTL of commit cd90952) | `make synth`, `make synth-timing` |
@@ -217,9 +217,8 @@ that measured it.
 | Synthesized netlist of release 1.5 from X | every output known and at its reset value after reset | pass in Icarus, the 1687 client, test-point and power outputs included (netlist of `make synth` at commit cd90952) | `make gate-x` |
 | Synthesized netlist simulation of release 1.5 (netlist of `make synth` at commit cd90952) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked | `make gate-sim` |
 
-The reachable holes of the CI run of commit fa87db3 are now reached by
-directed unit tests. This was measured on the coverage data of those tests
-alone, not yet in a whole coverage run. The grant withdrawn while the
+The reachable holes of an earlier CI run (commit fa87db3) are reached by
+directed unit tests, which the CI run of commit ecaaf80 shows. The grant withdrawn while the
 sequencer waits at a pattern boundary for a late prefetch, and granted again
 while the prefetch is still late (`amb_seq.sv` lines 411 to 413 and 426 to
 428), is reached by the `amb_seq` unit test, which withdraws the grant at
@@ -258,4 +257,4 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 | Layout of `amb_top` made from commit 69e0500, not from the release 2.0 RTL | the layout started when the handshake reset rule landed and took 152 minutes, so the later changes of release 2.0 were not laid out: in `amb_seq`, an abort or the watchdog in the cycle of an early posting is ignored and a 17-flop register holds the load of the last tick for the error details; in `amb_tdr` and `amb_ijtag`, the TCK edge front end moved into `amb_tck_edge` (the new and old `amb_tdr` and `amb_ijtag` were proved equivalent by a SymbiYosys miter at the default build's parameters, a run that is not part of the project's targets); the ID registers read release 2.0; the rest is simulation-only assertion code. The release 2.0 RTL was synthesized and timed before placement (results), and its routed figures are those of commit 69e0500 |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
-| CI run time above the half hour | a whole `.ci/run` of release 2.0 (commit fa87db3) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 2,327 s (39 minutes) and ended with 800 passed, 0 failed and 8 known. Its steps took 2,171 s (test, 8,787 CPU s), 1,861 s (formal-ci), 1,222 s (mutants, 7,251 CPU s), 852 s (lint), 329 s (elab) and 152 s (coverage), side by side; within the test step the top-level suite took 1,868 s and the fault samples 1,923 s. Release 1.5 took 34 minutes on one such machine and about 17 on another, so the figure depends on the machine; the limit of 120 minutes is met |
+| CI run time above the half hour | a whole `.ci/run` of release 2.0 (commit ecaaf80) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 2,221 s (37 minutes) and ended with 803 passed, 0 failed and 8 known. Its steps took 2,065 s (test, 8,259 CPU s), 1,828 s (formal-ci), 1,195 s (mutants, 6,986 CPU s), 736 s (lint), 360 s (elab) and 152 s (coverage), side by side; within the test step the top-level suite took 1,829 s and the fault samples 1,834 s. Release 1.5 took 34 minutes on one such machine and about 17 on another, so the figure depends on the machine; the limit of 120 minutes is met. The mutants step runs at low priority beside the test step, so its time varies more: 1,195 s in this run and 2,223 s in a run of commit f6ff816, in which one unit row waited more than 420 s, the row limit then, and failed. The row limit is now 1,500 s |
