@@ -1545,13 +1545,18 @@ module amb_tb_top;
       return (sb_load + 1) & 16'hFFFF;
     endfunction
 
+    // Zero low-order bytes of a WATCHDOG value
+    function automatic int unsigned watchdog_zero_bytes(int unsigned units);
+      int unsigned zero_bytes = 0;
+      while (zero_bytes < 3 && units[8*zero_bytes+:8] == 8'd0) zero_bytes++;
+      return zero_bytes;
+    endfunction
+
     // Cycle in which a watchdog of the given units acts, from the cycle in
     // which the request acted. Each low-order byte of the count that is zero
     // adds one cycle.
     function automatic longint watchdog_cycle(longint acted, int unsigned units);
-      int unsigned zero_bytes = 0;
-      while (zero_bytes < 3 && units[8*zero_bytes+:8] == 8'd0) zero_bytes++;
-      return acted + longint'(units) * WATCHDOG_UNIT + 2 + zero_bytes;
+      return acted + longint'(units) * WATCHDOG_UNIT + 2 + watchdog_zero_bytes(units);
     endfunction
 
     // A watchdog that acts in some cycle from lo to hi names the load of the

@@ -2,13 +2,6 @@
 // amb_watchdog_tests.sv : watchdog acting cycle at wide counts
 // ============================================================================
 
-// Zero low-order bytes of a WATCHDOG value, as the acting-cycle rule counts them
-function automatic int unsigned watchdog_zero_bytes(int unsigned units);
-  int unsigned zero_bytes = 0;
-  while (zero_bytes < 3 && units[8*zero_bytes+:8] == 8'd0) zero_bytes++;
-  return zero_bytes;
-endfunction
-
 // Longest loads at divider 8, so that few ticks fill many cycles. The
 // session runs on for a quarter of the count beyond the acting cycle.
 function automatic amb_session_cfg wide_watchdog_cfg(int unsigned units);
