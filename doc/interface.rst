@@ -2540,8 +2540,8 @@ The registers that each cause leaves are listed below.
      - 0
 
 A replay counts as begun from its ISOLATE cycle, the cycle before its seed
-load starts. BISECT_STATUS
-replays also shows the count so far while the run is in progress. The
+load starts. BISECT_STATUS replays also shows the count so far while the
+run is in progress. The
 results hold until the next accepted bisect request, a CTRL clear while
 idle or ``rst_ni``.
 
@@ -2633,8 +2633,8 @@ cycle of a later replay, and ``z`` (0 to 3) is the number of low-order bytes
 of ``W`` that are zero. A session's watchdog acts in the same cycle counted
 from its accepted start. The count of the replay before can still act in the
 ISOLATE cycle of a later replay. That replay then counts as begun, and the
-ERR_WATCHDOG detail is 0 because it has had no tick (section 13.1). The power grant is checked before every load of
-every replay, load 0 included.
+ERR_WATCHDOG detail is 0 because it has had no tick (section 13.1). The
+power grant is checked before every load of every replay, load 0 included.
 
 A low ``rst_ni`` ends a run as it ends a session (section 14) and clears the
 bisection results with every other register. ``tap_reset_i`` and
