@@ -98,7 +98,8 @@ Specification) and register header (`sw/amb_sched_regs.h`).
 in `dv/tests/known_issues.txt` print as `KNOWN` and do not fail the run, and
 a step that exits non-zero without a FAIL line of its own counts as failed.
 From four cores up the CI steps run side by side, and job counts follow
-`nproc`.
+`nproc`. The build folder of a whole run grows to about 17 GB, so
+`.ci/run` stops at once with a FAIL line when less than 20 GB is free.
 
 The CI targets are listed below. The times are those of one whole
 `.ci/run` of release 2.0 (commit ecaaf80) on a clean clone with an empty
