@@ -1616,7 +1616,16 @@ The register map is listed below.
 11.2 Commands
 -------------
 
-A CTRL write acts in the cycle after its last APB cycle. When one write sets
+A CTRL write is performed in the cycle in which the register file takes its
+data, and it acts two cycles later. An APB write is performed in its first
+access cycle (the wait state), so it acts in the cycle after its last APB
+cycle, the one with PREADY high. A TDR or 1687 client write also acts two
+cycles after it is performed, so writes from several ports performed in one
+cycle act together. A rising level of ``sm_start_i`` or ``sm_abort_i`` acts
+in the cycle after the first cycle in which it is high. Section 15 gives the
+outcome of commands that act in the same cycle.
+
+When one write sets
 several bits, clear acts first, then start, then bisect, then abort. ``clear``
 clears the posted result, ``sm_done_o``, the fail map, the first failing
 interval, the error log, STALLS and the bisection results (BISECT_STATUS done,
@@ -1868,12 +1877,10 @@ through the client.
 The outcome where two requests meet on one register, store word or
 resource is listed below.
 
-Commands meet when they act in the same cycle. A CTRL write acts two cycles
-after the cycle in which it is performed, which for an APB write is the
-cycle after its last APB cycle (section 11.2). A rising level of
-``sm_start_i`` or ``sm_abort_i`` acts in the cycle after the first cycle in
-which it is high, so it meets an APB write whose last cycle is that first
-cycle, and a TDR or 1687 client write performed in the same cycle as the APB
+Commands meet when they act in the same cycle, which section 11.2 gives for
+each source. A rising level of ``sm_start_i`` or ``sm_abort_i`` therefore
+meets an APB write whose last cycle is the first cycle in which the level is
+high, and a TDR or 1687 client write performed in the same cycle as that APB
 write. The posting cycle of a run is defined in section 19.5. The posting
 cycle of a session is the second cycle before ``sm_done_o`` rises, and the
 sequencer is idle from the second cycle after it unless it halts.
@@ -2628,7 +2635,7 @@ The watchdog counts in units of 1,024 cycles from the accepted request, as
 in a session, and restarts from zero one cycle before the seed load of every
 later replay, so its value bounds one replay and its gap, not the whole run.
 With ``W`` the WATCHDOG value, it acts in cycle ``A + 1024*W + 2 + z``, where
-``A`` is the cycle in which the request acts (section 15) or the ISOLATE
+``A`` is the cycle in which the request acts (section 11.2) or the ISOLATE
 cycle of a later replay, and ``z`` (0 to 3) is the number of low-order bytes
 of ``W`` that are zero. A session's watchdog acts in the same cycle counted
 from its accepted start. The count of the replay before can still act in the
