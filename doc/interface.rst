@@ -415,9 +415,9 @@ sets the ``refused`` interrupt bit, and pulses ``sm_refused_o`` when it came
 from ``sm_start_i``. It never changes the running session or the posted
 result.
 
-An accepted start clears the posted result, ``sm_done_o``, the fail map and
-the first failing interval, and records the source (``STATUS.source`` and
-``sm_source_o``).
+An accepted start clears the posted result, ``sm_done_o``, the fail map, the
+first failing interval and STALLS, and records the source (``STATUS.source``
+and ``sm_source_o``).
 
 3.2 Steps
 ---------
@@ -580,7 +580,7 @@ and 0 disables it. The action for each event is listed below.
    * - Event
      - Action
    * - invalid configuration
-     - start refused, result incomplete, ``ERR_CONFIG``, nothing asserted
+     - session ended at once (step 1 of section 3.2), result incomplete, ``ERR_CONFIG``, nothing asserted
    * - power-grant or quiesce timeout
      - requests left to complete in the background (section 3.3), ``isolate_o`` never asserted, idle, incomplete
    * - grant withdrawn during the pattern loop
@@ -1332,8 +1332,9 @@ waited three cycles, the next slot. A read returns its data
 
 The store appears at byte addresses ``0x8000`` to ``0x8000 + 8*STORE_WORDS - 1``.
 Byte address ``A`` selects word ``(A - 0x8000)/8``, low lane for
-``A[2] = 0`` and high lane for ``A[2] = 1``. A store access completes with
-between 1 and 7 wait states while neither the TDR nor the 1687 client holds
+``A[2] = 0`` and high lane for ``A[2] = 1``. An access above the last word
+ends with PSLVERR, writes nothing and returns zero. A store access completes
+with between 1 and 7 wait states while neither the TDR nor the 1687 client holds
 the APB store port, and a TDR or client store access holding it delays the
 APB access by up to 7 more. A write must have ``PSTRB = 4'b1111``, else it
 ends with PSLVERR and writes nothing. A write while a session or a bisection
@@ -1347,9 +1348,11 @@ new value.
 Registers are 32 bits at word-aligned byte addresses (``PADDR[1:0]`` is
 ignored). A register access completes with exactly one wait state. An
 access to an unmapped address below ``0x8000`` or a write to a read-only
-register ends with PSLVERR and has no effect. Reserved bits read as zero,
-and the GROUP_ENABLE and SHAPE fields of groups at or above ``GROUPS`` are
-reserved. The TP_START, TP_CTRL and TP_OBS registers of phases at or above
+register ends with PSLVERR, has no effect and returns zero. A register write
+changes only the bytes whose PSTRB bit is set, so CTRL, IRQ_STATUS and
+IRQ_ENABLE take a write only when ``PSTRB[0]`` is set. Reserved bits read as
+zero, and the GROUP_ENABLE and SHAPE fields of groups at or above ``GROUPS``
+are reserved. The TP_START, TP_CTRL and TP_OBS registers of phases at or above
 ``PHASES`` are unmapped.
 
 Release 1.3 widened the start source to three bits, to make room for the
@@ -1625,16 +1628,17 @@ cycle act together. A rising level of ``sm_start_i`` or ``sm_abort_i`` acts
 in the cycle after the first cycle in which it is high. Section 15 gives the
 outcome of commands that act in the same cycle.
 
-When one write sets
-several bits, clear acts first, then start, then bisect, then abort. ``clear``
-clears the posted result, ``sm_done_o``, the fail map, the first failing
-interval, the error log, STALLS and the bisection results (BISECT_STATUS done,
-cause and replays, BISECT_PATTERN and BISECT_SIG0 to BISECT_SIG3) while the
-sequencer is idle, and restarts the tile-reset wait while it is halted.
-Otherwise it has no effect. ``bisect`` starts a bisection run (section 19.2)
-and acts in the cycle in which a start would act. A start that is accepted
-wins over a bisect request of the same cycle, which is then refused, and an
-abort in the same write as a bisect request aborts the new run.
+When one write sets several bits, clear acts first, then start, then bisect,
+then abort. ``clear`` clears the posted result, ``sm_done_o``, the fail map,
+the first failing interval, the error log, STALLS and the bisection results
+(BISECT_STATUS done, cause and replays, BISECT_PATTERN and BISECT_SIG0 to
+BISECT_SIG3) while the sequencer is idle, and restarts the tile-reset wait
+while it is halted. It leaves the start source (``STATUS.source`` and
+``sm_source_o``) and IRQ_STATUS unchanged. Otherwise it has no effect.
+``bisect`` starts a bisection run (section 19.2) and acts in the cycle in
+which a start would act. A start that is accepted wins over a bisect request
+of the same cycle, which is then refused, and an abort in the same write as a
+bisect request aborts the new run.
 
 11.3 Sequencer state
 --------------------
@@ -1829,8 +1833,9 @@ interrupt bit. An error that only sets the overflow flag also sets the
 ``sm_busy_o`` is high from the accepted start of a session until the
 sequencer is idle. ``sm_done_o``, ``sm_pass_o``, ``sm_fail_o``, ``sm_error_o``,
 ``sm_fail_interval_o`` and ``sm_source_o`` show the posted result and hold
-until the next accepted start of a session. A bisection run changes none of
-these seven outputs from its accepted start until the sequencer is idle
+until the next accepted start of a session or a CTRL ``clear`` while idle,
+which clears all of them but ``sm_source_o`` (section 11.2). A bisection run
+changes none of these seven outputs from its accepted start until the sequencer is idle
 again, so ``sm_busy_o`` stays low during a run. ``sm_refused_o`` still pulses
 for an ``sm_start_i`` refused while a run is in progress. ``sm_fail_interval_o`` is zero when no
 interval failed. ``irq_o`` is the OR of the IRQ_STATUS bits whose enable is
@@ -1850,7 +1855,10 @@ TDR ignores the TAP. The tile's scan-enable stages are not cleared by
 shift and capture enable is low from the first cycle of the reset, so no
 chain is clocked in those cycles. Acknowledges that are high when ``rst_ni`` rises are
 treated as handshakes in progress, and no request rises until its
-acknowledge has been sampled low after the reset (section 3.3). ``pwr_active_o`` is zero
+acknowledge has been sampled low after the reset (section 3.3). A level of
+``sm_start_i`` or ``sm_abort_i`` that is high at the first rising edge of
+``clk_i`` after ``rst_ni`` rises is taken as the level before it, so it
+starts or aborts nothing until it has been seen low. ``pwr_active_o`` is zero
 from the first cycle of the reset, and ``pwr_units_o`` stays zero afterwards
 until the next session loads its cost (section 2.2), which is only after a
 grant that was high when ``rst_ni`` rose has been seen low. The first APB access after
@@ -1897,7 +1905,7 @@ sequencer is idle from the second cycle after it unless it halts.
    * - APB, TDR and 1687 client accesses in one cycle, on one register or on different ones
      - all performed, APB first, then the TDR, then the client, so a register written by all three keeps the client's value and a read sees the writes that come before it in that order
    * - CTRL written by two or three of APB, the TDR and the 1687 client in one cycle
-     - the written bits are combined, then clear, start and abort act in that order (section 11.2), a start gives one session with the source by priority and no refusal is logged for the others
+     - the written bits are combined, then clear, start, bisect and abort act in that order (section 11.2), a start gives one session with the source by priority and no refusal is logged for the others
    * - TDR or 1687 client access while the other, or APB, uses the APB store port
      - waits until the port is free, then APB before the TDR before the client
    * - abort and result posting in one cycle
@@ -1961,7 +1969,7 @@ ones are listed below.
    * - ``cmd``
      - ``cmd_t``
      - amb_regs to amb_seq
-     - start, abort and clear pulses with sources
+     - start, abort, clear and bisect pulses with sources
    * - ``load_ctl``
      - ``load_ctl_t``
      - amb_seq to datapath units
