@@ -327,6 +327,125 @@ task automatic test_irq_set_and_clear();
 endtask
 
 // ============================================================================
+// Commands of one CTRL write
+// ============================================================================
+
+// A start from sm_start_i refused in the running session, which leaves one
+// entry in the error log
+task automatic refuse_sm_start(string when);
+  longint request_cycle;
+  if (!sm_busy) tb_error($sformatf("%s: the session ended before the refused start", when));
+  sm_pulse_start(request_cycle);
+  wait_cycles(4);
+endtask
+
+// Clear and abort in one write while a session runs
+task automatic clear_and_abort(output longint request_cycle);
+  checkers.window_checks = 0;
+  apb.write_ok(REG_CTRL, 32'h6);
+  request_cycle       = apb.last_cycle;
+  checkers.quiet_from = request_cycle + 2;
+  tester.quiet_from   = request_cycle + 2;
+  chan_quiet_from     = request_cycle + 2;
+  sig_stop            = request_cycle;
+endtask
+
+task automatic wait_handshakes_done();
+  longint deadline = cycle + 4000;
+  while ((pwr_req || pwr_grant || quiesce_req || quiesce_ack || tile_reset_req || tile_reset_ack) &&
+         cycle < deadline) begin
+    @(negedge clk);
+  end
+  if (pwr_req || pwr_grant || quiesce_req || quiesce_ack || tile_reset_req || tile_reset_ack) begin
+    tb_error("handshakes of the last session still open");
+  end
+  wait_cycles(20);
+endtask
+
+// Clear, start, bisect and abort written together act in that order. The
+// error log shows the order: an entry made before the write survives only
+// if the clear did not act while idle, and an entry made by the write
+// survives only if it came after the clear.
+task automatic test_ctrl_order();
+  amb_session_cfg session = base_cfg(1, 3);
+  longint         request_cycle;
+  bit             posted;
+  bit [31:0]      value;
+  int unsigned    pulses;
+  max_cycles = 1_000_000;
+
+  // Session with one refusal in its log
+  clear_results();
+  log_forget();
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  wait_load(1);
+  refuse_sm_start("first session");
+  log_expect(ERR_START_REFUSED, 0, SRC_SM);
+  finish_session(SRC_APB);
+  check_complete_session();
+  check_error_log("session with a refused start");
+  wait_handshakes_done();
+
+  // Clear and start
+  prepare_session(session);
+  arm_session();
+  apb.write_ok(REG_CTRL, 32'h5);
+  for (int unsigned n = 0; n < 64 && !sm_busy; n++) @(negedge clk);
+  wait_load(1);
+  refuse_sm_start("clear and start");
+  log_forget();
+  log_expect(ERR_START_REFUSED, 0, SRC_SM);
+  finish_session(SRC_APB);
+  check_complete_session();
+  check_error_log("clear and start in one write");
+  wait_handshakes_done();
+
+  // Clear, start and abort
+  prepare_session(session, 0);
+  arm_session();
+  apb.write_ok(REG_CTRL, 32'h7);
+  wait_result(2000, posted);
+  check_early_result(SRC_APB);
+  if (bench.tile.isolations != 0 || bench.tile.reset_requests != 0) begin
+    tb_error("clear, start and abort in one write reached the tile");
+  end
+  log_forget();
+  log_expect(ERR_ABORT, SRC_APB, SRC_APB);
+  check_error_log("clear, start and abort in one write");
+  wait_handshakes_done();
+
+  // Clear, start and bisect
+  apb.write_ok(REG_IRQ_STATUS, 32'h1F);
+  pulses = refused_pulses;
+  prepare_session(session);
+  arm_session();
+  apb.write_ok(REG_CTRL, 32'hD);
+  finish_session(SRC_APB);
+  check_complete_session();
+  log_forget();
+  log_expect(ERR_START_REFUSED, 0, SRC_APB);
+  check_error_log("clear, start and bisect in one write");
+  apb.read_ok(REG_IRQ_STATUS, value);
+  if (!value[IRQ_REFUSED]) tb_error($sformatf("IRQ_STATUS %02h, refused bit not set by the bisect request", value));
+  if (refused_pulses != pulses) tb_error("sm_refused_o pulsed for a bisect request from APB");
+  wait_handshakes_done();
+
+  // Clear and abort in mid-session: the clear has no effect while busy
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  wait_load(1);
+  if (!sm_busy) tb_error("the session ended before the clear and abort");
+  clear_and_abort(request_cycle);
+  wait_result(session_limit(session), posted);
+  check_early_result(SRC_APB);
+  log_expect(ERR_ABORT, SRC_APB, SRC_APB);
+  check_error_log("clear and abort in mid-session");
+  wait_handshakes_done();
+  run_session(base_cfg(1, 2));
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -339,6 +458,7 @@ task automatic run_cov_test(string name);
     "tdr_store_locked":      test_tdr_store_locked();
     "abort_pulse_sweep":     test_abort_pulse_sweep();
     "irq_set_and_clear":     test_irq_set_and_clear();
+    "ctrl_order":            test_ctrl_order();
     default:                 tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
