@@ -446,6 +446,138 @@ task automatic test_ctrl_order();
 endtask
 
 // ============================================================================
+// Start at the end of a session
+// ============================================================================
+
+// Fixed handshake latencies, so that a session posts its result at the same
+// distance from its request every time
+function automatic void fixed_latencies();
+  bench.tile.reset_latency_min   = 4;
+  bench.tile.reset_latency_max   = 4;
+  bench.tile.quiesce_latency_min = 4;
+  bench.tile.quiesce_latency_max = 4;
+  pmu.latency_min                = 4;
+  pmu.latency_max                = 4;
+endfunction
+
+// Start from sm_start_i or APB that acts in the given cycle
+task automatic start_acting_in(source_e source, longint acting, int unsigned lag);
+  longint first = source == SRC_SM ? acting - 1 : acting - 1 - longint'(lag);
+  if (cycle > first) tb_error($sformatf("start aimed at cycle %0d, called in cycle %0d", acting, cycle));
+  while (cycle < first) @(negedge clk);
+  if (source == SRC_SM) begin
+    sm_start <= 1'b1;
+    wait_cycles(2);
+    sm_start <= 1'b0;
+  end else begin
+    apb.write_ok(REG_CTRL, 32'h1);
+    if (apb.last_cycle != acting - 1) begin
+      tb_error($sformatf("start write ended in cycle %0d, aimed at %0d", apb.last_cycle, acting - 1));
+    end
+  end
+endtask
+
+// A session from sm_start_i, and a second start that acts offset cycles
+// after its posting cycle P. Only offset 2, the cycle in which sm_done_o
+// rises, finds the sequencer idle.
+task automatic start_at_posting(amb_session_cfg session, longint span, source_e source, int offset,
+                                int unsigned lag);
+  longint      request_cycle;
+  longint      posting;
+  sm_outputs_t at_done;
+  outcome_t    first;
+  int unsigned pulses;
+  int unsigned requests;
+  bit          posted;
+  bit [31:0]   value;
+  string       when = $sformatf("start from source %0d acting at P+%0d", source, offset);
+
+  clear_results();
+  log_forget();
+  prepare_session(session);
+  start_session(SRC_SM, request_cycle);
+  posting  = request_cycle + span - 2;
+  pulses = refused_pulses;
+
+  // The power request of the first session has ended by its posting cycle
+  fork
+    start_acting_in(source, posting + offset, lag);
+    begin
+      while (cycle < posting + 2) @(negedge clk);
+      at_done  = sm_outputs;
+      requests = pmu.requests;
+    end
+  join
+  wait_cycles(2);
+
+  // First result, seen in the cycle in which sm_done_o rises
+  first = expected_result(0);
+  if (done_cycle != posting + 2) begin
+    tb_error($sformatf("%s: sm_done_o rose in cycle %0d, the reference gives %0d", when, done_cycle,
+                       posting + 2));
+  end
+  if (!at_done.done || at_done.pass != (first.result == RESULT_PASS) ||
+      at_done.fail != (first.result == RESULT_FAIL) || at_done.error || at_done.source != SRC_SM) begin
+    tb_error($sformatf("%s: outputs %0h in the cycle sm_done_o rose, %s from source %0d expected", when,
+                       at_done, result_name(first.result), SRC_SM));
+  end
+
+  if (offset < 2) begin
+    wait_cycles(200);
+    check_result(first, SRC_SM);
+    log_expect(ERR_START_REFUSED, 0, source);
+    check_error_log(when);
+    if (refused_pulses - pulses != (source == SRC_SM)) begin
+      tb_error($sformatf("%s: %0d sm_refused_o pulses", when, refused_pulses - pulses));
+    end
+    apb.read_ok(REG_IRQ_STATUS, value);
+    if (!value[IRQ_REFUSED]) tb_error($sformatf("%s: IRQ_STATUS %02h, refused bit not set", when, value));
+    if (sm_busy || pmu.requests != requests || done_rises != session_rises + 1) begin
+      tb_error($sformatf("%s: a refused start began a session (sm_busy_o %0b, %0d power requests, %0d results)",
+                         when, sm_busy, pmu.requests - requests, done_rises - session_rises));
+    end
+  end else begin
+    arm_session();
+    wait_result(session_limit(session), posted);
+    if (!posted) return;
+    check_result(expected_result(0), source);
+    check_complete_session();
+    check_error_log(when);
+    if (refused_pulses != pulses) tb_error($sformatf("%s: sm_refused_o pulsed", when));
+  end
+  wait_handshakes_done();
+endtask
+
+// Starts from sm_start_i and APB acting in the posting cycle P of a session,
+// in P+1 and in P+2, after a reference session that gives P
+task automatic test_start_idle_edge();
+  amb_session_cfg session = base_cfg(1, 2);
+  source_e        sources[2] = '{SRC_SM, SRC_APB};
+  longint         request_cycle;
+  longint         span;
+  bit             posted;
+  int unsigned    lag;
+  max_cycles = 2_000_000;
+  fixed_latencies();
+  apb_write_lag(lag);
+
+  // Reference session
+  clear_results();
+  prepare_session(session);
+  start_session(SRC_SM, request_cycle);
+  wait_result(session_limit(session), posted);
+  check_result(expected_result(0), SRC_SM);
+  check_complete_session();
+  span = done_cycle - request_cycle;
+  tb_note($sformatf("reference session: sm_done_o rises %0d cycles after sm_start_i", span));
+  wait_handshakes_done();
+
+  foreach (sources[s]) begin
+    for (int offset = 0; offset <= 2; offset++) start_at_posting(session, span, sources[s], offset, lag);
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -459,6 +591,7 @@ task automatic run_cov_test(string name);
     "abort_pulse_sweep":     test_abort_pulse_sweep();
     "irq_set_and_clear":     test_irq_set_and_clear();
     "ctrl_order":            test_ctrl_order();
+    "start_idle_edge":       test_start_idle_edge();
     default:                 tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
