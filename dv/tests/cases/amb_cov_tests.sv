@@ -578,6 +578,128 @@ task automatic test_start_idle_edge();
 endtask
 
 // ============================================================================
+// Abort at the end of a session that ends early
+// ============================================================================
+
+localparam int unsigned END_REFUSAL = 0;
+localparam int unsigned END_POWER   = 1;
+localparam int unsigned END_QUIESCE = 2;
+localparam int unsigned END_BUSY    = 3;
+localparam int          NO_ABORT    = -1000;
+
+function automatic string end_name(int unsigned ending);
+  case (ending)
+    END_REFUSAL: return "configuration refusal";
+    END_POWER:   return "power timeout";
+    END_QUIESCE: return "quiesce timeout";
+    default:     return "busy handshake";
+  endcase
+endfunction
+
+// A session from APB that the configuration check refuses or that ends on a
+// timeout at step 3, with an abort acting at abort_offset cycles from the
+// cycle in which the start acts. Returns the offset of the posting cycle,
+// two cycles before sm_done_o rises.
+task automatic early_end_session(int unsigned ending, int abort_offset, source_e abort_source,
+                                 int unsigned lag, output longint post_offset);
+  amb_session_cfg session = ending == END_REFUSAL ? broken_cfg(12) : base_cfg(1, 2);
+  longint         request_cycle;
+  longint         acting;
+  longint         deadline;
+  bit             posted;
+  session.pwr_timeout     = 4;
+  session.quiesce_timeout = 4;
+  clear_results();
+  log_forget();
+  prepare_session(session, 0);
+  pmu.hold_off                = ending == END_POWER || ending == END_BUSY;
+  bench.tile.withhold_quiesce = ending == END_QUIESCE;
+
+  // A power timeout leaves pwr_req_o waiting for its grant
+  if (ending == END_BUSY) begin
+    start_session(SRC_APB, request_cycle);
+    wait_result(2000, posted);
+    clear_results();
+  end
+
+  arm_session();
+  @(negedge clk);
+  acting = cycle + lag + 1;
+  fork
+    apb.write_ok(REG_CTRL, 32'h1);
+    if (abort_offset != NO_ABORT && abort_source == SRC_SM) begin
+      while (cycle < acting + abort_offset - 1) @(negedge clk);
+      sm_abort <= 1'b1;
+      wait_cycles(2);
+      sm_abort <= 1'b0;
+    end
+  join
+  if (apb.last_cycle != acting - 1) begin
+    tb_error($sformatf("start write ended in cycle %0d, aimed at %0d", apb.last_cycle, acting - 1));
+  end
+  if (abort_offset != NO_ABORT && abort_source == SRC_APB) begin
+    abort_acting_in(SRC_APB, acting + abort_offset, lag);
+  end
+
+  deadline = cycle + 2000;
+  while (done_rises == session_rises && cycle < deadline) @(negedge clk);
+  if (done_rises == session_rises) tb_error($sformatf("%s: no result posted", end_name(ending)));
+  wait_cycles(4);
+  post_offset = done_cycle - 2 - acting;
+  check_early_result(SRC_APB);
+  checkers.quiet_from = -1;
+
+  pmu.hold_off                = 0;
+  bench.tile.withhold_quiesce = 0;
+  wait_handshakes_done();
+endtask
+
+// Aborts from sm_abort_i and APB that act in the cycle before the posting
+// cycle Q of a session ended at step 3, in Q and in Q+1. Only the first is
+// taken, and the others leave the refusal or the timeout with its entry.
+task automatic test_abort_at_early_end();
+  int unsigned lag;
+  max_cycles = 2_000_000;
+  fixed_latencies();
+  apb_write_lag(lag);
+  for (int unsigned ending = END_REFUSAL; ending <= END_BUSY; ending++) begin
+    err_code_e code = ending == END_REFUSAL ? ERR_CONFIG : ending == END_POWER ? ERR_PWR_TIMEOUT :
+                      ending == END_QUIESCE ? ERR_QUIESCE_TIMEOUT : ERR_HANDSHAKE_BUSY;
+    int        detail = ending == END_REFUSAL ? 12 : 0;
+    longint    reference;
+    longint    offset;
+
+    early_end_session(ending, NO_ABORT, SRC_SM, lag, reference);
+    log_expect(code, detail, SRC_APB);
+    check_error_log($sformatf("%s, no abort", end_name(ending)));
+    tb_note($sformatf("%s: posting cycle %0d cycles after the start acted", end_name(ending), reference));
+
+    // An abort in the cycle in which the start acts would meet the start
+    // itself, so a refusal in the cycle after it has no Q-1 case
+    for (int delta = reference > 1 ? -1 : 0; delta <= 1; delta++) begin
+      source_e sources[$] = '{SRC_SM};
+      if (delta == 0 && reference > longint'(lag) + 1) sources.push_back(SRC_APB);
+      foreach (sources[s]) begin
+        string when = $sformatf("%s, abort from source %0d acting at Q%s%0d", end_name(ending), sources[s],
+                                delta < 0 ? "-" : "+", delta < 0 ? -delta : delta);
+        early_end_session(ending, int'(reference) + delta, sources[s], lag, offset);
+        if (delta < 0) begin
+          log_expect(ERR_ABORT, sources[s], SRC_APB);
+        end else begin
+          log_expect(code, detail, SRC_APB);
+          if (offset != reference) begin
+            tb_error($sformatf("%s: posting cycle at offset %0d, the reference gives %0d", when, offset,
+                               reference));
+          end
+        end
+        check_error_log(when);
+      end
+    end
+  end
+  run_session(base_cfg(1, 2));
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -592,6 +714,7 @@ task automatic run_cov_test(string name);
     "irq_set_and_clear":     test_irq_set_and_clear();
     "ctrl_order":            test_ctrl_order();
     "start_idle_edge":       test_start_idle_edge();
+    "abort_at_early_end":    test_abort_at_early_end();
     default:                 tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
