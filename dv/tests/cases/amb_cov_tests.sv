@@ -700,6 +700,82 @@ task automatic test_abort_at_early_end();
 endtask
 
 // ============================================================================
+// Abort while halted
+// ============================================================================
+
+// Aborts from every port while the sequencer is halted after a tile-reset
+// timeout change nothing. A clear and an abort in one write restart the
+// wait, and the acknowledge then ends the session without a second result
+// or a new entry.
+task automatic test_abort_while_halted();
+  amb_session_cfg session = base_cfg(1, 2);
+  longint         request_cycle;
+  longint         update_cycle;
+  bit             posted;
+  bit [31:0]      status;
+  bit [31:0]      value;
+  sm_outputs_t    halted;
+  max_cycles = 1_000_000;
+  session.reset_timeout = 4;
+  clear_results();
+  log_forget();
+  prepare_session(session);
+  bench.tile.withhold_reset = 1;
+  start_session(SRC_APB, request_cycle);
+  wait_result(session_limit(session), posted);
+  log_expect(ERR_RESET_TIMEOUT, 0, SRC_APB);
+  check_error_log("tile-reset timeout");
+  apb.read_ok(REG_STATUS, status);
+  if (!status[6] || status[16:12] != STATE_RESET_HALT) begin
+    tb_error($sformatf("STATUS %08h after the tile-reset timeout, halted expected", status));
+  end
+  apb.write_ok(REG_IRQ_STATUS, 32'h1F);
+  halted = sm_outputs;
+
+  // Aborts from sm_abort_i, APB and the TDR
+  sm_pulse_abort(request_cycle);
+  wait_cycles(8);
+  apb.write_ok(REG_CTRL, 32'h2);
+  wait_cycles(8);
+  tdr_write(REG_CTRL, 32'h2, update_cycle);
+  wait_cycles(24);
+  apb.read_ok(REG_STATUS, value);
+  if (value != status) tb_error($sformatf("STATUS %08h after aborts in the halt, %08h before", value, status));
+  if (sm_outputs != halted || done_rises != session_rises + 1) begin
+    tb_error($sformatf("safety-manager outputs %0h after aborts in the halt, %0h before", sm_outputs, halted));
+  end
+  if (!isolate || !tile_reset_req || !pwr_req || !quiesce_req || test_mode || scan_en) begin
+    tb_error($sformatf("aborts in the halt moved the tile outputs: isolate_o %0b tile_reset_req_o %0b pwr_req_o %0b quiesce_req_o %0b test_mode_o %0b scan_en_o %0b",
+                       isolate, tile_reset_req, pwr_req, quiesce_req, test_mode, scan_en));
+  end
+  check_error_log("aborts in the halt");
+  apb.read_ok(REG_IRQ_STATUS, value);
+  if (value[4:0] != 0) tb_error($sformatf("IRQ_STATUS %02h after aborts in the halt", value));
+
+  // Clear and abort: the wait restarts, the acknowledge ends the session
+  apb.write_ok(REG_CTRL, 32'h6);
+  apb.read_ok(REG_STATUS, value);
+  if (value[6] || value[16:12] != STATE_RESET_WAIT) begin
+    tb_error($sformatf("STATUS %08h after clear and abort in the halt, RESET_WAIT expected", value));
+  end
+  bench.tile.withhold_reset = 0;
+  wait_idle(400, request_cycle);
+  wait_cycles(8);
+  if (isolate || tile_reset_req || done_rises != session_rises + 1) begin
+    tb_error("the acknowledge did not end the halted session with its one result");
+  end
+  apb.read_ok(REG_STATUS, value);
+  if (value[3:2] != RESULT_INCOMPLETE || !value[8] || value[6] || value[0]) begin
+    tb_error($sformatf("STATUS %08h after the halt, incomplete with error expected", value));
+  end
+  check_error_log("halt released");
+  apb.read_ok(REG_IRQ_STATUS, value);
+  if (value[IRQ_ERROR]) tb_error($sformatf("IRQ_STATUS %02h, error bit set after the halt", value));
+  wait_handshakes_done();
+  run_session(base_cfg(1, 2));
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -715,6 +791,7 @@ task automatic run_cov_test(string name);
     "ctrl_order":            test_ctrl_order();
     "start_idle_edge":       test_start_idle_edge();
     "abort_at_early_end":    test_abort_at_early_end();
+    "abort_while_halted":    test_abort_while_halted();
     default:                 tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
