@@ -776,6 +776,63 @@ task automatic test_abort_while_halted();
 endtask
 
 // ============================================================================
+// TAP activity while rst_ni is low
+// ============================================================================
+
+// TDR store writes scanned while rst_ni is low perform nothing: one scan
+// lies wholly inside the reset, and one has its Capture-DR inside the reset
+// and its Update-DR after it. The store keeps its words through the reset,
+// so a write that was performed would show.
+task automatic test_tdr_in_reset();
+  int unsigned       words[2] = '{STORE_WORDS - 2, STORE_WORDS - 1};
+  int unsigned       reset_cycles[2] = '{700, 100};
+  bit [TDR_BITS-1:0] captured;
+  longint            update_cycle;
+  longint            release_cycle;
+  word_t             word;
+  bit [31:0]         value;
+  bit                error;
+  max_cycles = 1_000_000;
+  foreach (words[n]) begin
+    store.words[words[n]] = rng.next();
+    apb.store_write(words[n], store.words[words[n]]);
+  end
+
+  foreach (words[n]) begin
+    string when = n == 0 ? "scan inside the reset" : "Capture-DR inside the reset, Update-DR after it";
+    fork
+      begin
+        block_reset(reset_cycles[n]);
+        release_cycle = cycle;
+      end
+      begin
+        wait (!rst_n);
+        wait_cycles(4);
+        tdr_scan({1'b0, 1'b1, 16'(STORE_WINDOW + 8 * words[n]), ~store.words[words[n]][31:0]}, captured,
+                 update_cycle);
+      end
+    join
+    wait_cycles(32);
+    tb_note($sformatf("%s: rst_ni rose in cycle %0d, Update-DR in cycle %0d", when, release_cycle, update_cycle));
+    if ((n == 0) != (update_cycle < release_cycle)) tb_error($sformatf("%s: the scan missed its place", when));
+    apb.store_read(words[n], word);
+    if (word != store.words[words[n]]) begin
+      tb_error($sformatf("%s: store word %0d is %016h, %016h before the reset", when, words[n], word,
+                         store.words[words[n]]));
+    end
+  end
+
+  // The TDR works after the reset
+  tdr_write(16'(STORE_WINDOW + 8 * words[0]), 32'h0000_5A5A, update_cycle);
+  wait_cycles(24);
+  tdr_read(16'(STORE_WINDOW + 8 * words[0]), value, error);
+  if (error || value != 32'h0000_5A5A) begin
+    tb_error($sformatf("TDR read %08h error %0b after the resets, 00005a5a written", value, error));
+  end
+  run_session(base_cfg(1, 2), SRC_TDR);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -792,6 +849,7 @@ task automatic run_cov_test(string name);
     "start_idle_edge":       test_start_idle_edge();
     "abort_at_early_end":    test_abort_at_early_end();
     "abort_while_halted":    test_abort_while_halted();
+    "tdr_in_reset":          test_tdr_in_reset();
     default:                 tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

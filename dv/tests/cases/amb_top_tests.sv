@@ -2758,7 +2758,7 @@ task automatic run_test(string name);
     "diag", "diag_good", "diag_stream", "diag_bisect": run_diag_test(name);
     "store_contention", "apb_tdr_same_cycle", "refusal_meets_error", "halt_release",
         "tdr_store_locked", "abort_pulse_sweep", "irq_set_and_clear", "ctrl_order", "start_idle_edge",
-        "abort_at_early_end", "abort_while_halted": run_cov_test(name);
+        "abort_at_early_end", "abort_while_halted", "tdr_in_reset": run_cov_test(name);
     "los_groups", "los_hold", "los_config", "los_abort_window", "los_topup", "los_topup_throughput",
         "se_pipe_modes", "keyon_los_short", "keyon_los_full": run_los_test(name);
     "tp_phases", "tp_single", "tp_masks", "tp_back_to_back", "tp_topup", "tp_abort", "tp_reset",
