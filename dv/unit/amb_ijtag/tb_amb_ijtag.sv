@@ -31,11 +31,6 @@ module tb_amb_ijtag
   // Segment layout
   localparam int unsigned BEFORE_BITS = 3;
   localparam int unsigned STATUS_BITS = 32;
-  localparam int unsigned COMMAND_BITS = 50;
-  localparam int unsigned OPEN_BITS = 1 + STATUS_BITS + COMMAND_BITS;
-  localparam int unsigned ERROR_BIT = 49;
-  localparam int unsigned WRITE_BIT = 48;
-  localparam int unsigned ADDR_LSB = 32;
   localparam logic [BEFORE_BITS-1:0] BEFORE_CAPTURE = 3'b101;
   localparam int unsigned AFTER_W = (AFTER_BITS > 0) ? AFTER_BITS : 1;
   localparam logic [AFTER_W-1:0] AFTER_CAPTURE = '1;
@@ -43,9 +38,12 @@ module tb_amb_ijtag
   // Responses land well before the next capture except in the busy cases
   localparam int unsigned FAST_LATENCY = PERIOD_CYCLES;
   localparam int unsigned SLOW_LATENCY = 200 * PERIOD_CYCLES;
+
+  // The client may see a TCK edge a cycle late, so a meeting is allowed to
+  // land one cycle either side of its offset
+  localparam int unsigned MEET_SLACK = 1;
   localparam int unsigned ERROR_LIMIT = 20;
 
-  typedef logic [COMMAND_BITS-1:0] command_word_t;
   typedef logic [STATUS_BITS-1:0] status_word_t;
 
   // ==========================================================================
@@ -55,7 +53,7 @@ module tb_amb_ijtag
   logic     clk;
   logic     rst_n;
   logic     tck;
-  logic     tck_client;
+  logic     dut_tck;
   logic     select;
   logic     client_select;
   logic     capture_en;
@@ -71,7 +69,7 @@ module tb_amb_ijtag
   amb_ijtag u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
-      .tck_i       (tck_client),
+      .tck_i       (dut_tck),
       .reset_ni    (client_reset_n),
       .select_i    (client_select),
       .capture_en_i(capture_en),
@@ -87,7 +85,7 @@ module tb_amb_ijtag
   `include "amb_unit_check.svh"
 
   // ==========================================================================
-  // Checking state
+  // Cover counts
   // ==========================================================================
 
   typedef enum int {
@@ -130,171 +128,10 @@ module tb_amb_ijtag
 
   int unsigned covered[COV_COUNT];
 
-  // ==========================================================================
-  // Bus responder
-  // ==========================================================================
+  `include "amb_unit_tap.svh"
 
-  // Follows the register block: a request is taken when it is idle, done is a
-  // one-cycle pulse with error and rdata, and a valid still high in the cycle
-  // after done would be taken as a new request.
-  typedef enum int {
-    RESP_IDLE,
-    RESP_WAIT,
-    RESP_DONE
-  } resp_state_e;
-
-  typedef struct {
-    bit        write;
-    bit [15:0] addr;
-    bit [31:0] data;
-  } command_t;
-
-  command_t           expected    [$];
-  int unsigned        requests = 0;
-  int unsigned        requests_expected = 0;
-
-  resp_state_e        resp_state;
-  bus_req_t           resp_held;
-  bit                 resp_error;
-  bit          [31:0] resp_rdata;
-  int unsigned        resp_count;
-  longint unsigned    resp_done_at;
-  int unsigned        latency_max;
-  int unsigned        latency_min;
-
-  // Reference state of the client that the responder updates
-  command_word_t      ref_last;
-  bit                 ref_discard;
-
-  function automatic bit ref_pending();
-    return resp_state != RESP_IDLE || expected.size() != 0;
-  endfunction
-
-  // A command whose done pulse is still to come
-  function automatic bit ref_in_flight();
-    return resp_state == RESP_WAIT || expected.size() != 0;
-  endfunction
-
-  // Client TCK after two synchronizer flops and an edge detector, in clk_i
-  // cycles
-  longint unsigned cycle = 0;
-  bit              tck_sync_1;
-  bit              tck_sync_2;
-  bit              tck_sync_3;
-  bit              sync_rise;
-  bit              sync_fall;
-
-  // Update meeting the completion of the command before it. The response is
-  // held until the release cycle, and the command of the update is modelled
-  // in the cycle in which the client sees its falling edge.
-  bit              meet_active = 1'b0;
-  bit              meet_armed = 1'b0;
-  bit              meet_waiting = 1'b0;
-  command_t        meet_command;
-  int              meet_offset;
-  longint unsigned meet_release;
-  longint unsigned meet_done;
-  longint unsigned meet_update;
-  bit              meet_dropped;
-
-  always @(posedge clk or negedge rst_n) begin
-    command_t command;
-    if (!rst_n) begin
-      bus_rsp <= '0;
-      resp_state = RESP_IDLE;
-      resp_count = 0;
-    end else begin
-      cycle++;
-      tck_sync_3 = tck_sync_2;
-      tck_sync_2 = tck_sync_1;
-      tck_sync_1 = tck_client;
-      sync_rise  = tck_sync_2 && !tck_sync_3;
-      sync_fall  = !tck_sync_2 && tck_sync_3;
-      if (meet_active && meet_armed && meet_release == 0 && sync_rise &&
-          tap_state == UPDATE_DR) begin
-        meet_release = cycle + longint'(TCK_HIGH) + longint'(meet_offset);
-      end
-
-      // Error and read data carry noise outside done
-      bus_rsp.done  <= 1'b0;
-      bus_rsp.error <= 1'($urandom);
-      bus_rsp.rdata <= $urandom;
-
-      unique case (resp_state)
-        RESP_IDLE: begin
-          if (bus_req.valid) begin
-            requests++;
-            resp_held    = bus_req;
-            resp_error   = ($urandom_range(0, 3) == 0);
-            resp_rdata   = $urandom;
-            resp_count   = $urandom_range(latency_min, latency_max);
-            resp_done_at = meet_armed ? '1 : $time + longint'(resp_count) * CLK_PS;
-            resp_state   = RESP_WAIT;
-            if (expected.size() == 0) begin
-              fail($sformatf("unexpected request write %0d addr %h", bus_req.write, bus_req.addr));
-            end else begin
-              command = expected.pop_front();
-              if (bus_req.write !== command.write || bus_req.addr !== command.addr ||
-                  bus_req.wdata !== command.data) begin
-                fail($sformatf(
-                     "request write %0d addr %h data %h, expected %0d %h %h",
-                     bus_req.write,
-                     bus_req.addr,
-                     bus_req.wdata,
-                     command.write,
-                     command.addr,
-                     command.data
-                     ));
-              end
-            end
-          end
-        end
-
-        RESP_WAIT: begin
-          if (bus_req !== resp_held) fail("request changed or dropped before done");
-          if (meet_armed ? cycle >= meet_release && meet_release != 0 : resp_count <= 1) begin
-            if (meet_armed) begin
-              meet_armed = 1'b0;
-              meet_done  = cycle;
-            end
-            bus_rsp.done  <= 1'b1;
-            bus_rsp.error <= resp_error;
-            bus_rsp.rdata <= resp_rdata;
-            if (resp_error) covered[COV_BUS_ERROR]++;
-            if (resp_held.write) covered[COV_WRITE]++;
-            else covered[COV_READ]++;
-
-            // A response to a dropped or reset command leaves the result alone
-            if (ref_discard) begin
-              ref_discard = 1'b0;
-            end else begin
-              ref_last[ERROR_BIT] = resp_error;
-              ref_last[31:0]      = (resp_held.write || resp_error) ? '0 : resp_rdata;
-            end
-            resp_state = RESP_DONE;
-          end else begin
-            resp_count--;
-          end
-        end
-
-        RESP_DONE: begin
-          if (bus_req !== resp_held) fail("request dropped in the done cycle");
-          resp_state = RESP_IDLE;
-        end
-
-        default: resp_state = RESP_IDLE;
-      endcase
-
-      // Update of the meeting, after this cycle's response
-      if (meet_waiting && sync_fall) begin
-        meet_update  = cycle;
-        meet_dropped = ref_pending();
-        model_command(meet_command, ref_pending(), ref_in_flight());
-        meet_waiting = 1'b0;
-        meet_active  = 1'b0;
-      end
-    end
-  end
+  // Client segment with its SIB open
+  localparam int unsigned OPEN_BITS = 1 + STATUS_BITS + COMMAND_BITS;
 
   // ==========================================================================
   // Status source
@@ -348,32 +185,10 @@ module tb_amb_ijtag
   // A plain rising-edge segment before the client and another after it, then
   // the TAP's falling-edge TDO flop. With AFTER_BITS = 0 the TDO flop samples
   // the client directly.
-  typedef enum int {
-    TLR,
-    RTI,
-    SEL_DR,
-    CAPTURE_DR,
-    SHIFT_DR,
-    EXIT1_DR,
-    PAUSE_DR,
-    EXIT2_DR,
-    UPDATE_DR,
-    SEL_IR,
-    CAPTURE_IR,
-    SHIFT_IR,
-    EXIT1_IR,
-    PAUSE_IR,
-    EXIT2_IR,
-    UPDATE_IR
-  } tap_state_e;
-
-  tap_state_e                   tap_state;
-  bit                           force_client_reset;
-  bit                           next_select;
-  bit                           tdi;
-  logic       [BEFORE_BITS-1:0] before_q;
-  logic       [    AFTER_W-1:0] after_q;
-  logic                         tdo_q;
+  bit                     tdi;
+  logic [BEFORE_BITS-1:0] before_q;
+  logic [    AFTER_W-1:0] after_q;
+  logic                   tdo_q;
 
   // Parent SIB of the client. Its own cell is left out of the path, and the
   // test sets the bit its update stage takes. The update stage changes with
@@ -389,7 +204,7 @@ module tb_amb_ijtag
   assign capture_en     = tap_state == CAPTURE_DR;
   assign shift_en       = tap_state == SHIFT_DR;
   assign update_en      = tap_state == UPDATE_DR;
-  assign client_reset_n = !(tap_state == TLR || force_client_reset);
+  assign client_reset_n = !(tap_state == TLR || force_tap_reset);
 
   function automatic logic [AFTER_W-1:0] after_shift(logic [AFTER_W-1:0] cells, logic bit_in);
     return (cells >> 1) | (AFTER_W'(bit_in) << (AFTER_W - 1));
@@ -418,7 +233,7 @@ module tb_amb_ijtag
     fork
       begin
         #(lag);
-        tck_client = level;
+        dut_tck = level;
         if (!level && parent_pending) begin
           parent_open_client = parent_next;
           parent_pending     = 1'b0;
@@ -444,14 +259,9 @@ module tb_amb_ijtag
 
   path_t path;
   path_t other;
-  bit    main_match;
-  bit    other_match;
-  bit    mismatch_reported;
   bit    sib_update;
   bit    capture_seen;
   bit    shift_seen;
-  bit    model_known;
-  bit    expect_busy;
   bit    sib_was_open;
   bit    sib_was_closed;
 
@@ -474,7 +284,7 @@ module tb_amb_ijtag
     return next;
   endfunction
 
-  function automatic void reset_client_ref();
+  function automatic void tap_reset_ref();
     if (ref_in_flight()) ref_discard = 1'b1;
     sib_update        = 1'b0;
     capture_seen      = 1'b0;
@@ -488,10 +298,11 @@ module tb_amb_ijtag
     other.command_sr  = '0;
   endfunction
 
+  // A block reset leaves the network's own segments as they are
   function automatic void reset_all_ref();
     expected.delete();
     ref_discard = 1'b0;
-    reset_client_ref();
+    tap_reset_ref();
     ref_discard = 1'b0;
     model_known = 1'b0;
   endfunction
@@ -499,20 +310,15 @@ module tb_amb_ijtag
   // A command still running when the client sees the capture reads as busy.
   // The client sees the edge two to four clock cycles after it.
   function automatic void on_capture();
-    command_word_t busy_word;
-    command_word_t done_word;
+    command_word_t busy_result;
+    command_word_t done_result;
     bit            pending_now;
     bit            near;
-    busy_word            = ref_last;
-    busy_word[ERROR_BIT] = 1'b1;
-    busy_word[31:0]      = '0;
-    done_word            = ref_last;
-    pending_now          = ref_pending();
-    near                 = 1'b0;
-    if (pending_now && resp_state == RESP_WAIT && !ref_discard) begin
-      done_word[ERROR_BIT] = resp_error;
-      done_word[31:0]      = (resp_held.write || resp_error) ? '0 : resp_rdata;
-    end
+    busy_result = busy_word(ref_last);
+    done_result = ref_last;
+    pending_now = ref_pending();
+    near        = 1'b0;
+    if (pending_now && resp_state == RESP_WAIT && !ref_discard) done_result = done_word(ref_last);
     if (pending_now && resp_state == RESP_WAIT) near = resp_done_at <= $time + longint'(5 * CLK_PS);
     if (pending_now && resp_state == RESP_DONE) near = 1'b1;
     if (pending_now != expect_busy && !near) begin
@@ -524,44 +330,25 @@ module tb_amb_ijtag
     path.sib_shift = sib_update;
     if (sib_update) begin
       path.status_sr  = status_expected;
-      path.command_sr = pending_now ? busy_word : ref_last;
+      path.command_sr = pending_now ? busy_result : ref_last;
       covered[COV_STATUS]++;
     end
     other = path;
     if (sib_update && near) begin
-      other.command_sr = done_word;
+      other.command_sr = done_result;
       covered[COV_EDGE_CAPTURE]++;
     end else if (sib_update && pending_now) begin
       covered[COV_BUSY_CAPTURE]++;
     end
-    capture_seen      = 1'b1;
-    shift_seen        = 1'b0;
-    model_known       = 1'b1;
-    main_match        = 1'b1;
-    other_match       = 1'b1;
-    mismatch_reported = 1'b0;
+    capture_seen = 1'b1;
+    shift_seen   = 1'b0;
+    model_known  = 1'b1;
+    restart_compare();
     if (sib_update) covered[COV_SCAN_OPEN]++;
     else covered[COV_SCAN_CLOSED]++;
   endfunction
 
-  // A command that meets one still in progress is recorded with the error
-  // flag, and only a response still to come is discarded
-  function automatic void model_command(command_t command, bit in_progress, bit in_flight);
-    ref_last               = '0;
-    ref_last[WRITE_BIT]    = command.write;
-    ref_last[ADDR_LSB+:16] = command.addr;
-    if (in_progress) begin
-      ref_last[ERROR_BIT] = 1'b1;
-      if (in_flight) ref_discard = 1'b1;
-      covered[COV_OVERRUN]++;
-    end else begin
-      expected.push_back(command);
-      requests_expected++;
-    end
-  endfunction
-
   function automatic void on_update();
-    command_t command;
     if (!capture_seen) begin
       covered[COV_NO_CAPTURE_UPDATE]++;
       return;
@@ -571,15 +358,7 @@ module tb_amb_ijtag
       return;
     end
     if (sib_update) begin
-      command.write          = path.command_sr[WRITE_BIT];
-      command.addr           = path.command_sr[ADDR_LSB+:16];
-      command.data           = path.command_sr[31:0];
-      if (meet_active) begin
-        meet_command = command;
-        meet_waiting = 1'b1;
-      end else begin
-        model_command(command, ref_pending(), ref_in_flight());
-      end
+      update_command(word_command(path.command_sr));
       if (!path.sib_shift) covered[COV_CLOSE_WITH_COMMAND]++;
     end
     if (!sib_update && path.sib_shift) begin
@@ -609,13 +388,8 @@ module tb_amb_ijtag
   function automatic void on_fall();
     logic seen;
     if (model_select && tap_state == SHIFT_DR && model_known) begin
-      seen        = tdo_q;
-      main_match  = main_match && seen === path_out(path);
-      other_match = other_match && seen === path_out(other);
-      if (!main_match && !other_match && !mismatch_reported) begin
-        fail($sformatf("tdo %b, expected %b", seen, path_out(path)));
-        mismatch_reported = 1'b1;
-      end
+      seen = tdo_q;
+      compare_tdo(seen, path_out(path), path_out(other));
     end
     if (model_select && tap_state == UPDATE_DR) on_update();
     if (!model_select && tap_state == UPDATE_DR && shift_seen) covered[COV_DESELECTED_UPDATE]++;
@@ -632,7 +406,7 @@ module tb_amb_ijtag
       end
     end
     if (tap_state == UPDATE_IR) select = next_select;
-    if (tap_state == TLR) reset_client_ref();
+    if (tap_state == TLR) tap_reset_ref();
   endfunction
 
   // ==========================================================================
@@ -643,7 +417,6 @@ module tb_amb_ijtag
   // it: the next segment's rising edge, or the TDO flop's falling edge
   longint unsigned last_so_change = 0;
   longint unsigned last_take = 0;
-  bit              timing_armed = 1'b0;
 
   // The output moves only after a rising edge in Capture-DR or Shift-DR.
   // A reset may move it until it has passed the client's synchronizer.
@@ -679,30 +452,6 @@ module tb_amb_ijtag
   // TAP driver
   // ==========================================================================
 
-  bit          step_request;
-  bit          step_tms;
-  bit          step_tdi;
-  int unsigned timing_mode;
-
-  task automatic clock(bit tms, bit tdi_bit = 1'b0);
-    step_tms     = tms;
-    step_tdi     = tdi_bit;
-    step_request = 1'b1;
-    wait (!step_request);
-  endtask
-
-  task automatic settle();
-    if (($time % longint'(CLK_PS)) == longint'(CLK_PS) / 2) #1;
-  endtask
-
-  function automatic int unsigned phase(int unsigned limit_ps);
-    unique case (timing_mode)
-      0: return limit_ps;
-      1: return limit_ps + $urandom_range(0, 2 * CLK_PS);
-      default: return limit_ps * $urandom_range(1, 4) + $urandom_range(0, CLK_PS);
-    endcase
-  endfunction
-
   // One TCK period: low phase with TDI set, rising edge, high phase in which
   // the TAP state moves, falling edge
   initial begin
@@ -730,79 +479,6 @@ module tb_amb_ijtag
       step_request = 1'b0;
     end
   end
-
-  function automatic tap_state_e tap_next(tap_state_e state, bit tms);
-    unique case (state)
-      TLR:        return tms ? TLR : RTI;
-      RTI:        return tms ? SEL_DR : RTI;
-      SEL_DR:     return tms ? SEL_IR : CAPTURE_DR;
-      CAPTURE_DR: return tms ? EXIT1_DR : SHIFT_DR;
-      SHIFT_DR:   return tms ? EXIT1_DR : SHIFT_DR;
-      EXIT1_DR:   return tms ? UPDATE_DR : PAUSE_DR;
-      PAUSE_DR:   return tms ? EXIT2_DR : PAUSE_DR;
-      EXIT2_DR:   return tms ? UPDATE_DR : SHIFT_DR;
-      UPDATE_DR:  return tms ? SEL_DR : RTI;
-      SEL_IR:     return tms ? TLR : CAPTURE_IR;
-      CAPTURE_IR: return tms ? EXIT1_IR : SHIFT_IR;
-      SHIFT_IR:   return tms ? EXIT1_IR : SHIFT_IR;
-      EXIT1_IR:   return tms ? UPDATE_IR : PAUSE_IR;
-      PAUSE_IR:   return tms ? EXIT2_IR : PAUSE_IR;
-      EXIT2_IR:   return tms ? UPDATE_IR : SHIFT_IR;
-      UPDATE_IR:  return tms ? SEL_DR : RTI;
-      default:    return TLR;
-    endcase
-  endfunction
-
-  task automatic idle_clocks(int unsigned count);
-    repeat (count) clock(1'b0);
-  endtask
-
-  // Asynchronous assertion over at least one clock edge, release on a falling
-  // clock edge. The network's own segments keep their contents.
-  task automatic pulse_reset(int unsigned cycles);
-    fork
-      begin
-        #($urandom_range(1, CLK_PS - 1));
-        settle();
-        rst_n = 1'b0;
-        timing_armed = 1'b0;
-        reset_all_ref();
-        @(posedge clk);
-        repeat (cycles) @(negedge clk);
-        rst_n = 1'b1;
-      end
-    join_none
-  endtask
-
-  task automatic pulse_client_reset(int unsigned cycles);
-    fork
-      begin
-        #($urandom_range(1, CLK_PS - 1));
-        settle();
-        force_client_reset = 1'b1;
-        timing_armed = 1'b0;
-        reset_client_ref();
-        model_known = 1'b0;
-        repeat (cycles) @(posedge clk);
-        #($urandom_range(1, CLK_PS - 1));
-        settle();
-        force_client_reset = 1'b0;
-      end
-    join_none
-  endtask
-
-  // Instruction scan that selects or deselects the client's network
-  task automatic ir_scan(bit selected);
-    next_select = selected;
-    clock(1'b1);
-    clock(1'b1);
-    clock(1'b0);
-    clock(1'b0);
-    repeat (4) clock(1'b0, 1'($urandom));
-    clock(1'b1, 1'($urandom));
-    clock(1'b1);
-    clock(1'b0);
-  endtask
 
   typedef enum int {
     DISTURB_NONE,
@@ -832,7 +508,7 @@ module tb_amb_ijtag
         covered[COV_RESET_SHIFT]++;
       end
       if (i == disturb_at && disturb == DISTURB_CLIENT_RESET) begin
-        pulse_client_reset($urandom_range(2, 3 * PERIOD_CYCLES));
+        pulse_tap_reset($urandom_range(2, 3 * PERIOD_CYCLES));
         covered[COV_CLIENT_RESET_SHIFT]++;
       end
       last  = i + 1 == length;
@@ -842,14 +518,14 @@ module tb_amb_ijtag
         covered[COV_PAUSE]++;
         clock(1'b0);
         idle_clocks($urandom_range(0, 3));
-        wait (rst_n && !force_client_reset);
+        wait (rst_n && !force_tap_reset);
         clock(1'b1);
         if (last) clock(1'b1);
         else clock(1'b0);
       end
     end
     if (pause_at != int'(length) - 1) begin
-      wait (rst_n && !force_client_reset);
+      wait (rst_n && !force_tap_reset);
       clock(1'b1);
     end
   endtask
@@ -871,34 +547,26 @@ module tb_amb_ijtag
     return bits;
   endfunction
 
-  function automatic command_word_t random_command();
-    command_word_t command;
-    command               = command_word_t'({$urandom, $urandom});
-    command[ERROR_BIT]    = 1'($urandom);
-    command[ADDR_LSB+:16] = 16'($urandom);
-    return command;
-  endfunction
-
-  task automatic leave_update();
-    if ($urandom_range(0, 1) == 0) begin
-      clock(1'b0);
-      idle_clocks($urandom_range(0, 3));
-      if ($urandom_range(0, 3) == 0) begin
-        #($urandom_range(1, 2 * PERIOD_CYCLES * CLK_PS));
-      end
-    end else begin
-      covered[COV_DIRECT_UPDATE]++;
-    end
-  endtask
-
   // Goes from Update-DR to Run-Test/Idle and waits until the bus is quiet
   task automatic drain();
     if (tap_state == UPDATE_DR) clock(1'b0);
     while (ref_pending()) idle_clocks(1);
     idle_clocks(2);
-    wait (rst_n && !force_client_reset);
+    wait (rst_n && !force_tap_reset);
     idle_clocks(1);
     timing_armed = 1'b1;
+  endtask
+
+  task automatic command_scan(command_word_t command);
+    int unsigned length;
+    logic [OPEN_BITS+BEFORE_BITS+AFTER_BITS-1:0] bits;
+    bits = scan_bits(1'b1, command, length);
+    dr_scan(bits, length, -1, DISTURB_NONE, 0);
+  endtask
+
+  task automatic start_sequence();
+    drain();
+    open_sib();
   endtask
 
   // ==========================================================================
@@ -938,160 +606,56 @@ module tb_amb_ijtag
     drain();
   endtask
 
-  task automatic unselected_scan();
-    int unsigned length;
-    logic [OPEN_BITS+BEFORE_BITS+AFTER_BITS-1:0] bits;
-    drain();
-    ir_scan(1'b0);
-    bits = scan_bits(1'b1, random_command(), length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
-    covered[COV_UNSELECTED]++;
-    clock(1'b0);
-    ir_scan(1'b1);
-  endtask
-
-  // Test-Logic-Reset through TMS resets the client, then reselect
-  task automatic tlr_sequence();
-    drain();
-    repeat (5) clock(1'b1);
-    covered[COV_TLR]++;
-    clock(1'b0);
-    ir_scan(1'b1);
-  endtask
-
   // A slow command is captured as busy, and the next update is dropped, or a
   // reset meets it
   task automatic busy_sequence();
-    int unsigned length;
-    logic [OPEN_BITS+BEFORE_BITS+AFTER_BITS-1:0] bits;
-    drain();
-    open_sib();
-    latency_min = SLOW_LATENCY;
-    latency_max = SLOW_LATENCY;
-    bits = scan_bits(1'b1, random_command(), length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
-    expect_busy = 1'b1;
+    start_slow_command();
     unique case ($urandom_range(0, 3))
       0: begin
-        bits = scan_bits(1'b1, random_command(), length);
-        dr_scan(bits, length, -1, DISTURB_NONE, 0);
+        command_scan(random_command());
         clock(1'b0);
       end
       1: begin
         clock(1'b0);
-        repeat (5) clock(1'b1);
         covered[COV_TLR]++;
         covered[COV_CLIENT_RESET_BUSY]++;
-        clock(1'b0);
-        ir_scan(1'b1);
+        logic_reset();
       end
       2: begin
         clock(1'b0);
         idle_clocks(2);
-        pulse_client_reset($urandom_range(2, 3 * PERIOD_CYCLES));
+        pulse_tap_reset($urandom_range(2, 3 * PERIOD_CYCLES));
         covered[COV_CLIENT_RESET_BUSY]++;
         idle_clocks(2);
-        wait (!force_client_reset);
+        wait (!force_tap_reset);
       end
-      default: begin
-        clock(1'b0);
-        idle_clocks(2);
-        pulse_reset($urandom_range(1, 3 * PERIOD_CYCLES));
-        covered[COV_RESET_BUSY]++;
-        idle_clocks(2);
-        wait (rst_n);
-      end
+      default: reset_slow_command();
     endcase
-    expect_busy = 1'b0;
-    while (ref_pending()) idle_clocks(1);
-    latency_min = 1;
-    latency_max = FAST_LATENCY;
-    idle_clocks(1);
+    end_slow_command();
   endtask
 
   // A read ends close to the next capture, which must then show exactly one
   // of the two words. The latency is counted from the request.
   task automatic edge_sequence();
-    int unsigned length;
     command_word_t command;
-    logic [OPEN_BITS+BEFORE_BITS+AFTER_BITS-1:0] bits;
-    drain();
-    open_sib();
+    start_sequence();
     timing_mode = 0;
     latency_min = 3 * PERIOD_CYCLES - TCK_HIGH - 4;
     latency_max = 3 * PERIOD_CYCLES - TCK_HIGH + 1;
     command = random_command();
     command[WRITE_BIT] = 1'b0;
-    bits = scan_bits(1'b1, command, length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
+    command_scan(command);
     expect_busy = 1'b1;
-    bits = scan_bits(1'b1, random_command(), length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
+    command_scan(random_command());
     expect_busy = 1'b0;
     drain();
     latency_min = 1;
     latency_max = FAST_LATENCY;
   endtask
 
-  // The second update is seen about OFFSET cycles before the first command's
-  // done pulse (negative) or after it, give or take the cycle by which the
-  // client may see a TCK edge late. The command still in progress when the
-  // update is seen is the one whose request is held in that cycle, so the
-  // second command is dropped and reported when done comes in that cycle or
-  // later, and performed otherwise. The scan that follows captures the
-  // outcome.
-  task automatic meet_sequence(int offset);
-    int unsigned   length;
-    int unsigned   requests_before;
-    longint        seen;
-    logic [OPEN_BITS+BEFORE_BITS+AFTER_BITS-1:0] bits;
-    drain();
-    open_sib();
-    timing_mode  = 0;
-    meet_offset  = offset;
-    meet_release = 0;
-    meet_armed   = 1'b1;
-    bits = scan_bits(1'b1, random_command(), length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
-    while (resp_state != RESP_WAIT) @(posedge clk);
-    requests_before = requests_expected;
-
-    meet_active = 1'b1;
-    expect_busy = 1'b1;
-    bits = scan_bits(1'b1, random_command(), length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
-    expect_busy = 1'b0;
-    while (meet_active || meet_armed) @(posedge clk);
-
-    seen = longint'(meet_done) - longint'(meet_update);
-    if (seen < longint'(offset) - 1 || seen > longint'(offset) + 1) begin
-      fail($sformatf("meeting at offset %0d: done in cycle %0d, update seen in cycle %0d", offset,
-                     meet_done, meet_update));
-    end
-    if (meet_dropped != (seen >= 0)) begin
-      fail($sformatf("meeting %0d cycles after done modelled as %s", -seen,
-                     meet_dropped ? "dropped" : "performed"));
-    end
-    if (requests_expected != requests_before + (meet_dropped ? 0 : 1)) begin
-      fail($sformatf("meeting at offset %0d: %0d requests expected after it, %0d before",
-                     offset, requests_expected, requests_before));
-    end
-    if (seen < 0) covered[COV_MEET_ISSUED]++;
-    else if (seen == 0) covered[COV_MEET_AT_DONE]++;
-    else covered[COV_MEET_IN_FLIGHT]++;
-
-    clock(1'b0);
-    bits = scan_bits(1'b1, random_command(), length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
-    drain();
-  endtask
-
   task automatic open_sib();
-    int unsigned length;
-    logic [OPEN_BITS+BEFORE_BITS+AFTER_BITS-1:0] bits;
     if (sib_update) return;
-    bits = scan_bits(1'b1, '0, length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
+    command_scan('0);
     drain();
   endtask
 
@@ -1112,32 +676,25 @@ module tb_amb_ijtag
   // parent scans once, reopens, and a capture then update with no shift
   // performs nothing stale.
   task automatic parent_sequence(int unsigned offset_ps);
-    int unsigned length;
-    logic [OPEN_BITS+BEFORE_BITS+AFTER_BITS-1:0] bits;
-    drain();
-    open_sib();
+    start_sequence();
     #(offset_ps);
     parent_next = 1'b0;
-    bits = scan_bits(1'b1, random_command(), length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
+    command_scan(random_command());
     clock(1'b0);
     if (parent_open_client) fail("parent SIB did not close");
-    bits = scan_bits(1'b1, random_command(), length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
+    command_scan(random_command());
     clock(1'b0);
     parent_next = 1'b1;
-    bits = scan_bits(1'b1, random_command(), length);
-    dr_scan(bits, length, -1, DISTURB_NONE, 0);
+    command_scan(random_command());
     clock(1'b0);
-    dr_scan(bits, 0, -1, DISTURB_NONE, 0);
+    dr_scan('0, 0, -1, DISTURB_NONE, 0);
     drain();
   endtask
 
   // Select falls in Exit1-DR, so the update that follows is not the
   // client's and clears the scan behind it
   task automatic deselected_update();
-    drain();
-    open_sib();
+    start_sequence();
     randomize_status();
     clock(1'b1);
     clock(1'b0);
@@ -1160,16 +717,15 @@ module tb_amb_ijtag
 
   initial begin
     int unsigned pick;
-    cover_e      kind;
     bit          missing;
 
     rst_n              = 1'b0;
     tck                = 1'b0;
-    tck_client         = 1'b0;
+    dut_tck            = 1'b0;
     tdi                = 1'b0;
     before_q           = '0;
     after_q            = '0;
-    force_client_reset = 1'b0;
+    force_tap_reset    = 1'b0;
     expect_busy        = 1'b0;
     timing_mode        = 0;
     latency_min        = 1;
@@ -1259,14 +815,7 @@ module tb_amb_ijtag
     end
     drain();
 
-    missing = 1'b0;
-    for (int c = 0; c < COV_COUNT; c++) begin
-      kind = cover_e'(c);
-      if (case_missing(kind.name(), 24, covered[c])) missing = 1'b1;
-    end
-    if (requests != requests_expected) begin
-      fail($sformatf("%0d requests, %0d expected", requests, requests_expected));
-    end
+    missing = summary_missing(24);
     $display("TCK high %0d low %0d cycles, %0d bits after, scans %0d, requests %0d, errors %0d",
              TCK_HIGH, TCK_LOW, AFTER_BITS, SCANS, requests, errors);
     finish_unit("tb_amb_ijtag", missing);
