@@ -4,8 +4,9 @@
 
 // Included after amb_unit_check.svh inside a unit testbench that declares
 // ahead of it bus_req, bus_rsp, select, dut_tck (the TCK at the unit's pin),
-// TCK_HIGH, PERIOD_CYCLES, FAST_LATENCY, SLOW_LATENCY, MEET_SLACK and cover_e
-// with covered[]. The testbench provides drain, start_sequence, command_scan,
+// TCK_HIGH, PERIOD_CYCLES, the latencies FAST_LATENCY, SLOW_LATENCY,
+// EDGE_LATENCY_MIN and EDGE_LATENCY_MAX, MEET_SLACK and cover_e with
+// covered[]. The testbench provides drain, start_sequence, command_scan,
 // reset_all_ref and tap_reset_ref.
 
   // ==========================================================================
@@ -109,6 +110,9 @@
   bit            ref_discard;
   bit            model_known;
   bit            expect_busy;
+
+  // The response may land just before the capture or just after it
+  bit            expect_edge;
 
   // TDO against the expected word, or against the other word that a response
   // landing at the capture may give
@@ -454,6 +458,25 @@
     latency_min = 1;
     latency_max = FAST_LATENCY;
     idle_clocks(1);
+  endtask
+
+  // A read ends close to the next capture, which must then show exactly one
+  // of the two words
+  task automatic edge_sequence();
+    command_word_t command;
+    start_sequence();
+    timing_mode = 0;
+    latency_min = EDGE_LATENCY_MIN;
+    latency_max = EDGE_LATENCY_MAX;
+    command = random_command();
+    command[WRITE_BIT] = 1'b0;
+    command_scan(command);
+    expect_edge = 1'b1;
+    command_scan(random_command());
+    expect_edge = 1'b0;
+    drain();
+    latency_min = 1;
+    latency_max = FAST_LATENCY;
   endtask
 
   task automatic reset_slow_command();

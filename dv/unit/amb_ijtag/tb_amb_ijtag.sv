@@ -39,6 +39,10 @@ module tb_amb_ijtag
   localparam int unsigned FAST_LATENCY = PERIOD_CYCLES;
   localparam int unsigned SLOW_LATENCY = 200 * PERIOD_CYCLES;
 
+  // Latencies, counted from the request, that end a read near the next capture
+  localparam int unsigned EDGE_LATENCY_MIN = 3 * PERIOD_CYCLES - TCK_HIGH - 4;
+  localparam int unsigned EDGE_LATENCY_MAX = 3 * PERIOD_CYCLES - TCK_HIGH + 1;
+
   // The client may see a TCK edge a cycle late, so a meeting is allowed to
   // land one cycle either side of its offset
   localparam int unsigned MEET_SLACK = 1;
@@ -313,6 +317,7 @@ module tb_amb_ijtag
     command_word_t busy_result;
     command_word_t done_result;
     bit            pending_now;
+    bit            running;
     bit            near;
     busy_result = busy_word(ref_last);
     done_result = ref_last;
@@ -321,8 +326,9 @@ module tb_amb_ijtag
     if (pending_now && resp_state == RESP_WAIT && !ref_discard) done_result = done_word(ref_last);
     if (pending_now && resp_state == RESP_WAIT) near = resp_done_at <= $time + longint'(5 * CLK_PS);
     if (pending_now && resp_state == RESP_DONE) near = 1'b1;
-    if (pending_now != expect_busy && !near) begin
-      fail($sformatf("command %s at capture", expect_busy ? "finished" : "still running"));
+    running = expect_busy || expect_edge;
+    if (pending_now != running && !near) begin
+      fail($sformatf("command %s at capture", running ? "finished" : "still running"));
     end
 
     path.upstream  = BEFORE_CAPTURE;
@@ -634,25 +640,6 @@ module tb_amb_ijtag
     end_slow_command();
   endtask
 
-  // A read ends close to the next capture, which must then show exactly one
-  // of the two words. The latency is counted from the request.
-  task automatic edge_sequence();
-    command_word_t command;
-    start_sequence();
-    timing_mode = 0;
-    latency_min = 3 * PERIOD_CYCLES - TCK_HIGH - 4;
-    latency_max = 3 * PERIOD_CYCLES - TCK_HIGH + 1;
-    command = random_command();
-    command[WRITE_BIT] = 1'b0;
-    command_scan(command);
-    expect_busy = 1'b1;
-    command_scan(random_command());
-    expect_busy = 1'b0;
-    drain();
-    latency_min = 1;
-    latency_max = FAST_LATENCY;
-  endtask
-
   task automatic open_sib();
     if (sib_update) return;
     command_scan('0);
@@ -727,6 +714,7 @@ module tb_amb_ijtag
     after_q            = '0;
     force_tap_reset    = 1'b0;
     expect_busy        = 1'b0;
+    expect_edge        = 1'b0;
     timing_mode        = 0;
     latency_min        = 1;
     latency_max        = FAST_LATENCY;

@@ -112,7 +112,6 @@ module tb_amb_tdr
   command_word_t expected_capture;
   command_word_t other_capture;
   command_word_t other_sr;
-  bit            expect_either;
   bit            ref_seen;
 
   // ==========================================================================
@@ -173,14 +172,14 @@ module tb_amb_tdr
     unique case (tap_state)
       CAPTURE_DR: begin
         if (select) begin
-          if (ref_pending() != expect_busy && !expect_either) begin
+          if (ref_pending() != expect_busy && !expect_edge) begin
             fail($sformatf("command %s at Capture-DR", expect_busy ? "finished" : "still running"));
           end
           expected_capture = ref_last;
           other_capture    = ref_last;
           if (ref_pending()) begin
             expected_capture = busy_word(ref_last);
-            if (expect_either) begin
+            if (expect_edge) begin
               other_capture = done_word(ref_last);
               covered[COV_EDGE_CAPTURE]++;
             end else begin
@@ -357,25 +356,6 @@ module tb_amb_tdr
     end_slow_command();
   endtask
 
-  // A read ends close to the next capture, which must then show exactly one
-  // of the two words
-  task automatic edge_sequence();
-    command_word_t command;
-    start_sequence();
-    timing_mode = 0;
-    latency_min = EDGE_LATENCY_MIN;
-    latency_max = EDGE_LATENCY_MAX;
-    command = random_command();
-    command[WRITE_BIT] = 1'b0;
-    command_scan(command);
-    expect_either = 1'b1;
-    command_scan(random_command());
-    expect_either = 1'b0;
-    drain();
-    latency_min = 1;
-    latency_max = FAST_LATENCY;
-  endtask
-
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -389,7 +369,7 @@ module tb_amb_tdr
     tdi             = 1'b0;
     force_tap_reset = 1'b0;
     expect_busy     = 1'b0;
-    expect_either   = 1'b0;
+    expect_edge     = 1'b0;
     timing_mode     = 0;
     latency_min     = 1;
     latency_max     = FAST_LATENCY;
