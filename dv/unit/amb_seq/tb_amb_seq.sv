@@ -750,6 +750,7 @@ module tb_amb_seq
   int       cov_collide;
   int       cov_late_withdraw;
   int       cov_late_regrant;
+  int       cov_stop_closing   [       2] [4];
   int       config_turn;
   int       abort_turn;
   int       halt_turn;
@@ -1366,6 +1367,12 @@ module tb_amb_seq
         lp_occ_exp = NEVER;
       end else if (lp_occ_exp == cyc) begin
         fail("occ_start missing");
+      end
+
+      // The loop's close is read directly, because one outside a load has
+      // no effect at the ports
+      if (u_dut.load_close && state_o != SEQ_LOAD) begin
+        fail($sformatf("pattern loop closed a load in state %s", state_o.name()));
       end
 
       // First tick of a load: the earliest cycle after occ_done with the load
@@ -2017,6 +2024,57 @@ module tb_amb_seq
     withdraw_cycle = NEVER;
   endtask
 
+  // Aborts at every cycle from two ticks before the last uncommitted tick of
+  // load 0 or of the final unload to a few cycles past its close. Each
+  // session also follows the previous abort, so a close that the stop left
+  // pending shows in its load 0 as an occ_start_o out of time or as a close
+  // outside a load.
+  task automatic run_stop_sweep();
+    for (int final_unload = 0; final_unload < 2; final_unload++) begin
+      for (int div = 0; div < 4; div++) begin
+        for (int offset = 0; offset < int'(SE_PIPE) + 4 * (1 << div) + 4; offset++) begin
+          run_stop_at(final_unload, div, offset);
+          if (errors != 0) return;
+        end
+        if (cov_stop_closing[final_unload][div] == 0) begin
+          fail($sformatf("no abort with a close pending, final unload %0d, divider %0d",
+                         final_unload, div));
+        end
+      end
+    end
+    run_session(K_PASS, 1'b1);
+  endtask
+
+  // No top-up and no signature unload, so no tick is held back and the abort
+  // lands at the same point of the load in every session
+  task automatic run_stop_at(int final_unload, int div, int offset);
+    cfg_t c;
+    int   target;
+    default_knobs();
+    wait_idle(1'b1);
+    s_kind = K_ABORT;
+    c = rand_cfg(1'b0);
+    c.divider       = 2'(div);
+    c.topup         = 1'b0;
+    c.sig_unload    = 1'b0;
+    c.pwr_timeout   = '0;
+    c.reset_timeout = '0;
+    nx_errs.delete();
+    prog = c;
+    issue_start(rand_source(), 1'b0, SRC_NONE);
+
+    // Abort point
+    target = (final_unload != 0) ? int'(c.interval_length) * int'(c.intervals) : 0;
+    while (!(lp_load == target && lp_idx == lp_n - 3 - lp_commit) && !s_done) @(negedge clk);
+    cycles(offset);
+    request_abort(rand_source());
+
+    // Close pending when the loop stops
+    while (!u_dut.u_loop.stop_i && !s_done) @(negedge clk);
+    if (u_dut.u_loop.stop_i && u_dut.u_loop.closing_q) cov_stop_closing[final_unload][div]++;
+    wait_session_end(session_estimate(c) * 3 + 20000);
+  endtask
+
   // Shortest possible pattern loop of a configuration
   function automatic int loop_floor(cfg_t c);
     int loads = int'(c.interval_length) * int'(c.intervals) + 1;
@@ -2168,6 +2226,10 @@ module tb_amb_seq
       if (errors != 0) break;
     end
     if (errors != 0) finish_test();
+
+    // Abort at each cycle around the close of a load
+    run_stop_sweep();
+    if (errors != 0) finish_test();
     wait_idle(1'b0);
     cycles(200);
 
@@ -2247,6 +2309,12 @@ module tb_amb_seq
              cov_hold_word, cov_hold_room, cov_hold_first, cov_commit_word, cov_commit_room);
     $display("tb_amb_seq: grant withdrawn %0d and returned %0d times while a late load waited",
              cov_late_withdraw, cov_late_regrant);
+    for (int final_unload = 0; final_unload < 2; final_unload++) begin
+      $display("tb_amb_seq: aborts with a close pending in %0s at d = 1, 2, 4, 8: %0d %0d %0d %0d",
+               (final_unload != 0) ? "the final unload" : "load 0",
+               cov_stop_closing[final_unload][0], cov_stop_closing[final_unload][1],
+               cov_stop_closing[final_unload][2], cov_stop_closing[final_unload][3]);
+    end
     if (errors == 0) begin
       $display("PASS amb_seq");
       $finish;
