@@ -2772,6 +2772,8 @@ task automatic run_test(string name);
         "bisect_watchdog_replay", "bisect_watchdog_gap", "bisect_abort_post", "bisect_start_meet":
         run_bisect_test(name);
     "pwr_units_check":    run_pwr_test(name);
+    "regs_strobes", "regs_refused", "regs_clear_idle", "regs_start_stalls", "regs_sm_reset",
+        "regs_config_refused", "regs_acting_cycle": run_regs_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
