@@ -135,7 +135,7 @@ only where a run was measured, with its conditions.
 | `make fault-transition` | transition-fault coverage of the whole list at 4,096 patterns, both launch modes, plain and at k = 1 with 0% and 20% non-shift chains | 33 minutes on two cores |
 | `make diag`, `make bisect` | every fault of the 208-fault diagnosis table, diagnosed and then bisected | `make bisect` 12.7 minutes on a shared machine, `make diag` not measured |
 | `make sched-long` | the scheduler testbench at `TILES` 2, 8 and 32, eight seeds of 400,000 cycles | not measured |
-| `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which fails on a missing report or any breach of the release rule. `make synth-timing` fails when a port lacks its own minimum or maximum delay and names it | `make pnr` of the default build 152 minutes and 19.5 GB at the peak step (commit 69e0500), of `sched32` 77 minutes and 11.3 GB (commit f6ff816), of `xmask_full` 144 minutes and 16.8 GB |
+| `make synth`, `make synth-timing`, `make pnr` | the OpenROAD flow on ASAP7 for one row of `syn/builds.txt` (`PNR_BUILD`, default `default`). `make pnr` ends with `make pnr-report`, which fails on a missing report or any breach of the release rule. `make synth-timing` fails when a port lacks its own minimum or maximum delay and names it | `make pnr` of the default build 152 minutes and 19.5 GB at the peak step (commit 69e0500) and 94 minutes and 19.3 GB (commit ff671ca), of `sched32` 77 minutes and 11.3 GB (commit f6ff816), of `xmask_full` 144 minutes and 16.8 GB |
 | `make gate-sim`, `make gate-x` | `smoke`, `keyon_short`, `bisect_found` and `tp_phases` on the default build's netlist (routed once the layout has run, else synthesized), and the check in Icarus that every output is known and at its reset value after `rst_ni` from an unknown state | not measured |
 | `make gate-sched-sim`, `make gate-sched-x` | the scheduler's unit testbench (seed 1, its directed cases and 5,000 random cycles) and the check from X on the `sched32` netlist (routed once the layout has run, else synthesized) | 4 minutes and 10 s on the routed netlist, on an otherwise idle 8-core machine |
 | `make ps-separation` | the measured phase-shifter separation of every tested build | not measured |
@@ -212,9 +212,11 @@ that measured it.
 | 320 MHz on ASAP7, default build of release 2.0, before placement | no negative slack, a minimum and a maximum delay on every port | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` against its half-period output delay; inside the units `u_regs` +1,639.5 ps, `u_seq` +1,617.5 ps, `u_bisect` +1,725.8 ps, `u_power` +2,207.1 ps, `u_tp` +2,041.3 ps, `u_ijtag` +2,097.5 ps, `u_tdr` +2,591.5 ps; 50,350 cells and four macros; 974 of 974 ports with a minimum and a maximum delay (RTL of commit 2dc4bd6, whose RTL is that of the release) | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build of release 1.5, before placement | no negative slack | worst setup slack +1,409.1 ps at the slow corner, at `pwr_active_o` and `pwr_units_o` against their half-period output delay; inside the units `u_regs` +1,698.7 ps, `u_seq` +1,748.2 ps, `u_bisect` +1,732.2 ps, `u_power` +2,238.1 ps, `u_tp` +2,075.0 ps, `u_ijtag` +2,097.5 ps; 50,450 cells, 7,302 flip-flops and four macros (RTL of commit cd90952) | `make synth`, `make synth-timing` |
 | 320 MHz on ASAP7, default build, routed (commit 69e0500, the RTL of release 1.5 with the handshake reset rule of specification section 3.3; the differences from release 2.0 are in the known issues) | every net routed, no DRC or antenna violation, no max slew, capacitance or fanout violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,016.8 ps (WC) and +1,239.5 ps (BC); hold slack +69.8 ps (WC) and +11.1 ps (BC); 974 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 20,024 um2 at 42.9% utilization, 59,196 cells and 4 macros, 10.0 mW (WC, default activity), 150 minutes of flow steps and 19.5 GB at the peak step (detailed routing), beside other builds at two jobs | `make pnr`, `make pnr-report` (the report also run again with the port check of release 2.0 on the same results, same figures) |
+| 320 MHz on ASAP7, default build, routed from the release 2.0 RTL (commit ff671ca, whose `rtl/` and `syn/` are those of this release) | the release rule of the routed row above | not met: hold slack -2.9 ps at BC on 5 endpoints, each an input pin of a store macro driven from a flip-flop (worst `u_prpg.seed_req_o[144]` to `addr_in[3]` of a store macro). Everything else meets the rule: every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +1,030.3 ps (WC) and +1,241.6 ps (BC); hold slack +67.6 ps (WC); 974 ports with minimum and maximum delays; 10 unconstrained endpoints, all behind the false paths that `syn/constraints.sdc` names. 20,103 um2 at 42.8% utilization, 59,428 cells and 4 macros, 9.4 mW (WC, default activity), 94 minutes of flow steps and 19.3 GB at the peak step. The miss is listed in the known issues | `make pnr`, `make pnr-report` (FAIL) |
 | 320 MHz on ASAP7, `amb_xmask` alone at full size (1,024 chains, MISR_W 128, 16 channels), routed (commit 0bbdbc4, whose `amb_xmask` RTL is that of this release) | the release rule of the routed row | every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout violations; setup slack +687.2 ps (WC) and +958.7 ps (BC); hold slack +71.8 ps (WC) and +20.6 ps (BC); minimum and maximum delays on all 5,240 ports but the clock; no unconstrained endpoint. 21,439 um2 at 20.8% utilization (placed at 18%, because its 5,241 ports need a die perimeter of about 503 um), 35,538 cells, 6.6 mW (WC, default activity), 144 minutes and 16.8 GB | `make pnr PNR_BUILD=xmask_full`, `make pnr-report PNR_BUILD=xmask_full` |
 | Routed netlist simulation (commit 69e0500, the routed row) | `smoke`, `keyon_short`, one bisection and one test-point test pass | `smoke`, `keyon_short`, `bisect_found` and `tp_phases` pass under the testbench of release 2.0, every scan-in bit and signature checked, 14 s to 53 s each | `make gate-sim` |
 | Routed netlist from X (commit 69e0500, the routed row) | every output known and at its reset value after reset | pass in Icarus, every output known and zero for 32 cycles after reset, the power, 1687 and test-point outputs included, widths taken from the netlist's ports | `make gate-x` |
+| Routed netlist of the release 2.0 RTL (commit ff671ca, the layout that misses hold by 2.9 ps) | the same runs as the two rows above | `smoke`, `keyon_short`, `bisect_found` and `tp_phases` pass (17 s to 72 s each), and every output is known and zero for 32 cycles after reset in Icarus | `make gate-sim`, `make gate-x` |
 | Synthesized netlist of release 1.5 from X | every output known and at its reset value after reset | pass in Icarus, the 1687 client, test-point and power outputs included (netlist of `make synth` at commit cd90952) | `make gate-x` |
 | Synthesized netlist simulation of release 1.5 (netlist of `make synth` at commit cd90952) | `smoke` and `keyon_short` pass | both pass under the testbench with the tile's scan-enable pipeline, every scan-in bit and signature checked | `make gate-sim` |
 
@@ -255,7 +257,8 @@ every unit under 40,000 cells, the largest being `amb_xmask` with about
 
 | Issue | Reason |
 |---|---|
-| Layout of `amb_top` made from commit 69e0500, not from the release 2.0 RTL | the layout started when the handshake reset rule landed and took 152 minutes, so the later changes of release 2.0 were not laid out: in `amb_seq`, an abort or the watchdog in the cycle of an early posting is ignored and a 17-flop register holds the load of the last tick for the error details; in `amb_tdr` and `amb_ijtag`, the TCK edge front end moved into `amb_tck_edge` (the new and old `amb_tdr` and `amb_ijtag` were proved equivalent by a SymbiYosys miter at the default build's parameters, a run that is not part of the project's targets); the ID registers read release 2.0; the rest is simulation-only assertion code. The release 2.0 RTL was synthesized and timed before placement (results), and its routed figures are those of commit 69e0500 |
+| Layout of the release 2.0 RTL of `amb_top` misses hold at BC by 2.9 ps, and the routed row that meets the release rule is of commit 69e0500 | the layout of commit ff671ca (the release 2.0 `rtl/` and `syn/`) ended with hold slack -2.9 ps at BC on 5 flip-flop to store-macro endpoints. Hold is repaired to 25 ps above zero at CTS and global route (`HOLD_SLACK_MARGIN` in `syn/config.mk`), so detailed routing took at least 28 ps from these paths. A larger margin is the expected fix, as a flow setting with its reason, but a second layout (94 minutes) was not run, so the figure is unconfirmed. The layout of commit 69e0500 meets the rule. Its RTL differs from release 2.0 as follows: in `amb_seq`, an abort or the watchdog in the cycle of an early posting is ignored and a 17-flop register holds the load of the last tick for the error details; in `amb_tdr` and `amb_ijtag`, the TCK edge front end moved into `amb_tck_edge` (the new and old `amb_tdr` and `amb_ijtag` were proved equivalent by a SymbiYosys miter at the default build's parameters, a run that is not part of the project's targets); the ID registers read release 2.0; the rest is simulation-only assertion code. The routed netlist of commit ff671ca passes the same routed-netlist runs (`make gate-sim`, `make gate-x`) |
 | Store macro nets of the full-size build unbuffered after synthesis | the address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | with 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`). Every other tested build shows no repeat within 4,096 ticks |
+| Rules of the specification with no exact test | an audit of sections 11.2, 15, 10.1 and 19 found these checked loosely or not at all: a TDR or 1687 client bisect request meeting an `sm_start_i` or APB start while idle, an `sm_start_i` start meeting a bisect request while busy, a watchdog acting in the posting cycle of a session or the cycle after, and STALLS cleared by a clear while idle from a non-zero value. The testbench checkers decode an APB abort without looking at `PSTRB`, so the tests avoid a CTRL write without `PSTRB[0]` while a session runs. The seven `regs_*` tests were seen failing only through mistakes made while writing them, not through a planted wrong expectation |
 | CI run time above the half hour | a whole `.ci/run` of release 2.0 (commit ecaaf80) on a clean clone with an empty HOME, on an otherwise idle 8-core machine, took 2,221 s (37 minutes) and ended with 803 passed, 0 failed and 8 known. Its steps took 2,065 s (test, 8,259 CPU s), 1,828 s (formal-ci), 1,195 s (mutants, 6,986 CPU s), 736 s (lint), 360 s (elab) and 152 s (coverage), side by side; within the test step the top-level suite took 1,829 s and the fault samples 1,834 s. Release 1.5 took 34 minutes on one such machine and about 17 on another, so the figure depends on the machine; the limit of 120 minutes is met. The mutants step runs at low priority beside the test step, so its time varies more: 1,195 s in this run and 2,223 s in a run of commit f6ff816, in which one unit row waited more than 420 s, the row limit then, and failed. The row limit is now 1,500 s |
