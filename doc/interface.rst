@@ -416,7 +416,8 @@ A session starts from the CTRL register (``start``), written from APB, the
 TDR or the 1687 client, or from a rising level of ``sm_start_i``. Starts
 that meet in one cycle give one session, and its source is recorded with the
 priority ``sm_start_i``, then APB, then TDR, then the 1687 client. A start while the sequencer is not idle is refused. A
-refused start is logged (``ERR_START_REFUSED``, its source in the log entry),
+refused start is logged in the second cycle after it acts
+(``ERR_START_REFUSED``, its source in the log entry),
 sets the ``refused`` interrupt bit, and pulses ``sm_refused_o`` when it came
 from ``sm_start_i``. It never changes the running session or the posted
 result.
@@ -439,7 +440,13 @@ The sequencer then performs the steps below in order.
    ``inject_shadow`` bit whose CTRL write acts in the same cycle as the
    request, as it does when both are set in one CTRL write, is therefore
    taken by this load. One whose write acts a cycle later stays pending for
-   the next session or run (section 20.6).
+   the next session or run (section 20.6). Shadow reports are held until
+   the configuration check has passed in cycle ``A + 5``, ``A`` being the
+   cycle in which the request acts, so a mismatch that the load itself
+   makes acts in cycle ``A + 6`` for every register, and the
+   ``inject_shadow`` bit is used up in that cycle. An abort that acts
+   before ``A + 6`` ends the session or run with ERR_ABORT and leaves the
+   bit pending for the next load.
 3. It waits until the previous power, quiesce and tile-reset handshakes have
    completed (section 3.3), then raises ``pwr_req_o`` and waits for
    ``pwr_grant_i``, then raises ``quiesce_req_o`` and waits for
@@ -460,6 +467,29 @@ The sequencer then performs the steps below in order.
 
 ``isolate_o`` never falls before ``tile_reset_ack_i`` has been seen high
 after the session's ``tile_reset_req_o`` rose.
+
+The cycles between the steps that are not given above are free within the
+bounds listed below, which the design meets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Bound
+   * - ``pwr_req_o`` rises
+     - within 12 cycles of the start acting or of the last earlier handshake completing
+   * - ``quiesce_req_o`` rises
+     - within 8 cycles of the grant being seen
+   * - ``isolate_o`` rises
+     - within 8 cycles of the acknowledge being seen
+   * - ``scan_en_o`` rises
+     - within 64 cycles of ``isolate_o`` rising
+   * - ``test_mode_o`` falls
+     - within 96 cycles of the last tick of the final unload
+   * - ``tile_reset_req_o`` rises
+     - within 4 cycles of ``test_mode_o`` falling
+   * - release (``tile_reset_req_o`` and ``isolate_o`` fall), posting
+     - each within 8 cycles of the event before it
 
 3.3 Handshakes
 --------------
@@ -601,13 +631,13 @@ and 0 disables it. The action for each event is listed below.
    * - power-grant or quiesce timeout
      - requests left to complete in the background (section 3.3), ``isolate_o`` never asserted, idle, incomplete
    * - grant withdrawn during the pattern loop
-     - pause before the next load, resume when the grant returns, ``ERR_GRANT_TIMEOUT`` and abort when the power timeout expires
+     - pause before the next load, resume when the grant returns, ``ERR_GRANT_TIMEOUT`` and abort when the power timeout expires. ``scan_en_o`` stays high through the pause, the grant is checked in every cycle, and the first tick of the waiting load comes two cycles after the check that sees it high
    * - abort (CTRL from APB, the TDR or the 1687 client, ``sm_abort_i``) or watchdog before ``isolate_o``
      - requests left to complete in the background, no tile reset, idle, incomplete
    * - abort or watchdog after ``isolate_o``
      - ``scan_en_o``, ``chain_shift_en_o``, ``capture_en_o``, ``tp_ctrl_en_o`` and ``tp_obs_en_o`` low from the second cycle after the request, also inside a double pulse or a launch-on-shift window, then steps 6 and 7, incomplete
    * - abort or watchdog during steps 6 and 7
-     - ignored and not logged, the sequence completes
+     - ignored and not logged, the sequence completes. Step 6 begins, for this rule, in the cycle before ``se`` falls after the final unload
    * - abort while idle or in the cycle the result is posted
      - ignored
    * - tile-reset timeout
@@ -637,11 +667,17 @@ run.
 
 At step 3, ``E`` is the posting cycle of the power timeout (sections 15 and
 19.5), logged ERR_PWR_TIMEOUT. In a pause, ``E`` is the request cycle of the abort
-that is logged ERR_GRANT_TIMEOUT. That cycle shows at no port, because the
-enables are already low. What can be observed is the outcome of the grant.
+that is logged ERR_GRANT_TIMEOUT. In a pause ``scan_en_o`` and the
+test-point enables fall in cycle ``E + 1``, the shift and capture enables
+being low already. What can be observed is the outcome of the grant.
 A grant on the port in cycle ``E - 2`` resumes the session or run, and a
 later one leaves it to end through steps 6 and 7 with ERR_GRANT_TIMEOUT,
 ``test_mode_o`` falling after cycle ``E``.
+
+The quiesce timeout expires in the same way from the cycle in which
+``quiesce_req_o`` rises. The tile-reset timeout expires in cycle
+``R + 16*T + 1``, ``R`` being the cycle in which ``tile_reset_req_o`` rises.
+For both, an acknowledge on the port two cycles before the expiry is taken.
 
 After an abort the tile's stages still hold the earlier levels of
 ``scan_en_o``, so ``se`` follows ``scan_en_o`` down ``SE_PIPE`` cycles later.
@@ -654,8 +690,9 @@ rise of ``tile_reset_req_o`` to the rise of ``tile_reset_ack_i``, both
 counted at the ports, and ``a`` is 0 for an abort before ``isolate_o``,
 which requests no tile reset. A power or quiesce handshake that is still
 open does not add to the bound, because the abort leaves it to complete in
-the background. The request cycle is the cycle before the one in which the
-abort acts (section 11.2). For the watchdog it is the cycle before the one
+the background. A request that rises in the cycle after an abort acts is
+left to complete in the background like one raised before it. The request
+cycle is the cycle before the one in which the abort acts (section 11.2). For the watchdog it is the cycle before the one
 in which the watchdog acts (section 19.6), so the enables are low from the
 cycle after that one.
 
@@ -820,7 +857,9 @@ For a launch-on-shift load it is that number minus ``(L-1)*d + 1``
 (``(2*L-1)*d + 1`` for a split load), minus ``1 + D + S``. It is 2 in every
 mode at every boundary (reseed, interval end and masked patterns included)
 unless a prefetch is late, the grant is withdrawn or a tick is held back
-(sections 9.4 and 9.6). Every extra cycle counts once in ``STALLS``. The
+(sections 9.4 and 9.6). Every extra cycle counts once in ``STALLS``. A
+pause that an abort, a parity error or the grant timeout ends counts its
+cycles up to and including the one in which that ending acts. The
 requirement limit is 6 cycles, for loads without such extra cycles.
 
 The final unload is followed by the end of the session in every mode:
@@ -845,7 +884,9 @@ holding ring cells ``64*w`` to ``64*w+63`` (cell ``64*w`` in bit 0).
 
 The default ``POLY`` of each width is the lexicographically smallest
 primitive polynomial of that degree with the fewest terms (a trinomial
-where one exists). The tables in ``amb_pkg`` hold it for widths 16 to 128,
+where one exists). Polynomials are compared as binary numbers, highest
+degree first, so the default at 64 bits is ``x^64 + x^4 + x^3 + x + 1``.
+The tables in ``amb_pkg`` hold it for widths 16 to 128,
 and it is the reset value of POLY0 to POLY3. The MISR uses the same table.
 
 5.2 Phase shifter
@@ -1387,7 +1428,9 @@ on purpose (section 20.6).
 The store keeps data and parity through ``rst_ni``. After power-up both are
 random, so software must write every lane that a session or a bisection run
 checks (section 20.1) before it starts one, and every lane that it reads
-through a port.
+through a port. The dump region must overlap none of the seed, golden and
+mask regions. The configuration check does not test this, and no order is
+given between a dump and a later read of the same word.
 
 Each bank grants one access per cycle. The sequencer-side clients are served
 by fixed priority in the order dump write, golden read, stream read, seed
@@ -1454,8 +1497,12 @@ the error log entries (bits 10:8, whose old codes are unchanged) and
 which reads 0 for a session started by the client.
 
 Programming registers (``0x080`` to ``0x2FF``) are locked from the accepted
-start of a session or a bisection run until the sequencer is idle again. A write while locked ends with
-PSLVERR and leaves the register unchanged. CTRL, IRQ_STATUS and IRQ_ENABLE
+start of a session or a bisection run until the sequencer is idle again. A
+write while locked ends with PSLVERR and leaves the register unchanged. A
+write performed in the cycle in which the start or bisect request acts is
+taken, and the check and the shadow see it. The lock applies to writes
+performed from the next cycle, and the same holds for store writes (section
+10.1). CTRL, IRQ_STATUS and IRQ_ENABLE
 stay writable. Every programming register carries a parity bit (section
 20.5).
 
@@ -1836,7 +1883,11 @@ and TCK edges are detected in ``clk_i``. Each TCK high and low phase must
 last at least 4 ``clk_i`` cycles (TCK at most ``clk_i/8``). The state inputs
 are latched at the synchronized falling edge of TCK and acted on at the next
 rising edge (capture, shift), ``tdi_i`` is taken at the rising edge, and
-Update-DR is acted on at the falling edge inside Update-DR. ``tdo_o`` changes
+Update-DR is acted on at the falling edge inside Update-DR. A command is
+performed in the fourth ``clk_i`` cycle after the one in which TCK falls in
+Update-DR at ``tck_i`` (``ijtag_tck_i`` for the 1687 client), one cycle
+later when that edge falls inside the sampling window of the first
+synchronizer flop. ``tdo_o`` changes
 after each synchronized falling edge, presenting the next bit a whole TCK
 period before the TAP samples it, and presents bit 0 of the captured value
 while Capture-DR is seen. A register access completes in about 4 cycles and a
@@ -1907,8 +1958,8 @@ below.
 The load numbers in the details count from load 0 of the session, or of
 the replay in progress in a bisection run, where load ``E`` of replay ``r``
 has the number ``E``. The detail of ERR_WATCHDOG is the number of the load
-of the last tick on ``chain_shift_en_o`` (section 4.2) before the watchdog
-acted, and 0 when the session, or the replay in progress, has had no tick.
+of the last tick on ``chain_shift_en_o`` (section 4.2) up to and including
+the cycle in which the watchdog acts, and 0 when the session, or the replay in progress, has had no tick.
 A replay is in progress from its ISOLATE cycle (section 19.3), so a watchdog
 that acts in the gap before that cycle gives load ``E`` of the replay before.
 The detail of ERR_GRANT_TIMEOUT is the number of the load that waited for
@@ -2021,7 +2072,7 @@ sequencer is idle from the second cycle after it unless it halts.
    * - CTRL written by two or three of APB, the TDR and the 1687 client in one cycle
      - the written bits are combined, then clear, start, bisect and abort act in that order (section 11.2), a start gives one session with the source by priority and no refusal is logged for the others
    * - TDR or 1687 client access while the other, or APB, uses the APB store port
-     - waits until the port is free, then APB before the TDR before the client
+     - a TDR or client store access asks for the port in the cycle after it is performed, waits until the port is free, then APB before the TDR before the client
    * - abort and result posting in one cycle
      - the result stands, the abort is ignored
    * - abort (CTRL from any port or ``sm_abort_i``) or the watchdog in the posting cycle of a session or a run, or in the cycle after it
@@ -2086,6 +2137,10 @@ sequencer is idle from the second cycle after it unless it halts.
      - the bit stays pending
    * - a port-side ERR_STORE_PARITY entry and a sequencer entry in one cycle
      - both are logged, the sequencer's first, and when only one entry is free the port's sets the overflow flag
+   * - an IRQ_STATUS write that clears a bit, and the event that sets that bit, in one cycle
+     - the write clears in its first access cycle and the event wins, so the bit stays set. The ``done`` bit set in the posting cycle survives a write performed in that cycle and is cleared by one performed in the next
+   * - a CTRL ``clear`` and a port-side ERR_STORE_PARITY entry, the read completing in cycle ``c``
+     - a clear that acts in cycle ``c`` or earlier leaves the entry, and one that acts from ``c + 1`` removes it while the ``error`` interrupt bit stays set
 
 16 Unit boundaries
 ==================
@@ -2385,7 +2440,8 @@ sample of TCK, before the synchronized falling edge, so a parent SIB that
 deselects the client at the falling edge of its own update does not cut that
 update short. They are acted on at the next synchronized rising edge (capture
 and shift), and an update is acted on at the synchronized falling edge that
-ends a TCK high phase with the update enable and select high. A
+ends a TCK high phase with the update enable and select high, its command
+being performed in the cycle that section 12 gives. A
 command is captured as still in progress when its request is held in the
 cycle in which the rising edge of the capture is seen, and an update seen in
 a cycle in which the request is held, the completing cycle included, is
@@ -2947,9 +3003,9 @@ listed below.
    * - static mask
      - every cycle, from the cycle after its words arrive until the session or run ends
    * - mask-list header
-     - every cycle, from the cycle after it arrives through the cycle before the first read of its entry's mask words, or until the session ends
+     - every cycle, from the cycle after it arrives through the cycle before the first read of its entry's mask words, or until the session ends. A header read with the mask words of the entry before it is first checked within the span given for those words
    * - per-pattern mask
-     - in the first cycle of load ``q+1``, in which it is installed for the unload it masks, and in every later cycle of that load
+     - first in one cycle from the last tick of load ``q`` to the third cycle after the first tick of load ``q+1``, the cycle within that span being free, then in every later cycle of load ``q+1``, in which it is installed for the unload it masks
    * - golden, bisection table
      - in the cycle of its compare, and a golden that fails is not compared
    * - stream
@@ -3091,9 +3147,12 @@ ERR_CONFIG, with 28 in detail bits 4:0 and the lowest failing index in bits
 
 The shadow load of step 2 copies every register with its parity bit. From
 then on the parity of each shadowed register is recomputed from the shadow
-and compared with the stored bit, within the window of section 20.3. The
-latency of the comparison depends on the register, as listed below, where
-``t`` is the first cycle in which a shadow flop shows the failing value.
+and compared with the stored bit, within the window of section 20.3. A
+mismatch that the load itself makes, through ``inject_shadow``, acts in
+cycle ``A + 6`` for every register (section 3.2, step 2). For a shadow flop
+that changes later, the latency of the comparison depends on the register,
+as listed below, where ``t`` is the first cycle in which the flop shows the
+failing value.
 
 .. list-table::
    :header-rows: 1
@@ -3172,13 +3231,16 @@ leave them.
 
 A port store write takes the store bits when it is presented to the store
 while they are pending. An APB write is presented in its first access
-cycle, and a TDR or client write in the cycle in which it is performed or,
-when it waits for the store port, in the cycle in which it gets the port.
+cycle, and a TDR or client write in the cycle after the one in which it is
+performed or, when it waits for the store port, in the cycle in which it
+gets the port.
 A programming-register write takes ``inject_reg`` when it is performed
 while the bit is pending and ends without PSLVERR or the error flag. A
 shadow load takes ``inject_shadow`` at step 2 of every session or run that
-passes the configuration check. Dump writes, writes refused for the lock, the strobes or
-the address, and starts that the configuration check refuses take nothing.
+passes the configuration check, and the bit is used up in cycle ``A + 6``
+(section 3.2, step 2), so an abort acting earlier leaves it pending. Dump
+writes, writes refused for the lock, the strobes or the address, and starts
+that the configuration check refuses take nothing.
 
 The injected fault stays until software writes the word or register again.
 A store lane so written fails every read of it (section 20.4) and every
