@@ -79,6 +79,8 @@ module amb_status
   logic                                     fail_valid_d;
   logic        [   INDEX_W-1:0]             fail_interval_q;
   logic        [   INDEX_W-1:0]             fail_interval_d;
+  logic        [   INDEX_W-1:0]             post_interval_q;
+  logic        [   INDEX_W-1:0]             post_interval_d;
   logic        [ INTERVALS-1:0]             fail_map_q;
   logic        [ INTERVALS-1:0]             fail_map_d;
   logic        [   STALL_W-1:0]             stalls_q;
@@ -123,6 +125,7 @@ module amb_status
     source_d        = source_q;
     fail_valid_d    = fail_valid_q;
     fail_interval_d = fail_interval_q;
+    post_interval_d = post_interval_q;
     fail_map_d      = fail_map_q;
     stalls_d        = stalls_q;
     err_count_d     = err_count_q;
@@ -137,6 +140,7 @@ module amb_status
       error_d         = 1'b0;
       fail_valid_d    = 1'b0;
       fail_interval_d = '0;
+      post_interval_d = '0;
       fail_map_d      = '0;
       stalls_d        = '0;
       err_count_d     = '0;
@@ -152,6 +156,7 @@ module amb_status
       source_d        = start_source_i;
       fail_valid_d    = 1'b0;
       fail_interval_d = '0;
+      post_interval_d = '0;
       fail_map_d      = '0;
       stalls_d        = '0;
     end
@@ -188,12 +193,14 @@ module amb_status
       end
     end
 
-    // Posted result
+    // Posted result. sm_fail_interval_o keeps its own copy, taken here,
+    // because FAIL_INTERVAL is set in mid-session.
     if (session_post) begin
       result_d          = result_post_i.result;
       done_d            = 1'b1;
       error_d           = result_post_i.early;
       source_d          = result_post_i.source;
+      post_interval_d   = fail_interval_d;
       irq_set[IRQ_DONE] = 1'b1;
     end
 
@@ -222,6 +229,7 @@ module amb_status
       source_q        <= SRC_NONE;
       fail_valid_q    <= 1'b0;
       fail_interval_q <= '0;
+      post_interval_q <= '0;
       fail_map_q      <= '0;
       stalls_q        <= '0;
       irq_status_q    <= '0;
@@ -240,6 +248,7 @@ module amb_status
       source_q        <= source_d;
       fail_valid_q    <= fail_valid_d;
       fail_interval_q <= fail_interval_d;
+      post_interval_q <= post_interval_d;
       fail_map_q      <= fail_map_d;
       stalls_q        <= stalls_d;
       irq_status_q    <= irq_status_d;
@@ -263,7 +272,7 @@ module amb_status
   assign sm_pass_o          = sm_pass_q;
   assign sm_fail_o          = sm_fail_q;
   assign sm_error_o         = error_q;
-  assign sm_fail_interval_o = fail_interval_q;
+  assign sm_fail_interval_o = post_interval_q;
   assign sm_source_o        = source_q;
   assign sm_refused_o       = sm_refused_q;
   assign irq_o              = irq_q;
@@ -300,6 +309,7 @@ module amb_status
   `AMB_ASSERT(log_count_bound, 32'(err_count_q) <= ERR_DEPTH)
   `AMB_ASSERT(overflow_needs_full_log, err_overflow_q |-> 32'(err_count_q) == ERR_DEPTH)
   `AMB_ASSERT(fail_interval_in_map, fail_valid_q |-> status_o.fail_map[fail_interval_q])
+  `AMB_ASSERT(post_interval_zero_until_done, !done_q |-> post_interval_q == '0)
   `AMB_ASSERT(report_interval_in_range,
               sig_report_i.valid |-> 32'(sig_report_i.interval) < INTERVALS)
   `AMB_ASSERT(refused_sm_is_refused, refused_sm_i |-> refused_i)

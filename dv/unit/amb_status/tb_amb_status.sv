@@ -99,6 +99,7 @@ module tb_amb_status;
     source_e             source;
     bit                  fail_valid;
     int unsigned         fail_interval;
+    int unsigned         post_interval;
     bit [INTERVALS-1:0]  fail_map;
     int unsigned         stalls;
     bit [IRQS-1:0]       irq_status;
@@ -123,6 +124,7 @@ module tb_amb_status;
     m.source        = SRC_NONE;
     m.fail_valid    = 1'b0;
     m.fail_interval = 0;
+    m.post_interval = 0;
     m.fail_map      = '0;
     m.stalls        = 0;
     m.irq_status    = '0;
@@ -151,6 +153,7 @@ module tb_amb_status;
       n.error         = 1'b0;
       n.fail_valid    = 1'b0;
       n.fail_interval = 0;
+      n.post_interval = 0;
       n.fail_map      = '0;
       n.stalls        = 0;
       n.err_count     = 0;
@@ -166,6 +169,7 @@ module tb_amb_status;
       n.source        = start_source;
       n.fail_valid    = 1'b0;
       n.fail_interval = 0;
+      n.post_interval = 0;
       n.fail_map      = '0;
       n.stalls        = 0;
     end
@@ -197,12 +201,14 @@ module tb_amb_status;
       set[IRQ_ERROR] = 1'b1;
     end
 
+    // FAIL_INTERVAL moves in mid-session, sm_fail_interval_o only here
     if (result_post.valid && !bisect_run) begin
-      n.result      = result_post.result;
-      n.done        = 1'b1;
-      n.error       = result_post.early;
-      n.source      = result_post.source;
-      set[IRQ_DONE] = 1'b1;
+      n.result        = result_post.result;
+      n.done          = 1'b1;
+      n.error         = result_post.early;
+      n.source        = result_post.source;
+      n.post_interval = n.fail_interval;
+      set[IRQ_DONE]   = 1'b1;
     end
 
     if (refused) set[IRQ_REFUSED] = 1'b1;
@@ -254,10 +260,69 @@ module tb_amb_status;
     expect_equal("sm_pass_o", 64'(sm_pass), 64'(model.result == RESULT_PASS));
     expect_equal("sm_fail_o", 64'(sm_fail), 64'(model.result == RESULT_FAIL));
     expect_equal("sm_error_o", 64'(sm_error), 64'(model.error));
-    expect_equal("sm_fail_interval_o", 64'(sm_fail_interval), 64'(model.fail_interval));
+    expect_equal("sm_fail_interval_o", 64'(sm_fail_interval), 64'(model.post_interval));
     expect_equal("sm_source_o", 64'(sm_source), 64'(model.source));
     expect_equal("sm_refused_o", 64'(sm_refused), 64'(model.refused_sm));
     expect_equal("irq_o", 64'(irq), 64'(model.irq));
+  endtask
+
+  // ==========================================================================
+  // Posted result hold
+  // ==========================================================================
+
+  // The six result outputs as the last posting, accepted start or clear while
+  // idle left them. Kept apart from the model, and FAIL_INTERVAL is free to
+  // move while they hold.
+  typedef struct packed {
+    logic                done;
+    logic                pass;
+    logic                fail;
+    logic                error;
+    logic [ INDEX_W-1:0] fail_interval;
+    logic [SOURCE_W-1:0] source;
+  } verdict_t;
+
+  verdict_t verdict;
+  bit       verdict_posted;
+  int       posted_cycles;
+  int       open_fail_cycles;
+
+  task automatic verdict_reset();
+    verdict        = '0;
+    verdict_posted = 1'b0;
+  endtask
+
+  task automatic check_verdict();
+    string held = verdict_posted ? "while posted" : "while cleared";
+    expect_equal({"sm_done_o ", held}, 64'(sm_done), 64'(verdict.done));
+    expect_equal({"sm_pass_o ", held}, 64'(sm_pass), 64'(verdict.pass));
+    expect_equal({"sm_fail_o ", held}, 64'(sm_fail), 64'(verdict.fail));
+    expect_equal({"sm_error_o ", held}, 64'(sm_error), 64'(verdict.error));
+    expect_equal({"sm_fail_interval_o ", held}, 64'(sm_fail_interval), 64'(verdict.fail_interval));
+    expect_equal({"sm_source_o ", held}, 64'(sm_source), 64'(verdict.source));
+    if (verdict_posted) posted_cycles++;
+    else if (status.fail_valid) open_fail_cycles++;
+  endtask
+
+  // Taken at the clock edge from that cycle's inputs and the model after it
+  task automatic update_verdict();
+    if (clear && !busy) begin
+      verdict        = '{source: verdict.source, default: '0};
+      verdict_posted = 1'b0;
+    end
+    if (start_accepted && !bisect_run) begin
+      verdict        = '{source: start_source, default: '0};
+      verdict_posted = 1'b0;
+    end
+    if (result_post.valid && !bisect_run) begin
+      verdict.done          = 1'b1;
+      verdict.pass          = result_post.result == RESULT_PASS;
+      verdict.fail          = result_post.result == RESULT_FAIL;
+      verdict.error         = result_post.early;
+      verdict.fail_interval = INDEX_W'(model.fail_interval);
+      verdict.source        = result_post.source;
+      verdict_posted        = 1'b1;
+    end
   endtask
 
   // ==========================================================================
@@ -353,9 +418,14 @@ module tb_amb_status;
   task automatic step(bit quiet);
     if (quiet) drive_quiet();
     else drive_random();
+    advance();
+  endtask
+
+  task automatic advance();
     @(negedge clk);
     check_outputs();
     check_run_keeps_outputs();
+    check_verdict();
     if (bisect_post) run_posts++;
     if (err_report.valid && port_err.valid) begin
       both_entries++;
@@ -363,13 +433,72 @@ module tb_amb_status;
     end
     @(posedge clk);
     model = model_step(model);
+    update_verdict();
     #1;
     cycle++;
+  endtask
+
+  // A session whose interval 1 fails. FAIL_INTERVAL moves at the compare,
+  // the safety outputs only at the posting, together with sm_done_o.
+  task automatic directed_late_post();
+    int unsigned failing = (INTERVALS > 1) ? 1 : 0;
+    drive_quiet();
+    busy       = 1'b0;
+    halted     = 1'b0;
+    paused     = 1'b0;
+    bisect_run = 1'b0;
+    advance();
+
+    start_accepted = 1'b1;
+    start_source   = SRC_APB;
+    advance();
+    start_accepted = 1'b0;
+    busy           = 1'b1;
+    repeat (5) advance();
+
+    sig_report.valid    = 1'b1;
+    sig_report.fail     = 1'b1;
+    sig_report.interval = INDEX_W'(failing);
+    advance();
+    sig_report.valid = 1'b0;
+    for (int k = 0; k < 40; k++) begin
+      if (k == 20) begin
+        sig_report.valid    = 1'b1;
+        sig_report.fail     = 1'b0;
+        sig_report.interval = INDEX_W'(INTERVALS - 1);
+      end
+      advance();
+      sig_report.valid = 1'b0;
+      expect_equal("FAIL_INTERVAL in mid-session", 64'(status.fail_interval), 64'(failing));
+      expect_equal("sm_fail_interval_o in mid-session", 64'(sm_fail_interval), 0);
+      expect_equal("sm_done_o in mid-session", 64'(sm_done), 0);
+    end
+
+    result_post.valid  = 1'b1;
+    result_post.result = RESULT_FAIL;
+    result_post.source = SRC_APB;
+    result_post.early  = 1'b0;
+    advance();
+    result_post.valid = 1'b0;
+    expect_equal("sm_done_o after the posting", 64'(sm_done), 1);
+    expect_equal("sm_fail_interval_o after the posting", 64'(sm_fail_interval), 64'(failing));
+    advance();
+    busy = 1'b0;
+    repeat (10) advance();
+    expect_equal("sm_fail_interval_o held", 64'(sm_fail_interval), 64'(failing));
+
+    clear = 1'b1;
+    advance();
+    clear = 1'b0;
+    expect_equal("sm_fail_interval_o after a clear while idle", 64'(sm_fail_interval), 0);
+    expect_equal("sm_source_o after a clear while idle", 64'(sm_source), 64'(SRC_APB));
+    advance();
   endtask
 
   task automatic reset_pulse(int cycles);
     #2 rst_n = 1'b0;
     model = model_reset();
+    verdict_reset();
     run_before = 1'b0;
     repeat (cycles) @(posedge clk);
     #1;
@@ -396,10 +525,12 @@ module tb_amb_status;
     drive_random();
     rst_n = 1'b0;
     model = model_reset();
+    verdict_reset();
     repeat (3) @(posedge clk);
     #1 check_outputs();
     rst_n = 1'b1;
     #1;
+    directed_late_post();
 
     // Phases alternate busy traffic with long quiet or error-heavy stretches
     while (cycle < CYCLES) begin
@@ -439,12 +570,15 @@ module tb_amb_status;
     if (model.stalls == 'hFFFF) saturations++;
 
     if (resets == 0 || overflows == 0 || saturations == 0 || client_entries == 0 ||
-        run_cycles < 100 || run_posts == 0 || both_entries == 0 || port_overflows == 0) begin
+        run_cycles < 100 || run_posts == 0 || both_entries == 0 || port_overflows == 0 ||
+        posted_cycles < 100 || open_fail_cycles < 100) begin
       errors++;
       $display({"ERROR coverage: %0d resets, %0d overflow cycles, %0d saturated cycles, ",
                 "%0d client entries, %0d run cycles, %0d run posts, %0d two-entry cycles, ",
-                "%0d port entries on the last free entry"}, resets, overflows, saturations,
-               client_entries, run_cycles, run_posts, both_entries, port_overflows);
+                "%0d port entries on the last free entry, %0d posted cycles, ",
+                "%0d cycles with FAIL_INTERVAL set before a posting"}, resets, overflows,
+               saturations, client_entries, run_cycles, run_posts, both_entries, port_overflows,
+               posted_cycles, open_fail_cycles);
     end
     if (errors == 0) begin
       $display("PASS amb_status_i%0d (%0d checks, %0d resets)", INTERVALS, checks, resets);
