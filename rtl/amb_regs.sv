@@ -259,12 +259,13 @@ module amb_regs
   end
 
   // Store injection is taken when a write is presented: in the first access
-  // cycle for APB, even while another port holds the store port, and in the
-  // cycle in which it gets the port for the TDR and the client. The bits are
-  // then held with the request until it is ready.
+  // cycle for APB unless the lock refuses it there, even while another port
+  // holds the store port, and in the cycle in which it gets the port for the
+  // TDR and the client. The bits are then held with the request until it is
+  // ready.
   always_comb begin
     inject_take           = '0;
-    inject_take[PORT_APB] = apb_first_q && apb_write_q;
+    inject_take[PORT_APB] = apb_first_q && apb_write_q && !busy_i;
     for (int p = 0; p < PORTS; p++) begin
       if (p != PORT_APB) begin
         inject_take[p] = !store_held_q && store_want[p] && write[p] && 32'(store_owner) == p;
@@ -340,6 +341,9 @@ module amb_regs
   // The request is taken in the setup cycle and the register file is accessed
   // in the first access cycle, so PREADY rises in the second. A transfer that
   // was already in its access phase when reset ended is taken the same way.
+  // A store write is performed in its first access cycle, so the lock is
+  // judged there and a locked write answers in the next cycle, like a
+  // register write.
   typedef enum logic [1:0] {
     APB_IDLE,
     APB_ACCESS,
@@ -355,13 +359,15 @@ module amb_regs
   logic                    apb_beyond;
   logic                    apb_store_error;
   logic                    apb_to_store;
+  logic                    apb_locked;
 
   assign apb_take             = apb_state_q == APB_IDLE && psel_i;
   assign apb_beyond           = beyond_store(paddr_i[APB_AW-2:WORD_LSB]);
-  assign apb_store_error      = apb_beyond || (pwrite_i && (pstrb_i != '1 || busy_i));
+  assign apb_store_error      = apb_beyond || (pwrite_i && pstrb_i != '1);
   assign apb_to_store         = in_window(paddr_i[APB_AW-1:2]) && !apb_store_error;
   assign apb_commit           = apb_state_q == APB_ACCESS && !apb_window_q;
-  assign store_want[PORT_APB] = apb_state_q == APB_STORE;
+  assign apb_locked           = apb_first_q && apb_write_q && busy_i;
+  assign store_want[PORT_APB] = apb_state_q == APB_STORE && !apb_locked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,7 +406,12 @@ module amb_regs
         end
 
         APB_STORE: begin
-          if (store_done[PORT_APB]) begin
+          if (apb_locked) begin
+            pready_q    <= 1'b1;
+            pslverr_q   <= 1'b1;
+            prdata_q    <= '0;
+            apb_state_q <= APB_RESPOND;
+          end else if (store_done[PORT_APB]) begin
             pready_q    <= 1'b1;
             pslverr_q   <= !apb_write_q && apb_store_rsp_i.error;
             prdata_q    <= apb_write_q ? '0 : apb_store_rsp_i.rdata;
@@ -464,5 +475,7 @@ module amb_regs
   `AMB_COVER(apb_injected_while_waiting,
              inject_take[PORT_APB] && 32'(store_owner) != PORT_APB && store_inject != '0)
   `AMB_ASSERT(one_store_take, $onehot0(inject_take))
+  `AMB_ASSERT(locked_store_write_refused, apb_locked |=> pready_o && pslverr_o)
+  `AMB_COVER(store_write_locked, apb_locked)
 
 endmodule

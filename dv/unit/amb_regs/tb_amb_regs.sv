@@ -29,7 +29,8 @@ module tb_amb_regs;
 
   // APB: taken in the first cycle with PSEL high while the slave is free,
   // register access in the next cycle, PREADY in the one after. A window
-  // access is checked in the take cycle and asks for the store from the next.
+  // access has its address and strobes checked in the take cycle and asks
+  // for the store from the next, where a write also meets the lock.
   // TDR and 1687 client ports: valid taken when free, register access in the
   // next cycle, done two cycles after that. The access of a cycle runs in the
   // order APB, TDR, client, and each read sees the writes of the ports
@@ -427,6 +428,8 @@ module tb_amb_regs;
     COV_PARTIAL_STROBE_REG,
     COV_STORE_STROBE_ERROR,
     COV_STORE_BUSY_ERROR,
+    COV_STORE_LOCK_RISE,
+    COV_STORE_LOCK_FALL,
     COV_STORE_BEYOND,
     COV_STORE_READ,
     COV_STORE_WRITE,
@@ -762,6 +765,8 @@ module tb_amb_regs;
   bit                 apb_expect_error;
   logic        [31:0] apb_expect_rdata;
   int unsigned        apb_take_cycle;
+  bit                 apb_take_busy;
+  bit                 apb_locked;
   bit                 apb_port_free_at_take;
 
   bus_stage_e         bus_stage        [BUS_PORTS];
@@ -1010,7 +1015,7 @@ module tb_amb_regs;
     op_t op;
     logic [STORE_AW:0] lane;
 
-    wants[0] = apb_stage == APB_STORE_WAIT;
+    wants[0] = apb_stage == APB_STORE_WAIT && !apb_locked;
     for (int b = 0; b < BUS_PORTS; b++) wants[b+1] = bus_stage[b] == BUS_STORE_WAIT;
     apb_store_answer = 1'b0;
     for (int b = 0; b < BUS_PORTS; b++) bus_store_answer[b] = 1'b0;
@@ -1193,6 +1198,20 @@ module tb_amb_regs;
       shadow = next;
     end
 
+    // A store write meets the lock in its first access cycle, where it is
+    // performed. A locked one asks nothing of the store and answers next.
+    apb_locked = apb_stage == APB_STORE_WAIT && apb_first && apb_op.write && busy;
+    if (apb_stage == APB_STORE_WAIT && apb_first && apb_op.write && busy != apb_take_busy) begin
+      covered[busy?COV_STORE_LOCK_RISE : COV_STORE_LOCK_FALL]++;
+    end
+    if (apb_locked) begin
+      apb_first        = 1'b0;
+      apb_expect_error = 1'b1;
+      apb_expect_rdata = '0;
+      apb_next         = APB_ANSWER;
+      covered[COV_STORE_BUSY_ERROR]++;
+    end
+
     // An APB store write takes the store bits in its first access cycle,
     // whether or not it gets the port in that cycle
     if (apb_stage == APB_STORE_WAIT && apb_first) begin
@@ -1215,15 +1234,15 @@ module tb_amb_regs;
       apb_op.strb           = pstrb;
       apb_op.inject         = '0;
       apb_take_cycle        = cycle;
+      apb_take_busy         = busy;
       apb_port_free_at_take = !(port_held && port_owner != 0) && bus_stage[0] != BUS_STORE_WAIT &&
           bus_stage[1] != BUS_STORE_WAIT;
       apb_window_error      = 1'b0;
       apb_next              = APB_TAKEN;
       if (in_window(paddr)) begin
-        apb_window_error = beyond_store(paddr) || (pwrite && (pstrb != 4'hF || busy));
+        apb_window_error = beyond_store(paddr) || (pwrite && pstrb != 4'hF);
         if (beyond_store(paddr)) covered[COV_STORE_BEYOND]++;
         else if (pwrite && pstrb != 4'hF) covered[COV_STORE_STROBE_ERROR]++;
-        else if (pwrite && busy) covered[COV_STORE_BUSY_ERROR]++;
         if (!apb_window_error) begin
           apb_next  = APB_STORE_WAIT;
           apb_first = 1'b1;
@@ -1315,6 +1334,8 @@ module tb_amb_regs;
       data = chance(70) ? (32'(1) << rnd(4)) : (chance(50) ? 32'hF : 32'(rnd64()));
       if (chance(35)) begin
         data = 32'(1) << (4 + rnd(4));
+        // Arm a pending bit again now and then, so it can land as it is used
+        if (pending != '0 && chance(50)) data[7:4] = pending;
         data[15:8] = chance(70) ? 8'(mapped_offsets[rnd(mapped_offsets.size())] / 4) : 8'(rnd(256));
       end
     end
