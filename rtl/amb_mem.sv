@@ -54,7 +54,7 @@ module amb_mem
   logic                 apb_ready_lane_q;
   logic                 apb_ready_bank_q;
   logic                 apb_read_q;
-  logic                 apb_error_q;
+  logic                 apb_ready_read_q;
   logic [  LANE_PW-1:0] apb_wparity;
 
   assign apb_lane      = apb_store_req_i.addr[0];
@@ -69,8 +69,8 @@ module amb_mem
   // Banks
   // ==========================================================================
 
-  logic [BANKS-1:0][STORE_DW-1:0] bank_rdata_q;
-  logic [BANKS-1:0][STORE_PW-1:0] bank_rpar_q;
+  logic [BANKS-1:0][STORE_DW-1:0] bank_rdata;
+  logic [BANKS-1:0][STORE_PW-1:0] bank_rpar;
   logic [BANKS-1:0][   LANES-1:0] lane_fail;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -125,7 +125,33 @@ module amb_mem
       if (client_gnt != '0) lane_en = '1;
     end
 
-    // Macro lanes, each word stored as {odd, even, data}
+    // Macro inputs, registered in the grant cycle. They have no reset, so a
+    // falling rst_ni cannot change them between clock edges, and the macro
+    // takes at each edge the access granted in the cycle before or none. In
+    // reset every request is cleared, so they load no access at each edge.
+    logic [    LANES-1:0]               macro_req_q;
+    logic                               macro_we_q;
+    logic [BANK_ADDR-1:0]               macro_addr_q;
+    logic [    LANES-1:0][STORED_W-1:0] macro_wdata_q;
+
+    always_ff @(posedge clk_i) begin
+      macro_req_q  <= access ? lane_en : '0;
+      macro_we_q   <= write;
+      macro_addr_q <= addr;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (write) begin
+        for (int l = 0; l < LANES; l++) begin
+          macro_wdata_q[l] <= {wparity[l*LANE_PW+:LANE_PW], wdata[l*LANE_W+:LANE_W]};
+        end
+      end
+    end
+
+    // Macro lanes, each word stored as {odd, even, data}. The chip enable is
+    // also gated by rst_ni itself, because an edge just after rst_ni falls
+    // can load a partly cleared access into the macro inputs, and rst_ni
+    // stays low across the next edge.
     logic [LANES-1:0][STORED_W-1:0] lane_rdata;
 
     for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -134,53 +160,60 @@ module amb_mem
         .WIDTH(STORED_W)
       ) u_sram (
         .clk_i  (clk_i),
-        .req_i  (access && lane_en[l]),
-        .we_i   (write),
-        .addr_i (addr),
-        .wdata_i({wparity[l*LANE_PW+:LANE_PW], wdata[l*LANE_W+:LANE_W]}),
+        .req_i  (macro_req_q[l] && rst_ni),
+        .we_i   (macro_we_q),
+        .addr_i (macro_addr_q),
+        .wdata_i(macro_wdata_q[l]),
         .rdata_o(lane_rdata[l])
       );
-
-      // Port-side check, taken straight from the macro output so that the
-      // error flag leaves a flop like the read data does
-      logic [ LANE_W-1:0] read_data;
-      logic [LANE_PW-1:0] read_parity;
-
-      assign {read_parity, read_data} = lane_rdata[l];
-      assign lane_fail[b][l]          = lane_parity(read_data) != read_parity;
     end
 
-    // Read pipeline: macro output one cycle after the grant, registered once
-    logic [CLIENTS-1:0] read_q;
-    logic [  LANES-1:0] lane_read_q;
-    logic [CLIENTS-1:0] rvalid_q;
+    // Read pipeline: macro access one cycle after the grant and its output in
+    // the next. That output is passed on in the cycle it is fresh and held
+    // in a register after it.
+    logic [CLIENTS-1:0]               read_q;
+    logic [  LANES-1:0]               lane_read_q;
+    logic [CLIENTS-1:0]               rvalid_q;
+    logic [  LANES-1:0]               lane_fresh_q;
+    logic [  LANES-1:0][STORED_W-1:0] lane_held_q;
+    logic [  LANES-1:0][STORED_W-1:0] lane_out;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        read_q      <= '0;
-        lane_read_q <= '0;
-        rvalid_q    <= '0;
+        read_q       <= '0;
+        lane_read_q  <= '0;
+        rvalid_q     <= '0;
+        lane_fresh_q <= '0;
       end else begin
-        read_q      <= write ? '0 : client_gnt;
-        lane_read_q <= (access && !write) ? lane_en : '0;
-        rvalid_q    <= read_q;
+        read_q       <= write ? '0 : client_gnt;
+        lane_read_q  <= (access && !write) ? lane_en : '0;
+        rvalid_q     <= read_q;
+        lane_fresh_q <= lane_read_q;
       end
     end
 
     for (genvar l = 0; l < LANES; l++) begin : g_rdata
+      logic [ LANE_W-1:0] read_data;
+      logic [LANE_PW-1:0] read_parity;
+
       always_ff @(posedge clk_i) begin
-        if (lane_read_q[l]) begin
-          bank_rdata_q[b][l*LANE_W+:LANE_W]  <= lane_rdata[l][LANE_W-1:0];
-          bank_rpar_q[b][l*LANE_PW+:LANE_PW] <= lane_rdata[l][LANE_W+:LANE_PW];
-        end
+        if (lane_fresh_q[l]) lane_held_q[l] <= lane_rdata[l];
       end
+
+      assign lane_out[l]                      = lane_fresh_q[l] ? lane_rdata[l] : lane_held_q[l];
+      assign {read_parity, read_data}         = lane_out[l];
+      assign bank_rdata[b][l*LANE_W+:LANE_W]  = read_data;
+      assign bank_rpar[b][l*LANE_PW+:LANE_PW] = read_parity;
+
+      // Port-side check
+      assign lane_fail[b][l]                  = lane_parity(read_data) != read_parity;
     end
 
     for (genvar c = 0; c < CLIENTS; c++) begin : g_rsp
       assign client_rsp_o[c][b].gnt    = client_gnt[c];
       assign client_rsp_o[c][b].rvalid = rvalid_q[c];
-      assign client_rsp_o[c][b].rdata  = bank_rdata_q[b];
-      assign client_rsp_o[c][b].rpar   = bank_rpar_q[b];
+      assign client_rsp_o[c][b].rdata  = bank_rdata[b];
+      assign client_rsp_o[c][b].rpar   = bank_rpar[b];
     end
 
     // Client requests hold until granted. The dump client drops an ungranted
@@ -203,6 +236,9 @@ module amb_mem
                   client_req_i[c][b].valid |-> 32'(client_req_i[c][b].addr) < BANK_DEPTH)
     end
     `AMB_ASSERT(one_access, $onehot0({client_gnt, apb_gnt[b]}))
+    `AMB_ASSERT(read_answer_fresh, rvalid_q != '0 |-> lane_fresh_q == '1)
+    `AMB_ASSERT(apb_answer_fresh,
+                apb_ready_read_q && apb_ready_bank_q == 1'(b) |-> lane_fresh_q[apb_ready_lane_q])
   end
 
   // ==========================================================================
@@ -221,7 +257,7 @@ module amb_mem
       apb_ready_lane_q <= 1'b0;
       apb_ready_bank_q <= 1'b0;
       apb_read_q       <= 1'b0;
-      apb_error_q      <= 1'b0;
+      apb_ready_read_q <= 1'b0;
     end else begin
       if (apb_gnt != '0) apb_active_q <= 1'b1;
       else if (apb_ready_q) apb_active_q <= 1'b0;
@@ -232,15 +268,15 @@ module amb_mem
       apb_ready_lane_q <= apb_lane_q;
       apb_ready_bank_q <= apb_bank_q;
       apb_read_q       <= apb_gnt != '0 && !apb_store_req_i.write;
-      apb_error_q      <= apb_read_q && lane_fail[apb_bank_q][apb_lane_q];
+      apb_ready_read_q <= apb_read_q;
     end
   end
 
   assign apb_store_rsp_o.ready = apb_ready_q;
-  assign apb_store_rsp_o.rdata = apb_ready_lane_q ? bank_rdata_q[apb_ready_bank_q][STORE_DW-1:LANE_W]
-                                                 : bank_rdata_q[apb_ready_bank_q][LANE_W-1:0];
+  assign apb_store_rsp_o.rdata = apb_ready_lane_q ? bank_rdata[apb_ready_bank_q][STORE_DW-1:LANE_W]
+                                                 : bank_rdata[apb_ready_bank_q][LANE_W-1:0];
 
-  assign apb_store_rsp_o.error = apb_error_q;
+  assign apb_store_rsp_o.error = apb_ready_read_q && lane_fail[apb_ready_bank_q][apb_ready_lane_q];
 
   // ==========================================================================
   // Checks

@@ -100,10 +100,9 @@ module amb_mem_fv
 
   // Each macro has a watched row of its own. Its word is clean once a write
   // without injection has stored it, and upset once after one simple upset
-  // of a clean word. Status is taken at the read and lines up with the answer
-  // two cycles later.
+  // of a clean word. The macro takes an access one cycle after its grant, and
+  // status is taken there and lines up with the answer one cycle later.
   logic [BANKS-1:0][LANES-1:0][1:0] status_q;
-  logic [BANKS-1:0][LANES-1:0][1:0] read_status_q;
   logic [BANKS-1:0][LANES-1:0][1:0] answer_status_q;
   logic [BANKS-1:0][LANES-1:0]      status_held;
 
@@ -119,7 +118,11 @@ module amb_mem_fv
     end
 
     // Client writes carry no injection, APB writes carry their own
+    logic clean_write_q;
+
     assign clean_write = client_access || apb_store_req_i.inject == '0;
+
+    always_ff @(posedge clk_i) clean_write_q <= clean_write;
 
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       logic        write_watched;
@@ -138,13 +141,12 @@ module amb_mem_fv
         if (init_q) begin
           status_q[b][l] <= UNKNOWN;
         end else if (write_watched) begin
-          status_q[b][l] <= clean_write ? CLEAN : UNKNOWN;
+          status_q[b][l] <= clean_write_q ? CLEAN : UNKNOWN;
         end else if (upset_applied) begin
           status_q[b][l] <= (status_q[b][l] == CLEAN && simple_upset(upset_mask)) ?
               UPSET_ONCE : UNKNOWN;
         end
-        read_status_q[b][l]   <= read_watched ? status_q[b][l] : UNKNOWN;
-        answer_status_q[b][l] <= read_status_q[b][l];
+        answer_status_q[b][l] <= read_watched ? status_q[b][l] : UNKNOWN;
       end
 
       assign status_held[b][l] =

@@ -28,6 +28,9 @@ module amb_parity_probes
   output logic [1:0][1:0]        sram_read_o,
   output logic [1:0][1:0]        sram_access_o,
   output logic [1:0][1:0][15:0]  sram_index_o,
+  output logic [1:0][1:0]        grant_read_o,
+  output logic [1:0][1:0]        grant_access_o,
+  output logic [1:0][1:0][15:0]  grant_index_o,
   output logic [READERS-1:0]     store_err_o,
   output logic                   config_err_o,
   output logic                   parity_stop_o
@@ -48,6 +51,16 @@ module amb_parity_probes
       assign sram_read_o[b][l]   = `AMB_PROBE_SRAM(b, l).req_i && !`AMB_PROBE_SRAM(b, l).we_i;
       assign sram_access_o[b][l] = `AMB_PROBE_SRAM(b, l).req_i;
       assign sram_index_o[b][l]  = 16'(`AMB_PROBE_SRAM(b, l).addr_i);
+    end
+  end
+
+  // Accesses in their grant cycle, which the macro inputs take a cycle later
+  for (genvar b = 0; b < 2; b++) begin : g_grant
+    for (genvar l = 0; l < 2; l++) begin : g_lane
+      assign grant_access_o[b][l] = `AMB_PROBE_DUT.u_mem.g_bank[b].access &&
+                                    `AMB_PROBE_DUT.u_mem.g_bank[b].lane_en[l];
+      assign grant_read_o[b][l]   = grant_access_o[b][l] && !`AMB_PROBE_DUT.u_mem.g_bank[b].write;
+      assign grant_index_o[b][l]  = 16'(`AMB_PROBE_DUT.u_mem.g_bank[b].addr);
     end
   end
 
@@ -256,12 +269,15 @@ module amb_parity_probes
 
   localparam bit AVAILABLE = 0;
 
-  assign sram_read_o   = '0;
-  assign sram_access_o = '0;
-  assign sram_index_o  = '0;
-  assign store_err_o   = '0;
-  assign config_err_o  = 1'b0;
-  assign parity_stop_o = 1'b0;
+  assign sram_read_o    = '0;
+  assign sram_access_o  = '0;
+  assign sram_index_o   = '0;
+  assign grant_read_o   = '0;
+  assign grant_access_o = '0;
+  assign grant_index_o  = '0;
+  assign store_err_o    = '0;
+  assign config_err_o   = 1'b0;
+  assign parity_stop_o  = 1'b0;
 
   function automatic void missing(string what);
     tb_error($sformatf("%s cannot be reached: this build has no parity probes (TB_PARITY_PROBES=0)", what));

@@ -1919,6 +1919,7 @@ module amb_tb_top;
     `include "amb_regs_tests.sv"
     `include "amb_meet_tests.sv"
     `include "amb_parity_tests.sv"
+    `include "amb_rule_tests.sv"
   endclass
 
   amb_tb_runner runner;
@@ -2064,6 +2065,42 @@ module amb_tb_top;
     .sm_busy_i         (block_busy)
   );
 
+  amb_result_hold_check result_hold (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .cycle_i           (cycle),
+    .run_i             (run_busy && rst_n),
+    .isolate_i         (isolate),
+    .psel_i            (apb_bus.psel),
+    .penable_i         (apb_bus.penable),
+    .pwrite_i          (apb_bus.pwrite),
+    .paddr_i           (apb_bus.paddr),
+    .pwdata_i          (apb_bus.pwdata),
+    .pstrb_i           (apb_bus.pstrb),
+    .pready_i          (apb_bus.pready),
+    .tck_i             (tdr_on_net ? ijtag_tck : tck),
+    .tdi_i             (tdi),
+    .tdr_select_i      (tdr_select),
+    .capture_dr_i      (capture_dr),
+    .shift_dr_i        (shift_dr),
+    .update_dr_i       (update_dr),
+    .tap_reset_i       (tap_reset),
+    .ijtag_tck_i       (ijtag_tck),
+    .ijtag_reset_ni    (ijtag_reset_n),
+    .ijtag_select_i    (ijtag_select),
+    .ijtag_capture_en_i(ijtag_capture_en),
+    .ijtag_shift_en_i  (ijtag_shift_en),
+    .ijtag_update_en_i (ijtag_update_en),
+    .ijtag_si_i        (ijtag_si),
+    .sm_busy_i         (sm_busy),
+    .sm_done_i         (sm_done),
+    .sm_pass_i         (sm_pass),
+    .sm_fail_i         (sm_fail),
+    .sm_error_i        (sm_error),
+    .sm_fail_interval_i(sm_fail_interval),
+    .sm_source_i       (sm_source)
+  );
+
   // ==========================================================================
   // Store reads and parity endings
   // ==========================================================================
@@ -2071,17 +2108,23 @@ module amb_tb_top;
   logic [1:0][1:0]       sram_read;
   logic [1:0][1:0]       sram_access;
   logic [1:0][1:0][15:0] sram_index;
+  logic [1:0][1:0]       grant_read;
+  logic [1:0][1:0]       grant_access;
+  logic [1:0][1:0][15:0] grant_index;
   logic [READERS-1:0]    store_err_valid;
   logic                  config_err;
   logic                  parity_stop;
 
   amb_parity_probes probes (
-    .sram_read_o  (sram_read),
-    .sram_access_o(sram_access),
-    .sram_index_o (sram_index),
-    .store_err_o  (store_err_valid),
-    .config_err_o (config_err),
-    .parity_stop_o(parity_stop)
+    .sram_read_o   (sram_read),
+    .sram_access_o (sram_access),
+    .sram_index_o  (sram_index),
+    .grant_read_o  (grant_read),
+    .grant_access_o(grant_access),
+    .grant_index_o (grant_index),
+    .store_err_o   (store_err_valid),
+    .config_err_o  (config_err),
+    .parity_stop_o (parity_stop)
   );
 
   amb_store_read_check store_reads (
@@ -2103,9 +2146,9 @@ module amb_tb_top;
     .store_err_i  (store_err_valid),
     .config_err_i (config_err),
     .parity_stop_i(parity_stop),
-    .read_i       (sram_read),
-    .access_i     (sram_access),
-    .index_i      (sram_index)
+    .read_i       (grant_read),
+    .access_i     (grant_access),
+    .index_i      (grant_index)
   );
 
   // A parity ending cuts a signature unload and the slices in flight, as an

@@ -151,6 +151,7 @@ module tb_amb_mem;
     COV_CLIENT_READ_UPSET,
     COV_CLIENT_READ_INJECTED,
     COV_DUMP_WITHDRAWN,
+    COV_WRITE_IN_RESET,
     COV_COUNT
   } cover_e;
 
@@ -211,8 +212,9 @@ module tb_amb_mem;
     return result;
   endfunction
 
-  // Writes and upsets of this cycle, applied to the lane arrays at the next
-  // falling edge, when no macro access is under way
+  // Writes and upsets of this cycle. The macro takes a write at the second
+  // edge after its grant, so both reach the lane arrays at the falling edge
+  // after that one, when no macro access is under way.
   typedef struct {
     bit          check;
     int unsigned check_index;
@@ -223,6 +225,7 @@ module tb_amb_mem;
   } array_access_t;
 
   array_access_t array_access[BANKS][2];
+  array_access_t array_due   [BANKS][2];
 
   task automatic clear_array_access();
     for (int unsigned b = 0; b < BANKS; b++) begin
@@ -553,8 +556,20 @@ module tb_amb_mem;
   // ==========================================================================
 
   always @(posedge clk) begin
+    array_due = array_access;
     clear_array_access();
     if (!rst_n) begin
+      // rst_ni gates the chip enable, so a write due at an edge in reset is
+      // not made, and its lane is undefined until written again
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        for (int unsigned l = 0; l < 2; l++) begin
+          if (array_due[b][l].check) begin
+            lane_known[(array_due[b][l].check_index * BANKS + b) * 2 + l] = 1'b0;
+            array_due[b][l].check = 1'b0;
+            covered[COV_WRITE_IN_RESET]++;
+          end
+        end
+      end
       reset_model();
       if (apb_rsp.ready) fail("APB ready in reset");
       for (int unsigned c = 0; c < CLIENTS; c++) begin
@@ -609,14 +624,14 @@ module tb_amb_mem;
 
   task automatic check_stored(int unsigned bank, int unsigned lane, int unsigned index,
                               logic [33:0] stored);
-    if (stored != array_access[bank][lane].check_word) begin
+    if (stored != array_due[bank][lane].check_word) begin
       fail($sformatf(
            "bank %0d lane %0d word %0d stored %h, expected %h",
            bank,
            lane,
            index,
            stored,
-           array_access[bank][lane].check_word
+           array_due[bank][lane].check_word
            ));
     end
     covered[COV_WRITE_STORED]++;
@@ -628,7 +643,7 @@ module tb_amb_mem;
 `ifdef SYNTHESIS
       for (genvar m = 0; m < BANK_DEPTH / MACRO_DEPTH; m++) begin : g_macro
         always @(negedge clk) begin
-          automatic array_access_t access = array_access[b][l];
+          automatic array_access_t access = array_due[b][l];
           if (access.check && access.check_index / MACRO_DEPTH == m) begin
             check_stored(b, l, access.check_index,
                          dut.g_bank[b].g_lane[l].u_sram.g_macro[m].u_macro.memory[
@@ -642,7 +657,7 @@ module tb_amb_mem;
       end
 `else
       always @(negedge clk) begin
-        automatic array_access_t access = array_access[b][l];
+        automatic array_access_t access = array_due[b][l];
         if (access.check) begin
           check_stored(b, l, access.check_index,
                        dut.g_bank[b].g_lane[l].u_sram.memory[access.check_index]);
