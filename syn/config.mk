@@ -34,6 +34,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 
+# The 1687 client inputs sit side by side on one edge, so that the skew that
+# syn/constraints.sdc bounds stays small
+export IO_CONSTRAINTS   = $(AMB_ROOT)/syn/io_constraints.tcl
+
 # Hold is repaired to 35 ps above zero at CTS and global route, because
 # detailed routing took up to 28 ps of hold slack at the fast corner from
 # flip-flop to store-macro input pins that global-route parasitics showed as

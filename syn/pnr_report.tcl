@@ -168,6 +168,68 @@ foreach corner $corners {
 }
 
 # ============================================================================
+# Clock insertion delay
+# ============================================================================
+
+# The port delays count from the clock arrival at one reference flop, which
+# stands for the neighbours of this block. It must lie within the 20 ps hold
+# uncertainty of the tree's median insertion delay at every corner.
+set reference_tolerance 20.0
+set sdc_final [read_text $results/6_final.sdc]
+set reference_pins [lsort -unique [regexp -all -inline {\-reference_pin \[get_pins \{[^\}]+\}\]} $sdc_final]]
+set insertion [dict create]
+if { [llength $reference_pins] != 1 } {
+  fault "[llength $reference_pins] reference pins in the port delays, not one"
+} else {
+  regexp {\{([^\}]+)\}} [lindex $reference_pins 0] -> reference_name
+  set reference_data [get_pins -quiet [regsub {/[^/]+$} $reference_name /D]]
+  foreach corner $corners {
+    set delays {}
+    foreach path [find_timing_paths -path_delay max -scenes $corner -group_path_count 1000000 \
+                    -endpoint_path_count 1] {
+      if { [get_property $path endpoint_clock] != "" && ![get_property [get_property $path endpoint] is_port] } {
+        lappend delays [expr { 1e12 * [$path target_clk_delay] }]
+      }
+    }
+    set reference ""
+    if { $reference_data != "" } {
+      set path [find_timing_paths -to $reference_data -path_delay max -scenes $corner]
+      if { $path != "" } {
+        set reference [expr { 1e12 * [$path target_clk_delay] }]
+      }
+    }
+    if { [llength $delays] == 0 || $reference == "" } {
+      puts stderr "FAIL no clock insertion delay at $corner"
+      exit 1
+    }
+    set delays [lsort -real $delays]
+    set median [lindex $delays [expr { [llength $delays] / 2 }]]
+    dict set insertion $corner [list [lindex $delays 0] $median [lindex $delays end] $reference]
+    if { abs($reference - $median) > $reference_tolerance } {
+      fault [format "reference flop insertion delay %.1f ps is %.1f ps from the median at %s" \
+               $reference [expr { $reference - $median }] $corner]
+    }
+  }
+}
+
+# ============================================================================
+# 1687 client inputs and store reset paths
+# ============================================================================
+
+lassign [client_skew_check $sdc_final $corners] client_lines client_faults
+foreach text $client_faults {
+  fault $text
+}
+
+lassign [reset_store_check] store_pins reset_paths reset_worst
+if { $store_pins == 0 && ($macros > 0 || $::env(DESIGN_NAME) == "amb_top") } {
+  fault "no store macro request, write-enable or address pin found"
+}
+if { $reset_paths > 0 } {
+  fault "$reset_paths store macro pins reached from rst_ni through an asynchronous clear or preset, worst $reset_worst"
+}
+
+# ============================================================================
 # Unconstrained endpoints
 # ============================================================================
 
@@ -271,6 +333,15 @@ dict for {key count} $hold_kinds {
   lappend lines [format "%-28s %d endpoints" "hold failing, $key" $count]
 }
 lappend lines [format "%-28s %d" "ports with min and max delay" $ports_complete]
+dict for {corner figures} $insertion {
+  lassign $figures low median high reference
+  lappend lines [format "%-28s %.1f to %.1f ps, median %.1f ps, reference flop %.1f ps" \
+                   "clock insertion delay $corner" $low $high $median $reference]
+}
+foreach line $client_lines {
+  lappend lines $line
+}
+lappend lines [format "%-28s %d of %d store pins" "reset paths to store macros" $reset_paths $store_pins]
 lappend lines [format "%-28s %s" "all nets routed" [expr { $routed ? "yes" : "no" }]]
 lappend lines [format "%-28s %d" "router DRC violations" $drc]
 lappend lines [format "%-28s %d nets, %d pins" "antenna violations" $antenna_net $antenna_pin]

@@ -11,6 +11,13 @@ set margin  625.0
 set report  $::env(REPORTS_DIR)/synth_timing.rpt
 set summary $::env(REPORTS_DIR)/synth_timing_units.txt
 
+# ============================================================================
+# Reset paths to the store macros
+# ============================================================================
+
+# Searched before the false path below, which would hide them
+lassign [reset_store_check] store_pins reset_paths reset_worst
+
 # The reset reaches every flop on one unbuffered net before placement, so its
 # recovery and removal checks are dropped here and left to the layout run
 set_false_path -from [get_ports rst_ni]
@@ -30,8 +37,27 @@ proc append_line { file line } {
 set written $::env(REPORTS_DIR)/synth_timing.sdc
 write_sdc -no_timestamp $written
 set channel [open $written r]
-lassign [port_delay_check [read $channel]] ports_checked ports_complete port_faults
+set written_text [read $channel]
 close $channel
+lassign [port_delay_check $written_text] ports_checked ports_complete port_faults
+
+# The 1687 client bounds are timed only after placement, when the inputs are
+# buffered, so here they must only be present, and their endpoints are left
+# out of the table below
+set client_bounds    [path_delay_bounds $written_text]
+set client_endpoints {}
+if { [llength [get_ports -quiet $client_input_names]] > 0 } {
+  foreach port $client_input_names {
+    foreach bound {max min} {
+      if { ![dict exists $client_bounds $port $bound] } {
+        lappend port_faults "no set_${bound}_delay from $port"
+      }
+    }
+    foreach path [find_timing_paths -from [get_ports $port] -path_delay max -corner $corner] {
+      lappend client_endpoints [get_full_name [get_property $path endpoint]]
+    }
+  }
+}
 
 # ============================================================================
 # Endpoints by unit
@@ -55,7 +81,7 @@ set worst [dict create]
 
 foreach pin [concat [all_registers -data_pins] [all_outputs]] {
   set slack [get_property $pin slack_max]
-  if { $slack == "" || $slack == "INF" } {
+  if { $slack == "" || $slack == "INF" || [lsearch -exact $client_endpoints [get_full_name $pin]] >= 0 } {
     continue
   }
   set unit [unit_of [get_full_name $pin]]
@@ -105,6 +131,7 @@ append_line $summary [format "macros               %d" $macros]
 append_line $summary [format "reset_pins_excluded  %d" $reset_pins]
 append_line $summary [format "ports_checked        %d" $ports_checked]
 append_line $summary [format "ports_min_max        %d" $ports_complete]
+append_line $summary [format "reset_store_paths    %d" $reset_paths]
 append_line $summary [format "%-11s %9s %6s %8s %6s  %-48s %s" unit endpoints tight slack \
                         depth startpoint endpoint]
 
@@ -130,6 +157,14 @@ report_design_area >> $report
 # ============================================================================
 
 puts "port delays: $ports_checked ports checked, $ports_complete with a min and a max delay"
+puts "reset paths to store macros: $reset_paths of $store_pins request, write-enable and address pins"
+if { $reset_paths > 0 } {
+  puts "worst: $reset_worst"
+  lappend port_faults "$reset_paths store macro pins reached from rst_ni through an asynchronous clear or preset"
+}
+if { $store_pins == 0 && ($macros > 0 || $::env(DESIGN_NAME) == "amb_top") } {
+  lappend port_faults "no store macro request, write-enable or address pin found"
+}
 foreach text $port_faults {
   puts "FAIL $text"
 }
