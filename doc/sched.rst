@@ -151,6 +151,14 @@ least one of its clock cycles before ``pwr_req_o`` rises and holds until the
 handshake is complete. ``pwr_active_o`` is never high while ``pwr_req_o`` is
 low.
 
+Between two requests a tile must keep ``tile_req_i[t]`` low for at least
+``S + 1`` cycles of ``clk_i`` plus the delay of its own grant synchronizer.
+A grant decided just before the scheduler sees the request fall can still
+rise after the fall, and it is low again ``S`` cycles after the first edge
+that samples the request low (section 4.1). A shorter low phase could let
+the tile take that grant for the grant of its next request. An Amble-LBIST
+instance clocked no faster than ``clk_i`` meets this rule.
+
 3 Operation
 ===========
 
@@ -166,8 +174,8 @@ cycle ``k`` shows its new value in cycle ``k + 1``.
 3.2 Tile state
 --------------
 
-The scheduler keeps the state below for each tile. All of it is readable in
-the tile's registers (section 6).
+The scheduler keeps the state below for each tile. All of it but the
+dropped mark is readable in the tile's registers (section 6).
 
 .. list-table::
    :header-rows: 1
@@ -191,6 +199,9 @@ the tile's registers (section 6).
        the tile is granted again
    * - hold
      - cycles left of the charge held after a withdrawal, 8 bits
+   * - dropped
+     - the grant fell because ``r[t]`` was low and ``c[t]`` has not yet left
+       the granted sum
 
 A tile is waiting in a cycle when its request is taken, ``r[t]`` is high,
 its grant is low and it is not over-limit. While a tile is neither taken nor
@@ -207,8 +218,13 @@ the lowest index oldest. A request whose cost is above ``COST_LIMIT`` is
 marked over-limit instead (section 4.4).
 
 In every cycle in which ``r[t]`` is low, the tile's taken, over-limit and
-withdrawn marks are cleared. ``W[t]`` increments in every cycle in which the
-tile is waiting.
+withdrawn marks are cleared and its grant falls (section 3.4). ``W[t]``
+increments in every cycle in which the tile is waiting.
+
+A tile stays charged until the cost of its last grant has left the granted
+sum, so a request that rises again before then is taken only once that
+charge has ended. Every request is therefore taken with its own cost, and no
+grant decided for an earlier request serves it.
 
 3.4 Charging
 ------------
@@ -223,27 +239,34 @@ which that instance can raise ``pwr_active_o`` (for an Amble-LBIST instance,
 three cycles of its own clock). The reset value of 32 covers instances
 clocked down to a ninth of ``clk_i`` at ``S = 3``.
 
-Two round-robin servers bring the charge marks and the grants in line with
-the tile inputs, each serving at most one tile per cycle:
+The grant of every tile whose ``r[t]`` is low falls at the end of that
+cycle, for all tiles at once. Its cost leaves the granted sum later, through
+the drop server. Two round-robin servers bring the sums in line with the
+tile inputs, each serving at most one tile per cycle:
 
-- the drop server serves a tile whose grant is high while ``r[t]`` is low.
-  It clears the grant and subtracts ``c[t]`` from the granted sum.
+- the drop server serves a tile whose grant is high while ``r[t]`` is low,
+  or whose dropped mark is set. It subtracts ``c[t]`` from the granted sum
+  and clears the dropped mark. A tile whose grant falls without being served
+  in that cycle is marked dropped.
 - the charge server serves a tile whose charged mark differs from
-  (grant OR ``a[t]`` OR hold above zero). It sets or clears the mark and
-  adds or subtracts ``c[t]`` from the charged sum.
+  (grant OR dropped OR ``a[t]`` OR hold above zero). It sets or clears the
+  mark and adds or subtracts ``c[t]`` from the charged sum.
 
 Each server picks the first tile that needs it at or after its pointer,
 counting upwards from the pointer and wrapping at ``N``, and then moves the
 pointer to the tile after the one served. A tile that needs a server is
 therefore served within ``N`` cycles. A tile with both inputs low and its
 grant high is served by the drop server first and the charge server
-afterwards.
+afterwards, so its charge ends within ``2N`` cycles of ``r[t]`` first being
+low.
 
-The charged sum and the granted sum lag the marks that they follow by one
-cycle: a mark changed at the end of cycle ``k`` is added or subtracted at
-the end of cycle ``k + 1``. A grant is made charged in the same cycle in
-which it rises, so a tile with its grant high is always charged, and the
-charged sum is never below the granted sum.
+The charged sum follows the charged marks, and the granted sum follows the
+grant and dropped marks together. Both lag by one cycle, so a mark set or
+cleared by a decision or a server at the end of cycle ``k`` is added or
+subtracted at the end of cycle ``k + 1``. A grant is made charged in the
+same cycle in which it rises, and a tile with its grant high or its dropped
+mark set is always charged, so the charged sum is never below the granted
+sum.
 
 3.5 Decisions
 -------------
@@ -259,12 +282,12 @@ marks made before it:
 - a grant decision only: some tile has ``a[t]`` high and is not charged.
 
 A withdrawal is made when the granted sum is above the limit and no tile
-waits for the drop server. It clears the grant of the tile granted most
-recently among the tiles whose grant is high, sets that tile's withdrawn
-mark and the WITHDRAW interrupt bit, and sets its hold to ``H``. The hold
-counts down by one in every later cycle. The tile stays charged until the
-hold has run out and ``a[t]`` is low, and is then released by the charge
-server.
+waits for the drop server (no grant high with ``r[t]`` low and no dropped
+mark). It clears the grant of the tile granted most recently among the
+tiles whose grant is high, sets that tile's withdrawn mark and the WITHDRAW
+interrupt bit, and sets its hold to ``H``. The hold counts down by one in
+every later cycle. The tile stays charged until the hold has run out and
+``a[t]`` is low, and is then released by the charge server.
 
 Otherwise a grant is made to the oldest waiting tile that meets all of the
 following in that cycle:
@@ -278,9 +301,11 @@ Its grant and charged marks are set at the end of the cycle, so
 cycle later. A request above the current limit waits, and a budget of zero
 is normal operation.
 
-A grant rises only while ``r[t]`` is high and falls only through the drop
-server or a withdrawal, so a withdrawn grant stays low until the tile is
-granted again.
+A grant rises only while ``r[t]`` is high, and falls only at the end of a
+cycle in which ``r[t]`` is low or through a withdrawal. A withdrawn grant
+therefore stays low until the tile is granted again, and a grant that is
+high in cycle ``k + 1`` had ``r[t]`` high in cycle ``k``. The grant of a
+request is thus low before a new request of that tile can be seen.
 
 3.6 Withdrawn tiles
 -------------------
@@ -328,6 +353,10 @@ The latencies are listed below. Each holds in every build.
        in CHARGED by cycle ``w + H + N + 1`` if that is later.
    * - drop, from the edge that first samples ``tile_req_i[t]`` low to
        ``tile_grant_o[t]`` low
+     - ``S`` cycles
+     - none
+   * - drop booked, from the edge that first samples ``tile_req_i[t]`` low
+       to the cost leaving the granted sum in CHARGED
      - ``S + N`` cycles
      - none
    * - withdrawal, from the first cycle of a lower limit to the fall of the
@@ -427,7 +456,7 @@ Reset of the scheduler alone withdraws every grant. Each instance pauses at
 its next pattern boundary and waits for a new grant.
 
 Reset of a tile alone drops its request, cost and active level. The
-scheduler drops its grant within ``S + N`` cycles, releases its charge
+scheduler drops its grant within ``S`` cycles, releases its charge
 within ``R`` cycles, clears its over-limit mark, and takes its next request
 at the back of the age order.
 
@@ -558,7 +587,13 @@ listed below.
      - the grant stands, and the withdrawal rule then applies to it first
        because it is the newest
    * - request falls in the cycle its grant rises
-     - the grant rises and is dropped by the drop server
+     - the grant is high for that cycle only, and its cost leaves the
+       granted sum through the drop server
+   * - request falls and rises again before the drop server has served the
+       tile
+     - the grant is already low, the tile stays charged until its cost has
+       left the granted sum, and the new request is then taken with its own
+       cost
    * - request falls while a withdrawal is due
      - the withdrawal waits until the drop server is idle, and the dropped
        grant counts against it
@@ -575,4 +610,4 @@ listed below.
    * - a tile asks again after a withdrawal, while still active
      - waiting in its old place, granted only after its charge ends
    * - reset of a tile with its grant high
-     - the grant falls within ``S + N`` cycles and the charge within ``R``
+     - the grant falls within ``S`` cycles and the charge within ``R``

@@ -84,6 +84,7 @@ module amb_sched_core
   logic [   TILES-1:0]             over_q;
   logic [   TILES-1:0]             grant_q;
   logic [   TILES-1:0]             charged_q;
+  logic [   TILES-1:0]             dropped_q;
   logic [   TILES-1:0]             withdrawn_q;
   logic [   TILES-1:0][COST_W-1:0] cost_q;
   logic [   TILES-1:0][WAIT_W-1:0] wait_q;
@@ -179,8 +180,11 @@ module amb_sched_core
     end
   end
 
-  assign need_drop   = grant_q & ~req_i;
-  assign need_charge = charged_q ^ (grant_q | active_i | holding);
+  // A grant falls in the cycle its request is seen low. The drop server then
+  // takes its cost out of the granted sum, and the tile stays charged until
+  // it has, so the cost is kept and a new request is not taken meanwhile.
+  assign need_drop   = (grant_q & ~req_i) | dropped_q;
+  assign need_charge = charged_q ^ (grant_q | dropped_q | active_i | holding);
 
   amb_sched_rr #(
       .WIDTH(TILES)
@@ -287,6 +291,7 @@ module amb_sched_core
       over_q      <= '0;
       grant_q     <= '0;
       charged_q   <= '0;
+      dropped_q   <= '0;
       withdrawn_q <= '0;
       cost_q      <= '0;
       wait_q      <= '0;
@@ -294,8 +299,9 @@ module amb_sched_core
     end else begin
       taken_q     <= req_i & (taken_q | take);
       over_q      <= req_i & (over_q | over_take);
-      grant_q     <= (grant_q & ~drop_pick & ~withdraw_pick) | grant_pick;
+      grant_q     <= (grant_q & req_i & ~withdraw_pick) | grant_pick;
       charged_q   <= (charged_q ^ charge_pick) | grant_pick;
+      dropped_q   <= need_drop & ~drop_pick;
       withdrawn_q <= req_i & ((withdrawn_q & ~grant_pick) | withdraw_pick);
       for (int t = 0; t < TILES; t++) begin
         if (free[t]) cost_q[t] <= units_i[t];
@@ -489,9 +495,10 @@ module amb_sched_core
 
   // Nothing lost or counted twice
   `AMB_ASSERT(charged_sum_exact, 32'(charged_sum_d) == total(charged_q))
-  `AMB_ASSERT(granted_sum_exact, 32'(granted_sum_d) == total(grant_q))
+  `AMB_ASSERT(granted_sum_exact, 32'(granted_sum_d) == total(grant_q | dropped_q))
   `AMB_ASSERT(granted_within_charged, granted_sum_q <= charged_sum_q)
-  `AMB_ASSERT(grant_charged, (grant_q & ~charged_q) == '0)
+  `AMB_ASSERT(grant_charged, ((grant_q | dropped_q) & ~charged_q) == '0)
+  `AMB_ASSERT(dropped_not_granted, (dropped_q & grant_q) == '0)
   `AMB_ASSERT(order_total, order_consistent())
 
   // Decisions
@@ -519,7 +526,7 @@ module amb_sched_core
       withdrawals_done && charged_sum_q > limit_i |-> ((charged_q & ~grant_q) | charge_q) != '0)
 
   // Grant handshake
-  `AMB_ASSERT(grant_rises_on_request, (grant_q & ~$past(grant_q) & ~$past(req_i)) == '0)
+  `AMB_ASSERT(grant_follows_request, (grant_q & ~$past(req_i)) == '0)
   `AMB_ASSERT(grant_falls_by_rule, (~grant_q & $past(grant_q) & $past(req_i) & ~$past
               (withdraw_pick)) == '0)
   `AMB_ASSERT(withdrawn_stays_low, (withdrawn_q & grant_q) == '0)

@@ -3,6 +3,7 @@ grant_within_limit
 no_lost_grant
 no_early_grant
 one_grant
+no_stale_grant
 
 [options]
 mode prove
@@ -13,6 +14,7 @@ grant_within_limit: smtbmc yices
 no_lost_grant: smtbmc yices
 no_early_grant: abc pdr
 one_grant: abc pdr
+no_stale_grant: abc pdr
 
 [script]
 --pycode-begin--

@@ -2,6 +2,12 @@
 // amb_sched_fv.sv : formal harness of the power scheduler
 // ============================================================================
 
+// Requests rise at any time in the stale-grant proof, which the induction
+// steps do not cover
+`ifdef CHECK_NO_STALE_GRANT
+`define FORMAL_NO_STEPS
+`endif
+
 module amb_sched_fv
   import amb_pkg::PWR_UNITS_W;
   import amb_sched_pkg::*;
@@ -180,7 +186,9 @@ module amb_sched_fv
         assume (!tile_active_i[t] || tile_req_i[t]);
         assume (!(tile_active_i[t] && !active_q[t]) || grant_q[t]);
         assume (32'(grant_low_q[t]) < PAUSE || !tile_active_i[t]);
+`ifndef CHECK_NO_STALE_GRANT
         assume (!rise[t] || 32'(idle_q[t]) >= GAP);
+`endif
       end
     end
   end
@@ -267,6 +275,8 @@ module amb_sched_fv
 
   logic [TILES-1:0] rose;
   logic [TILES-1:0] fell;
+  logic [TILES-1:0] seen_request;
+  logic [TILES-1:0] stale_q;
   logic             overdrawn;
   logic             overdraw_grant;
   logic             early_grant;
@@ -276,6 +286,16 @@ module amb_sched_fv
   assign rose      = grant & ~grant_q;
   assign fell      = ~grant & grant_q;
   assign overdrawn = 32'(since_drop_q) >= OVERSHOOT && charged > SUM_W'(limit_q);
+
+  // A grant that has been high while the synchronized request was low
+  always_comb begin
+    for (int t = 0; t < TILES; t++) seen_request[t] = req_seen_q[t][S-1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) stale_q <= '0;
+    else stale_q <= grant & (stale_q | ~seen_request);
+  end
 
   // A grant that rises in cycle k was decided in cycle k-1 on requests that
   // were at the tile inputs S and S+1 cycles before that
@@ -310,11 +330,13 @@ module amb_sched_fv
   logic                                     ranges_ok;
   logic                                     orders_ok;
   logic [TILES-1:0]                         core_grant;
+  logic [TILES-1:0]                         core_dropped;
   logic [TILES-1:0]                         core_charged;
   logic [TILES-1:0]                         core_taken;
   logic [TILES-1:0]                         core_holding;
 
   assign core_grant   = u_sched.u_core.grant_q;
+  assign core_dropped = u_sched.u_core.dropped_q;
   assign core_charged = u_sched.u_core.charged_q;
   assign core_taken   = u_sched.u_core.taken_q;
   assign core_holding = u_sched.u_core.holding;
@@ -360,7 +382,9 @@ module amb_sched_fv
         ranges_ok = 1'b0;
       end
       if (core_charged[t]) marked_charge = marked_charge + SUM_W'(u_sched.u_core.cost_q[t]);
-      if (core_grant[t]) marked_grant = marked_grant + SUM_W'(u_sched.u_core.cost_q[t]);
+      if (core_grant[t] || core_dropped[t]) begin
+        marked_grant = marked_grant + SUM_W'(u_sched.u_core.cost_q[t]);
+      end
       for (int i = 0; i < S; i++) begin
         if (u_sched.u_sync_req.stage_q[i][t] != req_seen_q[t][i] ||
             u_sched.u_sync_active.stage_q[i][t] != active_seen_q[t][i] ||
@@ -393,7 +417,8 @@ module amb_sched_fv
                  SUM_W'(u_sched.u_core.granted_sum_d) == marked_grant));
   step_marks :
   assert property (@(posedge clk_i)
-      !rst_n || ((core_grant & ~core_charged) == '0 && (core_holding & ~core_charged) == '0));
+      !rst_n || (((core_grant | core_dropped | core_holding) & ~core_charged) == '0 &&
+                 (core_grant & core_dropped) == '0));
   step_costs : assert property (@(posedge clk_i) !rst_n || costs_match);
   step_quiet_until_settled :
   assert property (@(posedge clk_i)
@@ -433,6 +458,11 @@ module amb_sched_fv
 `ifdef CHECK_NO_LOST_GRANT
   no_lost_grant :
   assert property (@(posedge clk_i) !rst_n || !lost_grant);
+`endif
+
+`ifdef CHECK_NO_STALE_GRANT
+  no_stale_grant :
+  assert property (@(posedge clk_i) !rst_n || (stale_q & grant & seen_request) == '0);
 `endif
 
 `ifdef CHECK_ONE_GRANT
