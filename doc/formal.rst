@@ -27,7 +27,9 @@ ends with a counterexample or an inductive invariant, or k-induction with
 induction needs and are proved together with the property. ``rst_ni`` is low
 in the first cycle only. Because every flop of the units and of the
 harnesses returns to its reset value on ``rst_ni``, a later reset leads back
-to the initial state and adds no reachable state. Section numbers cite the
+to the initial state and adds no reachable state. The store macro inputs of
+amb_mem have no reset and load an empty access at the first edge, which
+the cleared requests give them. Section numbers cite the
 Amble-LBIST Interface Specification unless they say otherwise.
 
 The builds used are listed below.
@@ -492,6 +494,13 @@ time.
      - inductive invariant
      - proved
      - 80 s
+   * - amb_sched
+     - ``no_stale_grant``
+     - ``grant_follows_request``, ``dropped_not_granted``
+     - abc pdr
+     - inductive invariant
+     - proved
+     - 2 s
    * - amb_sched_bounded
      - ``charged_within_limit``
      - ``granted_within_limit_after_drop``, ``overcharge_only_ungranted``
@@ -877,7 +886,10 @@ is still high only when the granted costs exceed the limit (a withdrawal).
 ``no_early_grant`` checks that a grant rises only after its request has
 been high at the port ``S + 1`` and ``S + 2`` cycles before, and never for
 a cost above ``COST_LIMIT``. ``one_grant`` checks that at most one grant
-rises per cycle. The step assertions of the two proofs by induction state
+rises per cycle. ``no_stale_grant`` lets a request fall and rise again at
+any time and checks that a grant never stays high across a low and then
+high level of its synchronized request, so a returning request is never
+served by the grant of the one before it. The step assertions of the two proofs by induction state
 that the synchronizers hold the last ``S`` port values, that the running
 sums equal the sums over the marks, that the recorded costs are the tiles'
 costs, that the age and grant orders are total, that the settings equal
@@ -1289,6 +1301,13 @@ not been shown to fail on a broken copy. Their properties are those of
      - ``winner[t] = eligible[t];``
      - 30
      - fails ``one_grant``
+   * - amb_sched
+     - ``no_stale_grant``
+     - amb_sched_core.sv
+     - ``grant_q     <= (grant_q & req_i & ~withdraw_pick) | grant_pick;``
+     - ``grant_q     <= (grant_q & ~drop_pick & ~withdraw_pick) | grant_pick;``
+     - 30
+     - fails ``no_stale_grant``
    * - amb_sched_bounded
      - ``charged_within_limit``
      - amb_sched_core.sv
@@ -1299,8 +1318,8 @@ not been shown to fail on a broken copy. Their properties are those of
    * - amb_sched_bounded
      - ``oldest_progress``
      - amb_sched_core.sv
-     - ``assign need_charge = charged_q ^ (grant_q | active_i | holding);``
-     - ``assign need_charge = ~charged_q & (grant_q | active_i | holding);``
+     - ``assign need_charge = charged_q ^ (grant_q | dropped_q | active_i | holding);``
+     - ``assign need_charge = ~charged_q & (grant_q | dropped_q | active_i | holding);``
      - -
      - fails ``step_costs`` first (charges never end, so a new request is recorded against the old charge)
 

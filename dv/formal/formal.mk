@@ -58,6 +58,7 @@ FORMAL_PROOFS := \
   amb_sched:no_lost_grant \
   amb_sched:no_early_grant \
   amb_sched:one_grant \
+  amb_sched:no_stale_grant \
   amb_sched_bounded:charged_within_limit \
   amb_sched_bounded:oldest_progress
 
