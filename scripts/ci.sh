@@ -25,8 +25,7 @@ run_step() {
   local name=$1; shift
   local log="$out/ci-$name.log"
   local start=$SECONDS
-  { "$@"; echo "$?" >"$out/ci-$name.status"; times >"$out/ci-$name.times"; } 2>&1 |
-    bash scripts/known.sh >"$log"
+  { "$@"; echo "$?" >"$out/ci-$name.status"; times >"$out/ci-$name.times"; } >"$log" 2>&1
   local status
   status=$(cat "$out/ci-$name.status" 2>/dev/null || echo 1)
   if [ "$status" -ne 0 ] && ! grep -q '^FAIL ' "$log"; then
@@ -83,6 +82,6 @@ show lint elab formal test coverage mutants
 passed=$(grep -c '^PASS ' "$summary")
 failed=$(grep -c '^FAIL ' "$summary")
 known=$(grep -c '^KNOWN ' "$summary")
-echo "known: $known (tests listed in dv/tests/known_issues.txt, and mutant proofs that run outside CI)"
+echo "known: $known (runs failing as dv/tests/known_issues.txt lists, waived mutants and mutant proofs run outside CI)"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

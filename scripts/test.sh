@@ -88,4 +88,4 @@ suites | while read -r name command; do
       break
     fi
   done
-done | xargs -P "$parallel" -L 1 bash -c 'run_suite "$@"' _ | bash scripts/known.sh
+done | xargs -P "$parallel" -L 1 bash -c 'run_suite "$@"' _

@@ -9,7 +9,6 @@ list=${1:-$root/dv/tests/cases/fast.cfg}
 jobs=${JOBS:-$(nproc)}
 coverage=${AMB_COVERAGE_DIR:-}
 build=${BUILD_DIR:-$root/build}/tb${coverage:+-cov}
-known_file=$root/dv/tests/known_issues.txt
 wall_factor=4
 times_file=${list%.cfg}.times
 logs=$build/logs
@@ -85,13 +84,13 @@ builder=$!
 run_one() {
   local name=$1 cfg=$2 seed=$3 limit=$4; shift 4
   local id="${name}.${cfg}.${seed}" bin="$build/$cfg/Vamb_tb_top" log="$logs/${name}.${cfg}.${seed}.log"
-  local verdict
+  local verdict status=build
   while [ ! -s "$build/$cfg/build.status" ] && kill -0 "$builder" 2>/dev/null; do sleep 2; done
   if [ "$(cat "$build/$cfg/build.status" 2>/dev/null)" != 0 ] || [ ! -x "$bin" ]; then
     { echo "build failed"; tail -n 40 "$build/$cfg/make.log"; } > "$log"
     verdict=FAIL
   else
-    local begin=$SECONDS status cpu
+    local begin=$SECONDS cpu
     AMB_WALL_FACTOR=$wall_factor bash "$root/scripts/limit.sh" "$limit" "$bin" +TEST="$name" +SEED="$seed" \
       +verilator+quiet ${AMB_COVERAGE_DIR:+"+verilator+coverage+file+$AMB_COVERAGE_DIR/top_$id.dat"} "$@" \
       > "$log" 2>&1
@@ -118,7 +117,7 @@ run_one() {
 
     if grep -q "^PASS $name\$" "$log" && ! grep -q "^FAIL " "$log"; then verdict=PASS; else verdict=FAIL; fi
   fi
-  echo "$verdict $id"
+  echo "$verdict $id $status"
 }
 export -f run_one
 export logs builder wall_factor
@@ -140,18 +139,27 @@ echo "INFO $count builds, $build_cpu CPU s, tests $(awk '{ sum += $2 } END { pri
 # Results
 # ============================================================================
 
+# A failed run is KNOWN only when its log shows exactly the failure that
+# dv/tests/known_issues.txt lists for its test, build and seed
 passed=0; failed=0; known_failed=0; known_passed=0
-while read -r verdict id; do
-  name=${id%%.*}
-  if [ -f "$known_file" ] && grep -q "^$name\b" "$known_file"; then
-    if [ "$verdict" = PASS ]; then
-      known_passed=$((known_passed + 1)); passed=$((passed + 1))
-      echo "PASS $id (listed as a known issue)"
+if ! problem=$(bash "$root/scripts/known.sh" 2>&1); then
+  failed=$((failed + 1)); echo "FAIL known_issues ($problem)"
+fi
+while read -r verdict id status; do
+  IFS=. read -r name cfg seed <<< "$id"
+  bash "$root/scripts/known.sh" "$name" "$cfg" "$seed" "$logs/$id.log" "$status" 2>/dev/null
+  match=$?
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    if [ "$match" -le 1 ]; then
+      known_passed=$((known_passed + 1)); echo "PASS $id (listed as a known issue)"
     else
-      known_failed=$((known_failed + 1)); echo "KNOWN $id (log $logs/$id.log)"
+      echo "PASS $id"
     fi
-  elif [ "$verdict" = PASS ]; then
-    passed=$((passed + 1)); echo "PASS $id"
+  elif [ "$match" -eq 0 ]; then
+    known_failed=$((known_failed + 1)); echo "KNOWN $id (log $logs/$id.log)"
+  elif [ "$match" -eq 1 ]; then
+    failed=$((failed + 1)); echo "FAIL $id (log $logs/$id.log, not the failure listed as a known issue)"
   else
     failed=$((failed + 1)); echo "FAIL $id (log $logs/$id.log)"
   fi

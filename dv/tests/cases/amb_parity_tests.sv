@@ -1295,18 +1295,26 @@ task automatic heaviest_session(bit topup);
 endtask
 
 // Under the heaviest store traffic of the build no prefetch is late, so the
-// sequencer never waits in BOUNDARY. The static mask upset then lands in the
-// two boundary cycles with the words of the next load in flight.
-task automatic smask_heaviest_cases();
-  amb_session_cfg session;
+// sequencer never waits in BOUNDARY
+task automatic heaviest_sessions();
   heaviest_session(0);
   heaviest_session(1);
-  session = heaviest_cfg(0);
+endtask
+
+task automatic test_upset_smask_boundary();
+  max_cycles = 6_000_000;
+  heaviest_sessions();
+endtask
+
+// Static mask upset in the two boundary cycles under the heaviest store
+// traffic, with the words of the next load in flight
+task automatic smask_heaviest_upset();
+  amb_session_cfg session = heaviest_cfg(0);
   prepare_session(session);
   smask_upset(session, "boundary cycles");
 endtask
 
-// +SMASK_CASES=heaviest runs only the cases under the heaviest store
+// +SMASK_CASES=heaviest runs only the upset under the heaviest store
 // traffic, which is how the widest builds run this test
 task automatic test_upset_smask();
   amb_session_cfg session;
@@ -1315,7 +1323,7 @@ task automatic test_upset_smask();
   max_cycles = 6_000_000;
   void'($value$plusargs("SMASK_CASES=%s", cases));
   if (cases == "heaviest") begin
-    smask_heaviest_cases();
+    smask_heaviest_upset();
     return;
   end
   if (cases != "all") tb_error($sformatf("SMASK_CASES=%s, expected heaviest or none", cases));
@@ -1328,7 +1336,11 @@ task automatic test_upset_smask();
   for (int offset = 0; offset <= 2; offset++) smask_upset(session, "shift", MEET_ABORT, offset);
   smask_upset(session, "grant pause", MEET_GRANT);
 
-  smask_heaviest_cases();
+  // The heaviest sessions run here too, because their random draws place the
+  // upsets of the cases after them. Without them seed 207 of the mixed build
+  // no longer shows its known failure.
+  heaviest_sessions();
+  smask_heaviest_upset();
 
   // Pause with sequencer store reads in flight. Every load carries a
   // reseed, a per-pattern mask and an interval end, and launch-on-shift
@@ -1613,6 +1625,7 @@ task automatic run_parity_test(string name);
     "upset_store_regions":    test_upset_store_regions();
     "store_reads_in_regions": test_store_reads_in_regions();
     "upset_smask":            test_upset_smask();
+    "upset_smask_boundary":   test_upset_smask_boundary();
     "upset_buffers":          test_upset_buffers();
     default:                  tb_error($sformatf("unknown test %s", name));
   endcase
