@@ -69,6 +69,7 @@ package amb_sched_model_pkg;
     bit          grant     [TILES];
     bit          charged   [TILES];
     bit          withdrawn [TILES];
+    bit          dropped   [TILES];
     int unsigned cost      [TILES];
     int unsigned wait_time [TILES];
     int unsigned hold      [TILES];
@@ -126,6 +127,7 @@ package amb_sched_model_pkg;
         grant[t]       = 0;
         charged[t]     = 0;
         withdrawn[t]   = 0;
+        dropped[t]     = 0;
         cost[t]        = 0;
         wait_time[t]   = 0;
         hold[t]        = 0;
@@ -168,6 +170,10 @@ package amb_sched_model_pkg;
 
     function bit waiting(int t);
       return taken[t] && r[t] && !grant[t] && !over[t];
+    endfunction
+
+    function bit needs_drop(int t);
+      return (grant[t] && !r[t]) || dropped[t];
     endfunction
 
     function bit older(int x, int y);
@@ -253,6 +259,7 @@ ADDR_CAP, ADDR_AGE, ADDR_ERR_LOG, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_HOLD: b
       bit          next_grant     [TILES];
       bit          next_charged   [TILES];
       bit          next_withdrawn [TILES];
+      bit          next_dropped   [TILES];
       bit          next_taken     [TILES];
       bit          next_over      [TILES];
       int unsigned next_cost      [TILES];
@@ -303,6 +310,7 @@ barred = cycle < longint'(SYNC_STAGES) || cycle + 1 < longint'(hold_limit) || de
         next_grant[t]     = grant[t];
         next_charged[t]   = charged[t];
         next_withdrawn[t] = withdrawn[t];
+        next_dropped[t]   = dropped[t];
         next_taken[t]     = taken[t];
         next_over[t]      = over[t];
         next_cost[t]      = cost[t];
@@ -318,27 +326,36 @@ barred = cycle < longint'(SYNC_STAGES) || cycle + 1 < longint'(hold_limit) || de
       if (running) begin
         for (int i = 0; i < TILES; i++) begin
           pick = (drop_pointer + i) % TILES;
-          if (grant[pick] && !r[pick]) begin
+          if (needs_drop(pick)) begin
             served = pick;
             break;
           end
         end
       end
       if (served >= 0) begin
-        next_grant[served] = 0;
+        next_dropped[served] = 0;
         next_granted_delta -= int'(cost[served]);
         drop_pointer = (served + 1) % TILES;
         events.drop = served;
       end
+
+      // Every grant whose request is seen low falls now, and one that the
+      // drop server did not serve keeps its cost in the granted sum
+      for (int t = 0; t < TILES; t++) begin
+        if (grant[t] && !r[t]) begin
+          next_grant[t] = 0;
+          if (t != served) next_dropped[t] = 1;
+        end
+      end
       drop_pending = 0;
-      for (int t = 0; t < TILES; t++) if (grant[t] && !r[t]) drop_pending = 1;
+      for (int t = 0; t < TILES; t++) if (needs_drop(t)) drop_pending = 1;
 
       // Charge server
       served = -1;
       if (running) begin
         for (int i = 0; i < TILES; i++) begin
           pick = (charge_pointer + i) % TILES;
-          if (charged[pick] != (grant[pick] || a[pick] || hold[pick] > 0)) begin
+          if (charged[pick] != (grant[pick] || dropped[pick] || a[pick] || hold[pick] > 0)) begin
             served = pick;
             break;
           end
@@ -500,6 +517,7 @@ barred = cycle < longint'(SYNC_STAGES) || cycle + 1 < longint'(hold_limit) || de
         grant[t]     = next_grant[t];
         charged[t]   = next_charged[t];
         withdrawn[t] = next_withdrawn[t];
+        dropped[t]   = next_dropped[t];
         taken[t]     = next_taken[t];
         over[t]      = next_over[t];
         cost[t]      = next_cost[t];

@@ -69,6 +69,12 @@ module amb_sched_requester
   int unsigned over_percent   = 0;
   int unsigned timeout_percent = 0;
   int unsigned abort_percent  = 0;
+  int unsigned quick_percent  = 0;
+
+  // Shortest low phase of the request between two handshakes, and the time
+  // at which a loading, quiescing or paused session is cut short
+  longint      low_min_ps     = 0;
+  longint      stop_at_ps     = 0;
 
   session_t    next;
   bit          next_valid     = 1'b0;
@@ -79,6 +85,8 @@ module amb_sched_requester
   int unsigned pauses         = 0;
   int unsigned timeouts       = 0;
   int unsigned aborts         = 0;
+  int unsigned stops          = 0;
+  int unsigned quick          = 0;
 
   function automatic void start(int unsigned units, int unsigned loads, int unsigned load_cycles,
                                 int unsigned grant_timeout = 0);
@@ -124,7 +132,8 @@ module amb_sched_requester
 
   // After a reset the grant synchronizer reads low until it has sampled the
   // grant, which may still be high from before the reset, so no request is
-  // raised before then.
+  // raised before then. The cost is loaded only while the grant is seen low,
+  // and the request follows without a second look at the grant.
 
   state_e      state;
   int unsigned count;
@@ -133,9 +142,26 @@ module amb_sched_requester
   int unsigned waited;
   bit          given_up;
   bit          ever_granted;
+  longint      low_since = 0;
+
+  function automatic bit low_long_enough();
+    return $time - low_since >= low_min_ps;
+  endfunction
+
+  function automatic bit stop_due();
+    return stop_at_ps != 0 && $time >= stop_at_ps;
+  endfunction
+
+  // Cost of the next session, loaded while the grant is seen low
+  task automatic load_plan();
+    plan = next_valid ? next : random_session();
+    next_valid = 1'b0;
+    units_o <= PWR_UNITS_W'(plan.units);
+  endtask
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      if (req_o) low_since = $time;
       state    <= IDLE;
       req_o    <= 1'b0;
       units_o  <= '0;
@@ -145,6 +171,17 @@ module amb_sched_requester
       load     <= 0;
       waited   <= 0;
       given_up <= 1'b0;
+    end else if (stop_due()) begin
+      // A paused session gives up and a loading one aborts, so the request
+      // and the active level fall together
+      stop_at_ps = 0;
+      if (state inside {QUIESCE, LOAD, PAUSE}) begin
+        stops++;
+        low_since = $time;
+        req_o    <= 1'b0;
+        active_o <= 1'b0;
+        state    <= RELEASE;
+      end
     end else begin
       case (state)
         IDLE: begin
@@ -152,21 +189,19 @@ module amb_sched_requester
             settle <= settle - 1;
           end else if (count > 0) begin
             count <= count - 1;
-          end else if (next_valid || random_mode) begin
-            plan = next_valid ? next : random_session();
-            next_valid = 1'b0;
-            units_o <= PWR_UNITS_W'(plan.units);
-            count   <= rnd_between(1, 3);
-            state   <= SETUP;
+          end else if ((next_valid || random_mode) && !grant_seen) begin
+            load_plan();
+            count <= rnd_between(1, 3);
+            state <= SETUP;
           end
         end
 
-        // Cost first, request at least one cycle later and only once the
-        // grant of an earlier handshake is seen low, also after a reset
+        // Request at least one cycle after the cost, and only once the
+        // request has been low for the scheduler's low phase
         SETUP: begin
           if (count > 1) begin
             count <= count - 1;
-          end else if (!grant_seen) begin
+          end else if (low_long_enough()) begin
             req_o        <= 1'b1;
             waited       <= 0;
             given_up     <= 1'b0;
@@ -186,6 +221,7 @@ module amb_sched_requester
           if (grant_seen) begin
             ever_granted = 1'b1;
             if (given_up) begin
+              low_since = $time;
               req_o <= 1'b0;
               state <= RELEASE;
             end else begin
@@ -239,6 +275,7 @@ module amb_sched_requester
             state    <= LOAD;
           end else if (plan.grant_timeout != 0 && waited >= plan.grant_timeout) begin
             timeouts++;
+            low_since = $time;
             req_o <= 1'b0;
             state <= RELEASE;
           end
@@ -248,17 +285,26 @@ module amb_sched_requester
           if (count > 1) begin
             count <= count - 1;
           end else begin
+            low_since = $time;
             req_o <= 1'b0;
             state <= RELEASE;
           end
         end
 
-        // Handshake complete once the grant is seen low
+        // Handshake complete once the grant is seen low. A quick session
+        // loads its cost at once and asks again 1 to 12 cycles later.
         RELEASE: begin
           if (!grant_seen) begin
             sessions++;
-            count <= random_mode ? rnd_between(0, idle_max) : 0;
-            state <= IDLE;
+            if (random_mode && chance(quick_percent)) begin
+              quick++;
+              load_plan();
+              count <= rnd_between(1, 12);
+              state <= SETUP;
+            end else begin
+              count <= random_mode ? rnd_between(0, idle_max) : 0;
+              state <= IDLE;
+            end
           end
         end
 

@@ -25,10 +25,12 @@ module tb_amb_sched
   // Bounds of the specification in scheduler cycles
   localparam int S          = int'(SYNC_STAGES);
   localparam int N          = int'(TILES);
-  localparam int DROP_BOUND = S + N;
+  localparam int DROP_BOUND = S;
   localparam int RELEASE    = S + 2 * N;
   localparam int WITHDRAWAL = 3 * N + 2;
   localparam int unsigned ERROR_LIMIT = 20;
+  localparam longint CLK_TIME   = {32'b0, CLK_PS};
+  localparam longint S_TIME     = {32'b0, SYNC_STAGES * CLK_PS};
 
   typedef logic [UNITS_W-1:0] units_t;
   typedef logic [BUDGET_W-1:0] budget_t;
@@ -115,6 +117,7 @@ module tb_amb_sched
   int unsigned tiles_over      = 0;
   int unsigned tiles_timeout   = 0;
   int unsigned tiles_abort     = 0;
+  int unsigned tiles_quick     = 0;
   bit          start_request [TILES];
   int unsigned start_units   [TILES];
   int unsigned start_loads   [TILES];
@@ -124,15 +127,21 @@ module tb_amb_sched
   int unsigned tile_pauses   [TILES];
   int unsigned tile_timeouts [TILES];
   int unsigned tile_aborts   [TILES];
+  int unsigned tile_stops    [TILES];
+  int unsigned tile_quick    [TILES];
+  longint      stop_time     [TILES];
+  longint      tile_edge     [TILES];
 
   for (genvar t = 0; t < TILES; t++) begin : g_tile
     logic tile_clk;
 
     initial begin
       u_tile.rnd_seed(64'(seed) * 64'd1000003 + 64'(t) + 1);
-      u_tile.period_ps = tile_period_of(t);
-      tile_period[t]   = u_tile.period_ps;
+      tile_period[t]   = tile_period_of(t);
+      u_tile.period_ps = tile_period[t];
     end
+
+    always @(posedge tile_clk) tile_edge[t] = $time;
 
     always @(negedge clk) begin
       u_tile.random_mode     = tiles_random;
@@ -143,10 +152,19 @@ module tb_amb_sched
       u_tile.over_percent    = tiles_over;
       u_tile.timeout_percent = tiles_timeout;
       u_tile.abort_percent   = tiles_abort;
+      u_tile.quick_percent   = tiles_quick;
+      u_tile.period_ps       = tile_period[t];
+      u_tile.low_min_ps      = low_min_ps(t);
       tile_sessions[t] = u_tile.sessions;
       tile_pauses[t]   = u_tile.pauses;
       tile_timeouts[t] = u_tile.timeouts;
       tile_aborts[t]   = u_tile.aborts;
+      tile_stops[t]    = u_tile.stops;
+      tile_quick[t]    = u_tile.quick;
+      if (stop_time[t] != 0) begin
+        u_tile.stop_at_ps = stop_time[t];
+        stop_time[t] = 0;
+      end
       if (start_request[t]) begin
         u_tile.start(start_units[t], start_loads[t], start_cycles[t]);
         start_request[t] = 0;
@@ -166,6 +184,12 @@ module tb_amb_sched
         .active_o(tile_active[t])
     );
   end
+
+  // Low phase of a request between two handshakes: S + 1 scheduler cycles
+  // and the tile's own grant synchronizer
+  function automatic longint low_min_ps(int t);
+    return S_TIME + CLK_TIME + GRANT_SYNC * {32'b0, tile_period[t]};
+  endfunction
 
   // Periods are multiples of 4 ps so that every tile edge stays odd
   function automatic int unsigned tile_period_of(int t);
@@ -318,6 +342,10 @@ module tb_amb_sched
   localparam int RD_SCHED     = 0;
   localparam int RD_TILE      = 1;
 
+  localparam int AA_FALLS     = 0;
+  localparam int AA_DROPPED   = 1;
+  localparam int AA_CHARGED   = 2;
+
   covergroup cg_sched_limit with function sample (int state, int change);
     cp_state : coverpoint state {
       bins idle      = {ST_IDLE};
@@ -391,11 +419,23 @@ module tb_amb_sched
     }
   endgroup
 
+  // A grant decided in the last cycle of its request, a request seen again
+  // before the drop of its grant is booked, and a take held back by the
+  // charge of the tile's last grant
+  covergroup cg_sched_again with function sample (int kind);
+    cp_kind : coverpoint kind {
+      bins grant_as_request_falls = {AA_FALLS};
+      bins ask_while_dropped      = {AA_DROPPED};
+      bins take_after_charge      = {AA_CHARGED};
+    }
+  endgroup
+
   cg_sched_limit    limit_cg    = new();
   cg_sched_withdraw withdraw_cg = new();
   cg_sched_age      age_cg      = new();
   cg_sched_reset    reset_cg    = new();
   cg_sched_apb      apb_cg      = new();
+  cg_sched_again    again_cg    = new();
 
   function automatic int tile_state(int t);
     if (model.over[t]) return ST_OVER;
@@ -420,6 +460,12 @@ module tb_amb_sched
   longint      grants_made = 0;
   longint      withdrawals_made = 0;
   longint      bypasses = 0;
+  longint      grants_as_falls = 0;
+  longint      asks_while_dropped = 0;
+  longint      takes_after_charge = 0;
+  int          grant_decided = -1;
+  bit          r_before [TILES];
+  bit          taken_before [TILES];
 
   always @(negedge clk) begin
     tick++;
@@ -438,6 +484,7 @@ module tb_amb_sched
       drive_apb();
       apb_now = '{psel, penable, pwrite, paddr, pwdata, pstrb};
       limit_before = model.limit;
+      before_step();
       model.step(r_view, a_view, u_view, int'(budget), apb_now);
       after_step();
     end
@@ -484,6 +531,8 @@ module tb_amb_sched
     drive_budget();
     model.reset();
     model.budget_q = 32'(budget);
+    grant_decided = -1;
+    for (int t = 0; t < TILES; t++) r_before[t] = 0;
     if (reset_hold > 0) begin
       reset_hold--;
       if (reset_hold == 0) begin
@@ -501,11 +550,18 @@ module tb_amb_sched
     end
   endtask
 
+  // A grant mismatch is reported when it first differs, so that it does not
+  // hide the checks that follow it
+  logic [TILES-1:0] grant_expected_last = '0;
+  logic [TILES-1:0] grant_seen_last = '0;
+
   task automatic compare();
     logic [TILES-1:0] expected = model.grants();
-    if (tile_grant !== expected) begin
+    if (tile_grant !== expected && (tile_grant !== grant_seen_last || expected !== grant_expected_last)) begin
       fail($sformatf("tile_grant_o expected %b seen %b", expected, tile_grant));
     end
+    grant_expected_last = expected;
+    grant_seen_last     = tile_grant;
     if (irq !== model.irq) fail($sformatf("irq_o expected %b seen %b", model.irq, irq));
     if (pready !== model.apb_ready()) begin
       fail($sformatf("pready_o expected %b seen %b", model.apb_ready(), pready));
@@ -672,11 +728,33 @@ module tb_amb_sched
   endtask
 
   // ==========================================================================
-  // After each step: coverage and event bookkeeping
+  // Around each step: coverage and event bookkeeping
   // ==========================================================================
+
+  function automatic void before_step();
+    for (int t = 0; t < TILES; t++) begin
+      if (r_view[t] && model.dropped[t]) begin
+        asks_while_dropped++;
+        again_cg.sample(AA_DROPPED);
+      end
+      taken_before[t] = model.taken[t];
+    end
+  endfunction
 
   task automatic after_step();
     int unsigned granted;
+    if (grant_decided >= 0 && !model.r[grant_decided]) begin
+      grants_as_falls++;
+      again_cg.sample(AA_FALLS);
+    end
+    grant_decided = model.events.grant;
+    for (int t = 0; t < TILES; t++) begin
+      if (model.taken[t] && !taken_before[t] && r_before[t]) begin
+        takes_after_charge++;
+        again_cg.sample(AA_CHARGED);
+      end
+      r_before[t] = model.r[t];
+    end
     if (model.events.grant >= 0) grants_made++;
     if (model.events.withdraw >= 0) begin
       withdrawals_made++;
@@ -721,6 +799,12 @@ module tb_amb_sched
   bit          sampled_last [TILES];
   bit          grant_last   [TILES];
   int unsigned grant_cost   [TILES];
+  bit          req_last     [TILES];
+  int unsigned req_cost     [TILES];
+  longint      req_rise     [TILES];
+  longint      grant_rise   [TILES];
+  bit          stale_seen   [TILES];
+  int unsigned limit_last_cycle = 0;
 
   function automatic longint slowest_period();
     longint slowest = 0;
@@ -751,8 +835,9 @@ module tb_amb_sched
   endfunction
 
   task automatic bounds();
-    int unsigned draw = 0;
-    int unsigned granted = 0;
+    int unsigned      draw = 0;
+    int unsigned      granted = 0;
+    logic [TILES-1:0] late_grants;
 
     // The limit register, held through a reset of the scheduler so that a
     // reset alone counts as no fall
@@ -764,14 +849,42 @@ module tb_amb_sched
     check_limit_last = check_limit;
 
     // A loading tile draws its own cost, a granted one is charged the cost
-    // that it asked with
+    // that its request stated when it rose
     for (int t = 0; t < TILES; t++) begin
-      if (tile_grant[t] && !grant_last[t]) grant_cost[t] = 32'(tile_units[t]);
-      grant_last[t] = tile_grant[t];
+      if (tile_req[t] && !req_last[t]) begin
+        req_rise[t]   = tick;
+        req_cost[t]   = 32'(tile_units[t]);
+        stale_seen[t] = 0;
+      end
+      req_last[t] = tile_req[t];
+      if (tile_grant[t] && !grant_last[t]) begin
+        grant_rise[t] = tick;
+        grant_cost[t] = req_cost[t];
+      end
       if (tile_active[t]) draw += 32'(tile_units[t]);
       else if (tile_grant[t]) draw += grant_cost[t];
       if (tile_grant[t]) granted += grant_cost[t];
     end
+
+    // Grants that rose in this cycle were decided in the last one, against
+    // its limit and a charged sum that held every other grant
+    for (int t = 0; t < TILES; t++) begin
+      if (rst_n && tile_grant[t] && !grant_last[t] && granted > limit_last_cycle) begin
+        fail($sformatf("tile %0d granted at a stated cost of %0d, granted costs %0d against a limit of %0d",
+                       t, grant_cost[t], granted, limit_last_cycle));
+      end
+    end
+
+    // No grant of an earlier request serves the current one
+    for (int t = 0; t < TILES; t++) begin
+      if (tile_req[t] && tile_grant[t] && grant_rise[t] < req_rise[t] && !stale_seen[t]) begin
+        fail($sformatf("tile %0d request of cost %0d, raised in cycle %0d, sees a grant that rose in cycle %0d",
+                       t, req_cost[t], req_rise[t], grant_rise[t]));
+        stale_seen[t] = 1;
+      end
+      grant_last[t] = tile_grant[t];
+    end
+    limit_last_cycle = check_limit;
 
     // Charged sum within the limit outside the overshoot window
     if (draw > check_limit) begin
@@ -795,7 +908,9 @@ module tb_amb_sched
       fall_cycle = -1;
     end
 
-    // Drop bound from the first edge that samples a request low
+    // Drop bound from the first edge that samples a request low, one report
+    // for every tile late in a cycle
+    late_grants = '0;
     for (int t = 0; t < TILES; t++) begin
       if (!rst_n) begin
         req_low_edge[t] = -1;
@@ -806,10 +921,13 @@ module tb_amb_sched
       end
       sampled_last[t] = rst_n && sync_req[0][t];
       if (req_low_edge[t] >= 0 && tick - req_low_edge[t] >= longint'(DROP_BOUND) && tile_grant[t]) begin
-        fail($sformatf("tile %0d grant still high %0d cycles after its request was sampled low, bound %0d",
-                       t, tick - req_low_edge[t], DROP_BOUND));
+        late_grants[t]  = 1'b1;
         req_low_edge[t] = -1;
       end
+    end
+    if (late_grants != '0) begin
+      fail($sformatf("grants %b still high %0d cycles after their requests were sampled low", late_grants,
+                     DROP_BOUND));
     end
 
     // First grant after a reset of the scheduler
@@ -1183,8 +1301,182 @@ module tb_amb_sched
   endtask
 
   // ==========================================================================
+  // Grant decided in the last cycle of a request
+  // ==========================================================================
+
+  // Every tile but the last loads at cost 20 and the last one at cost 10.
+  // The budget withdraws the last tile alone, then returns in the last cycle
+  // in which the scheduler sees its paused request high, while every request
+  // falls at the pins. The last tile asks again after the shortest low phase
+  // that the tiles must keep, at a cost above the limit that follows.
+  task automatic case_ask_again();
+    int          late = TILES - 1;
+    int unsigned others = 20 * (TILES - 1);
+    int unsigned cost = (COST_LIMIT < 200) ? COST_LIMIT : 200;
+    int unsigned loads_saved = load_longest;
+    longint      fall_edge;
+    longint      fall_tick;
+    bit          built = 0;
+    bit          asked = 0;
+    bit          granted_above = 0;
+    bit          loaded_above = 0;
+    logic [31:0] data;
+
+    $display("case ask again: %0d tiles drop as tile %0d is granted, then it asks at cost %0d",
+             TILES, late, cost);
+
+    // Every tile on the scheduler's clock, so that each has one edge between
+    // two scheduler edges
+    for (int t = 0; t < TILES; t++) tile_period[t] = CLK_PS;
+    load_longest = 100;
+    set_budget(32'h1FFF);
+    cycles(8);
+
+    // The last tile's grant is dropped last, so the drop server points at
+    // tile 0
+    tile_start(late, 10, 1, 10);
+    await_grant(late, 1, 2000, "ask again: last tile alone");
+    await_idle(4000);
+
+    for (int t = 0; t < late; t++) begin
+      tile_start(t, 20, 50, 100);
+      await_active(t, 1, 2000, "ask again: loading tile");
+    end
+    tile_start(late, 10, 50, 100);
+    await_active(late, 1, 2000, "ask again: last tile");
+
+    // Withdrawn alone, paused and no longer charged
+    set_budget(others + 5);
+    await_grant(late, 0, WITHDRAWAL + 4, "ask again: last tile withdrawn");
+    await_active(late, 0, 400, "ask again: last tile paused");
+    for (int t = 0; t < late; t++) begin
+      expect_true(tile_grant[t], $sformatf("ask again: tile %0d withdrawn", t));
+    end
+    cycles(int'(HOLD_RESET) + RELEASE + 8);
+    apb_read(ADDR_TILE_STATE + 12'(8 * late), data);
+    expect_true(data == 32'h0000_0AB1, $sformatf("ask again: TILE_STATE(%0d) 0x%08h while paused, expected 0x00000ab1",
+                                                 late, data));
+    tile_start(late, cost, 4, 100);
+
+    // Every request falls between edges F - 1 and F. The budget sampled at
+    // edge F + S - 3 is the limit of cycle F + S - 2, the last one that sees
+    // the paused request high.
+    @(posedge clk);
+    fall_edge = $time + 8 * CLK_TIME;
+    for (int t = 0; t < TILES; t++) stop_time[t] = fall_edge - CLK_TIME + 1;
+    while ($time + 4 * CLK_TIME < fall_edge + S_TIME) @(posedge clk);
+    budget_next = budget_t'(32'h1FFF);
+
+    for (int c = 0; c < S + 6 && !tile_grant[late]; c++) @(negedge clk);
+    built = tile_grant[late] && !tile_req[late];
+    expect_true(built, $sformatf("ask again: grant %b with request %b, not a grant that rises after its request fell",
+                                 tile_grant[late], tile_req[late]));
+    fall_tick = tick;
+
+    // The new cost does not fit the limit, so the new request waits
+    set_budget(cost - 1);
+    for (int c = 0; c < RELEASE + 3 * S + 80; c++) begin
+      @(negedge clk);
+      if (tile_req[late] && req_rise[late] > fall_tick) begin
+        asked = 1;
+        if (tile_grant[late] && !granted_above) begin
+          fail($sformatf("ask again: tile %0d granted with its new request of cost %0d above the limit of %0d",
+                         late, cost, cost - 1));
+          granted_above = 1;
+        end
+        if (tile_active[late] && !loaded_above) begin
+          fail($sformatf("ask again: tile %0d loads at cost %0d against a limit of %0d", late, cost,
+                         cost - 1));
+          loaded_above = 1;
+        end
+      end
+    end
+    expect_true(asked, $sformatf("ask again: tile %0d did not ask again", late));
+    apb_read(ADDR_TILE_STATE + 12'(8 * late), data);
+    expect_true(data == {16'b0, 8'(cost), 8'h91},
+                $sformatf("ask again: TILE_STATE(%0d) 0x%08h, expected 0x%08h (taken and waiting at the new cost)",
+                          late, data, {16'b0, 8'(cost), 8'h91}));
+    apb_read(ADDR_CHARGED, data);
+    expect_true(data == '0, $sformatf("ask again: CHARGED 0x%08h, expected no charge", data));
+
+    // Granted once the new cost fits, withdrawn when the budget falls below
+    // it, and paused within the overshoot bound
+    set_budget(32'h1FFF);
+    await_grant(late, 1, 4 * S + 12, "ask again: new request once its cost fits");
+    await_active(late, 1, 400, "ask again: new session");
+    cycles(20);
+    set_budget(cost * 3 / 5);
+    fall_tick = tick + 3;
+    await_grant(late, 0, WITHDRAWAL + 4, "ask again: new session withdrawn");
+    while (tick <= fall_tick + overshoot_bound()) @(posedge clk);
+    expect_true(!tile_active[late], $sformatf("ask again: tile %0d loads at cost %0d past the overshoot bound",
+                                              late, cost));
+
+    set_budget(32'h1FFF);
+    await_idle(20000);
+    for (int t = 0; t < TILES; t++) tile_period[t] = tile_period_of(t);
+    load_longest = loads_saved;
+    cycles(8);
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
+
+  // Oldest waiting tile that is no longer charged, the first one granted
+  // when the budget returns
+  function automatic int oldest_waiting();
+    int oldest = -1;
+    for (int t = 0; t < TILES; t++) begin
+      if (model.waiting(t) && !model.charged[t] && (oldest < 0 || model.older(t, oldest))) oldest = t;
+    end
+    return oldest;
+  endfunction
+
+  // A budget below the granted costs pauses some sessions or only the
+  // newest ones, or a full one grants them all. Most sessions past their
+  // grant then end together as the budget returns. Once a paused tile is
+  // the first to be granted, its request falls just after the last edge
+  // that samples it for that decision. This decides grants as requests
+  // fall, and the tiles ask again quickly while many grants are dropped.
+  task automatic burst();
+    int unsigned granted = model.granted_cost();
+    int          oldest = -1;
+    longint      tile_fall;
+    longint      fall_edge;
+    longint      budget_at;
+    budget_random = 0;
+    case (rnd(3))
+      0:       set_budget(rnd(granted + 1));
+      1:       set_budget((granted > 0) ? granted - 1 - rnd(granted / 4) : 0);
+      default: set_budget(COST_LIMIT * TILES);
+    endcase
+    for (int c = 0; c < int'(model.hold_limit) + RELEASE + 200; c++) begin
+      @(posedge clk);
+      oldest = oldest_waiting();
+      if (oldest >= 0 && model.withdrawn[oldest] && c > 20) break;
+    end
+    tiles_quick = 100;
+
+    @(posedge clk);
+    fall_edge = $time + {32'b0, 4 + rnd(4)} * CLK_TIME;
+    if (oldest >= 0 && model.withdrawn[oldest]) begin
+      tile_fall = tile_edge[oldest];
+      while (tile_fall < $time + 4 * CLK_TIME) tile_fall += {32'b0, tile_period[oldest]};
+      stop_time[oldest] = tile_fall;
+      fall_edge = tile_fall + CLK_TIME - (tile_fall - CLK_TIME / 2) % CLK_TIME;
+    end
+    for (int t = 0; t < TILES; t++) begin
+      if (t != oldest && chance(80)) stop_time[t] = fall_edge - CLK_TIME + 1 + {32'b0, rnd(2)} * CLK_TIME;
+    end
+    budget_at = fall_edge + S_TIME - 3 * CLK_TIME;
+    if (chance(30)) budget_at += {32'b0, rnd(3)} * CLK_TIME - CLK_TIME;
+    while ($time + CLK_TIME < budget_at) @(posedge clk);
+    budget_next = budget_t'(COST_LIMIT * TILES);
+    cycles(RELEASE + 20);
+    tiles_quick   = 30;
+    budget_random = 1;
+  endtask
 
   task automatic random_traffic(longint unsigned length);
     longint unsigned start = tick;
@@ -1193,10 +1485,12 @@ module tb_amb_sched
     tiles_over    = (COST_LIMIT < 255) ? 2 : 0;
     tiles_timeout = 3;
     tiles_abort   = 5;
+    tiles_quick   = 30;
     budget_random = 1;
     apb_random    = 1;
     while (tick - start < length) begin
       cycles(200);
+      if (chance(15)) burst();
       if ((tick - start) % 5000 < 200) begin
         $display("random traffic: cycle %0d, grants %0d, APB %0d", tick - start, grants_made, apb_done);
       end
@@ -1213,6 +1507,7 @@ module tb_amb_sched
       end
     end
     tiles_random  = 0;
+    tiles_quick   = 0;
     budget_random = 0;
     apb_random    = 0;
     for (t = 0; t < TILES; t++) if (model.over[t]) tile_reset(t, 2 * tile_period[t]);
@@ -1253,6 +1548,7 @@ module tb_amb_sched
     end
     case_tile_reset();
     case_tile_reset_again();
+    case_ask_again();
 
     fork
       random_traffic({32'b0, CYCLES});
@@ -1265,9 +1561,12 @@ module tb_amb_sched
 
     $display("grants %0d, withdrawals %0d, bypasses %0d, APB transfers %0d, longest overshoot %0d cycles",
              grants_made, withdrawals_made, bypasses, apb_done, max_overshoot);
+    $display("grants decided as the request fell %0d, requests seen while dropped %0d, takes after a charge %0d",
+             grants_as_falls, asks_while_dropped, takes_after_charge);
     for (int t = 0; t < TILES; t++) begin
-      $display("tile %0d: period %0d ps, sessions %0d, pauses %0d, timeouts %0d, aborts %0d", t,
-               tile_period[t], tile_sessions[t], tile_pauses[t], tile_timeouts[t], tile_aborts[t]);
+      $display("tile %0d: period %0d ps, sessions %0d, pauses %0d, timeouts %0d, aborts %0d, stops %0d, quick %0d",
+               t, tile_period[t], tile_sessions[t], tile_pauses[t], tile_timeouts[t], tile_aborts[t],
+               tile_stops[t], tile_quick[t]);
     end
     if (errors == 0) $display("PASS tb_amb_sched");
     else $display("FAIL tb_amb_sched (%0d errors)", errors);
