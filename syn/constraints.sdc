@@ -23,11 +23,11 @@ set_clock_uncertainty -hold  20.0 [get_clocks clk]
 
 # Neighbours are clocked from the same tree and balanced to this block, so
 # every port delay counts from the clock arrival at one flop of this block
-# (-reference_pin) and follows the insertion delay of each corner, which a
-# trial clock tree of the default build put at 122 to 155 ps at BC and 221 to
-# 287 ps at WC. An input launched there arrives no earlier than that flop's
-# clock. An output must hold past the neighbour's capture edge by its hold
-# time, at most 30 ps for an ASAP7 flop at either corner, so the minimum
+# (-reference_pin) and follows the insertion delay of each corner, which the
+# clock tree of the default build puts at 243 to 280 ps at BC and 369 to 419
+# ps at WC after CTS. An input launched there arrives no earlier than that
+# flop's clock. An output must hold past the neighbour's capture edge by its
+# hold time, at most 30 ps for an ASAP7 flop at either corner, so the minimum
 # output delay is negative. pnr_report.tcl fails when the reference flop lies
 # more than the 20 ps hold uncertainty from the tree's median insertion delay.
 set sinks {}
@@ -92,7 +92,7 @@ if { [llength $false_inputs] > 0 } {
 # Each of the seven paths is therefore bounded from the pin, with the flop's
 # setup and hold time, to between -80 and 80 ps instead of being false. The
 # bounds leave out the clock latency, because one window must hold at both
-# corners, whose insertion delays differ by about 100 ps. The minimum sits
+# corners, whose insertion delays differ by about 140 ps. The minimum sits
 # low enough that hold repair, with its margin, never buffers one of these
 # paths and skews it against the others. pnr_report.tcl adds each flop's own
 # clock and fails on a skew above 8 ps at BC or 20 ps at WC, half of the

@@ -191,14 +191,17 @@ proc client_skew_check { sdc_text corners } {
     if { ![dict exists $offsets ijtag_tck_i max] || ![dict exists $offsets ijtag_tck_i min] } {
       continue
     }
-    set skew 0.0
+    set skew ""
     foreach port [lrange $::client_input_names 1 end] {
       if { ![dict exists $offsets $port max] || ![dict exists $offsets $port min] } {
         continue
       }
       set late  [expr { [dict get $offsets ijtag_tck_i max] - [dict get $offsets $port min] }]
       set early [expr { [dict get $offsets $port max] - [dict get $offsets ijtag_tck_i min] }]
-      set skew  [expr { max($skew, $late, $early) }]
+      set skew  [expr { $skew == "" ? max($late, $early) : max($skew, $late, $early) }]
+    }
+    if { $skew == "" } {
+      continue
     }
     set limit [dict get $::client_skew_limit $corner]
     lappend lines [format "%-28s %.1f ps (limit %.1f ps)" "client skew $corner" $skew $limit]
