@@ -336,6 +336,11 @@ the last stage's hop is the tile's and is covered by its timing analysis.
 ``rst_ni`` clears every output, so the SoC must reset the tile together
 with the block.
 
+The synchronous ports are timed against neighbours on the same clock tree,
+balanced to the block's flops. An input may change no earlier than the clock
+edge at those flops, and an output holds its value for at least 30 ps after
+it.
+
 2.2 Power cost and activity
 ---------------------------
 
@@ -2026,9 +2031,12 @@ grant that was high when ``rst_ni`` rose has been seen low. The first APB access
 bits and ``inject_index`` (section 20.6), so a write performed in the first
 cycle after the reset is not injected. Every programming register leaves
 reset with a matching parity bit. The store keeps the data and parity of
-every word. A store word that an APB, TDR or client write is writing when
-``rst_ni`` falls is undefined afterwards in data and parity, so it can fail
-its check until it is written again, and every other word keeps its value.
+every word. A store word that an APB, TDR or client write or a signature
+dump is writing when ``rst_ni`` falls is undefined afterwards in data and
+parity, so it can fail its check until it is written again, and every other
+word keeps its value. The macro inputs change only at clock edges and
+``rst_ni`` blocks the macro access while it is low, so a falling ``rst_ni``
+cannot move a write to another word.
 
 After power-up ``se`` is unknown until ``SE_PIPE`` rising edges of
 ``clk_i`` have passed with ``rst_ni`` low, because the tile's stages have no
@@ -2497,6 +2505,10 @@ setup and hold time before each falling edge of TCK at ``ijtag_tck_i`` until
 that hold time after it. Select may change at the falling edge itself, as it
 does behind a parent SIB, so TCK at the client may lag TCK at the parent SIB
 by less than the parent's clock-to-output delay less the hold time.
+Inside the block, the paths from ``ijtag_tck_i`` and from each other client
+input to their first synchronizer flops, each counted to its flop's clock,
+differ by at most 8 ps at the fast corner and 20 ps at the slow corner, and
+TCK at the client must lag by that much less in both rules above.
 ``ijtag_reset_ni`` must stay low for at least two ``clk_i`` cycles.
 
 A register command completes in about 4 cycles and a store command in at most
