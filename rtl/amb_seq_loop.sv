@@ -587,9 +587,8 @@ module amb_seq_loop
       loop_committed_room_held,
       held && gate_now && (commit != '0) && sig_unload_q && load_ctl_q.interval_end && !sig_room_i)
   for (genvar div = 0; div < 4; div++) begin : g_los_cover
-    `AMB_COVER(
-        loop_los_close,
-        close && los_q && !load_ctl_q.final_unload && phase_last_q == PHASE_W'((1 << div) - 1))
+    `AMB_COVER(loop_los_close,
+               close && los_q && !ending && phase_last_q == PHASE_W'((1 << div) - 1))
   end
 
 `ifndef SYNTHESIS
@@ -612,10 +611,10 @@ module amb_seq_loop
   logic [ WAIT_W-1:0] last_wait_q;
   logic               closed_q;
 
-  assign lead = ((los_q && !load_ctl_q.final_unload) ? 1 : 32'(phase_last_q) + 1) - SE_PIPE;
-  assign ahead = (lead < 0) ? -lead : lead;
-  assign last_fire = fire && last_now;
-  assign last_history = {last_history_q, last_fire};
+  assign lead          = ((los_q && !ending) ? 1 : 32'(phase_last_q) + 1) - SE_PIPE;
+  assign ahead         = (lead < 0) ? -lead : lead;
+  assign last_fire     = fire && last_now;
+  assign last_history  = {last_history_q, last_fire};
   assign close_history = {close_history_q, close};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -102,6 +102,7 @@ module amb_seq_fv
     cfg.poly[PRPG_W-1]  = 1'b1;
     cfg.tp.phases       = TP_PHASE_W'(1);
     cfg.bisect_base     = STORE_AW'(16);
+    cfg.pwr_units       = PWR_UNITS_W'(1);
     if (!init_q) assume (topup_i == topup_q && reset_timeout_i == reset_timeout_q);
     if (!init_q) begin
       assume ({divider_i, los_i, sig_unload_i, double_pulse_i, stagger_i} == capture_q);

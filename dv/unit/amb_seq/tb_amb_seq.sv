@@ -532,8 +532,21 @@ module tb_amb_seq
 
   cfg_t s_cfg;
 
+  // Bisection run of one replay, which ends at load E
+  bit                    s_run;
+  int                    s_run_end;
+  bit                    s_run_fail;
+  int                    s_verdict_at;
+  logic [MAX_MISR_W-1:0] s_run_sig;
+  int                    cov_replay_end [4];
+
   function automatic int n_patterns();
     return int'(s_cfg.interval_length) * int'(s_cfg.intervals);
+  endfunction
+
+  // Load that ends the session, or load E of the replay of a run
+  function automatic int end_load();
+    return s_run ? s_run_end : n_patterns();
   endfunction
 
   function automatic int div_cycles();
@@ -617,8 +630,11 @@ module tb_amb_seq
     if (f.reseed && int'(f.seed_index) != seed_of(p)) begin
       fail($sformatf("seed_index %0d at load %0d, expected %0d", f.seed_index, p, seed_of(p)));
     end
-    if (f.interval_end != (p > 0 && p % ilen == 0)) begin
+    if (f.interval_end != (!s_run && p > 0 && p % ilen == 0)) begin
       fail($sformatf("interval_end %0b at load %0d", f.interval_end, p));
+    end
+    if (f.replay != s_run || f.replay_last != (s_run && p == s_run_end)) begin
+      fail($sformatf("replay %0b, replay_last %0b at load %0d", f.replay, f.replay_last, p));
     end
     if (int'(f.interval) != ((p == 0) ? 0 : (p - 1) / ilen)) begin
       fail($sformatf("interval %0d at load %0d", f.interval, p));
@@ -648,6 +664,8 @@ module tb_amb_seq
   reg_parity_t               rq_shadow;
   source_e rq_abort_src;
   bit      rq_clear;
+  bit      rq_bisect;
+  source_e rq_bisect_src;
   cfg_t    prog;
 
   function automatic void request_start(source_e src, bit injected);
@@ -848,6 +866,9 @@ module tb_amb_seq
     pa_phase         = PA_IGNORED;
     pa_log_at        = NEVER;
     pa_acted         = 1'b0;
+    s_run            = 1'b0;
+    s_run_end        = NEVER;
+    s_verdict_at     = NEVER;
     loop_clear();
   endfunction
 
@@ -1110,6 +1131,10 @@ module tb_amb_seq
 
   function automatic void take_result(result_post_t r);
     result_e expected;
+    if (s_run) begin
+      fail("bisection run posted a session result");
+      return;
+    end
     if (!s_active || s_posted) begin
       fail("result posted outside a session or twice");
       return;
@@ -1135,6 +1160,25 @@ module tb_amb_seq
       fail($sformatf("%0d stall pulses, expected %0d", s_stalls, lp_stalls_exp));
     end
     cov_result[r.result]++;
+  endfunction
+
+  // One replay: found with pattern kI + I - 1 when it failed, else not
+  // reproduced
+  function automatic void take_bisect(bisect_result_t r);
+    bisect_cause_e expected = s_run_fail ? BISECT_FOUND : BISECT_NOT_REPRODUCED;
+    int            pattern = s_run_fail ? s_run_end - 1 : 0;
+    if (!s_run || s_posted) begin
+      fail("bisection result posted outside a run or twice");
+      return;
+    end
+    s_posted = 1'b1;
+    if (s_errs.size() != 0) fail($sformatf("run posted before %s", s_errs[0].code.name()));
+    if (r.busy || !r.done || r.cause != expected || int'(r.replays) != 1 ||
+        int'(r.pattern) != pattern || r.signature != (s_run_fail ? s_run_sig : '0)) begin
+      fail($sformatf("bisection result %s, %0d replays, pattern %0d, expected %s, 1, %0d",
+                     r.cause.name(), r.replays, r.pattern, expected.name(), pattern));
+    end
+    if (!lp_final_done || s_verdict_at == NEVER) fail("run posted before load E and its verdict");
   endfunction
 
   // ==========================================================================
@@ -1207,6 +1251,7 @@ module tb_amb_seq
       first_after_reset = 1'b1;
       rq_abort = 1'b0;
       rq_clear = 1'b0;
+      rq_bisect = 1'b0;
       rq_start = 1'b0;
       rq_injected = 1'b0;
       // The responders are outside the reset domain
@@ -1254,7 +1299,11 @@ module tb_amb_seq
       if (!test_mode_o && prev_test_mode) begin
         s_tm_fell = 1'b1;
         if (!isolate_o) fail("test_mode_o fell after isolate_o");
-        if (!s_aborting) begin
+        if (!s_aborting && s_run) begin
+          if (!lp_final_done || s_verdict_at == NEVER || cyc <= s_verdict_at) begin
+            fail("test_mode_o fell before the end of load E and its verdict");
+          end
+        end else if (!s_aborting) begin
           if (!lp_final_done) fail("test_mode_o fell before the final unload");
           if (s_reports != int'(s_cfg.intervals)) begin
             fail($sformatf("test_mode_o fell after %0d of %0d intervals", s_reports, s_cfg.intervals
@@ -1297,6 +1346,7 @@ module tb_amb_seq
       end
       if (pa_log_at != NEVER && cyc > pa_log_at) fail("parity error not logged");
       if (result_post_o.valid) take_result(result_post_o);
+      if (bisect_post_o) take_bisect(bisect_result_o);
 
       if (halted_o && !prev_halted) begin
         if (!(err_report_o.valid && err_report_o.code == ERR_RESET_TIMEOUT)) begin
@@ -1327,6 +1377,23 @@ module tb_amb_seq
           exp_refuse_at   = cyc + 1;
           exp_refuse_sm   = cmd_i.start_source == SRC_SM;
           cov_refused[cmd_i.start_source]++;
+        end
+      end
+      if (cmd_i.bisect) begin
+        if (busy_o || cmd_i.start) begin
+          fail("bisect request while busy");
+        end else begin
+          session_clear();
+          s_active      = 1'b1;
+          s_done        = 1'b0;
+          s_killed      = 1'b0;
+          s_accept      = cyc;
+          s_source      = cmd_i.bisect_source;
+          s_errs        = nx_errs;
+          nx_errs.delete();
+          exp_accept_at = cyc + 1;
+          s_run         = 1'b1;
+          s_run_end     = (int'(prog.bisect_interval) + 1) * int'(prog.interval_length);
         end
       end
       take_parity(s_reports + int'(sig_report_i.valid && s_active));
@@ -1526,7 +1593,7 @@ module tb_amb_seq
       // the committed ticks are never held back
       if (lp_load != NEVER && lp_next_at == cyc && lp_idx <= lp_n - 1 - lp_commit) begin
         gate = lp_idx == lp_n - 1 - lp_commit;
-        iend = gate && lp_load > 0 && (lp_load % int'(s_cfg.interval_length)) == 0;
+        iend = gate && !s_run && lp_load > 0 && (lp_load % int'(s_cfg.interval_length)) == 0;
         short_word = s_cfg.topup && (gate ? count_last <= lp_commit : !ready_last);
         short_room = s_cfg.sig_unload && iend && !room_last;
         if (short_word || short_room) begin
@@ -1556,7 +1623,7 @@ module tb_amb_seq
           lp_split  = split_at(lp_load);
           lp_warm   = (s_cfg.topup && lp_load < n_patterns()) ? warmup_ticks() : 0;
           lp_n      = load_ticks(lp_load);
-          lp_commit = committed_ticks(lp_load == n_patterns());
+          lp_commit = committed_ticks(lp_load == end_load());
           stall     = cyc - lp_tick_from - 1;
           lp_stalls_exp += stall;
           if (stall > 0) cov_stall++;
@@ -1582,7 +1649,8 @@ module tb_amb_seq
         if (lp_load != NEVER) begin
           if (!tick_o.warmup) lp_shifted = lp_load;
           last = lp_idx == lp_n - 1;
-          iend = last && lp_load > 0 && (lp_load % int'(s_cfg.interval_length)) == 0;
+          if (s_run) iend = last && lp_load == s_run_end;
+          else iend = last && lp_load > 0 && (lp_load % int'(s_cfg.interval_length)) == 0;
           if (tick_o.warmup != (lp_idx < lp_warm))
             fail($sformatf("warmup flag at tick %0d", lp_idx));
           if (tick_o.force_gate != (lp_load == 0 && lp_idx == lp_warm)) fail("force_gate flag");
@@ -1590,9 +1658,13 @@ module tb_amb_seq
             fail($sformatf("inner_pass flag at tick %0d of load %0d", lp_idx, lp_load));
           end
           if (tick_o.last != last) fail($sformatf("last flag at tick %0d of %0d", lp_idx, lp_n));
-          if (tick_o.observe != (lp_load > 0 && lp_idx >= lp_warm)) fail("observe flag");
+          if (tick_o.observe != (lp_load > 0 && lp_idx >= lp_warm &&
+                                 (!s_run || (lp_load - 1) / int'(s_cfg.interval_length) ==
+                                            int'(s_cfg.bisect_interval)))) begin
+            fail("observe flag");
+          end
           if (tick_o.interval_end != iend) fail("interval_end flag");
-          final_unload = lp_load == n_patterns();
+          final_unload = lp_load == end_load();
           if (lp_idx == lp_n - 1 - lp_commit) begin
             if (final_unload) begin
               lp_scan_off_exp = cyc + lp_commit * d + close_lead(1'b1);
@@ -1605,6 +1677,7 @@ module tb_amb_seq
             if (final_unload) begin
               lp_final_end  = cyc + d;
               lp_final_done = 1'b1;
+              if (s_run) cov_replay_end[s_cfg.divider]++;
             end else begin
               lp_issue_wait = 1'b1;
               lp_issue_from = s_cfg.launch_on_shift ? cyc : cyc + d - 1;
@@ -1656,7 +1729,10 @@ module tb_amb_seq
         if (sig_report_i.fail) s_fail = 1'b1;
       end
       sig_report_i <= '0;
-      if (tick_o.tick && tick_o.interval_end) begin
+      replay_sig_i <= '0;
+      if (s_run && tick_o.tick && tick_o.interval_end) begin
+        s_verdict_at = cyc + rnd_between(3, 8);
+      end else if (tick_o.tick && tick_o.interval_end) begin
         rep.arrive   = cyc + rnd_between(2, 4);
         rep.due      = rep.arrive + rnd_between(1, misr_late_max);
         rep.interval = int'(load_ctl_o.interval);
@@ -1674,6 +1750,11 @@ module tb_amb_seq
         sig_report_i <= sr;
         void'(misr_queue.pop_front());
         misr_busy_until = cyc + 1 + (s_cfg.dump_enable ? rnd_between(1, 8) : 0);
+      end
+      if (s_run && s_verdict_at == cyc + 1) begin
+        replay_sig_i.valid     <= 1'b1;
+        replay_sig_i.signature <= s_run_sig;
+        replay_sig_i.golden    <= s_run_fail ? ~s_run_sig : s_run_sig;
       end
       misr_idle_i <= (misr_queue.size() == 0 || misr_queue[0].arrive > cyc + 1) &&
                      (misr_busy_until <= cyc + 1);
@@ -1780,6 +1861,8 @@ module tb_amb_seq
       cmd_i.abort        <= rq_abort;
       cmd_i.abort_source <= rq_abort ? rq_abort_src : SRC_NONE;
       cmd_i.clear        <= rq_clear;
+      cmd_i.bisect       <= rq_bisect;
+      cmd_i.bisect_source <= rq_bisect ? rq_bisect_src : SRC_NONE;
       cmd_injected = rq_injected;
 
       // Store reports last one cycle, shadow mismatches hold until idle
@@ -1804,6 +1887,7 @@ module tb_amb_seq
       rq_injected = 1'b0;
       rq_abort    = 1'b0;
       rq_clear    = 1'b0;
+      rq_bisect   = 1'b0;
 
       if (s_active && s_posted && !busy_o) begin
         if (s_errs.size() != 0) fail($sformatf("missing error %s", s_errs[0].code.name()));
@@ -2289,6 +2373,69 @@ module tb_amb_seq
     wait_session_end(session_estimate(c) * 3 + 20000);
   endtask
 
+  // A passing launch-on-shift session of one-pattern intervals at each
+  // divider, then a bisection run with the same programming whose one
+  // replay ends at load E below P. Load E ends as a final unload does, so
+  // the loop checks of scan_on_o and occ_start_o apply to it unchanged.
+  task automatic run_replay_sweep();
+    if (SE_PIPE < 1 || INTERVALS < 2) return;
+    for (int div = 0; div < 4; div++) begin
+      run_replay_end(div);
+      if (errors != 0) return;
+      if (cov_replay_end[div] == 0) fail($sformatf("no replay ended below P at divider %0d", div));
+    end
+  endtask
+
+  task automatic run_replay_end(int div);
+    cfg_t c;
+    int   limit;
+    default_knobs();
+    refuse_percent    = 0;
+    misr_fail_percent = 0;
+    wait_idle(1'b0);
+    s_kind = K_PASS;
+    c = rand_cfg(1'b0);
+    c.topup               = 1'b0;
+    c.launch_on_shift     = 1'b1;
+    c.double_pulse        = 1'b0;
+    c.stagger             = 1'b0;
+    c.settle              = 4'(rnd_between(1, SE_PIPE));
+    c.divider             = 2'(div);
+    c.hold                = '0;
+    c.interval_length     = 16'(1);
+    c.intervals           = COUNT_W'(imin(INTERVALS, 3));
+    c.sig_unload          = 1'b0;
+    c.dump_enable         = 1'b0;
+    c.static_mask_enable  = 1'b0;
+    c.pattern_mask_enable = 1'b0;
+    c.seed_base           = '0;
+    c.gold_base           = STORE_AW'(int'(c.seed_count) * SW);
+    c.bisect_base         = STORE_AW'(int'(c.gold_base) + int'(c.intervals) * MW);
+    c.bisect_interval     = INDEX_W'(rnd_between(0, int'(c.intervals) - 2));
+    rand_tp_table(c);
+    if (cfg_first_fail(c) >= 0) begin
+      fail($sformatf("replay configuration fails check %0d", cfg_first_fail(c)));
+    end
+    nx_errs.delete();
+    prog  = c;
+    limit = session_estimate(c) * 3 + 20000;
+    issue_start(rand_source(), 1'b0, SRC_NONE);
+    wait_session_end(limit);
+
+    // The run, with a replay that fails or passes
+    wait_idle(1'b0);
+    s_run_fail = chance(50);
+    s_run_sig  = '0;
+    for (int b = 0; b < MISR_W; b++) s_run_sig[b] = 1'(rnd64());
+    s_done        = 1'b0;
+    rq_bisect     = 1'b1;
+    rq_bisect_src = source_e'(rnd_between(int'(SRC_APB), int'(SRC_IJTAG)));
+    @(negedge clk);
+    @(negedge clk);
+    if (!s_active || !s_run) fail("bisect request was not accepted");
+    wait_session_end(limit);
+  endtask
+
   // Shortest possible pattern loop of a configuration
   function automatic int loop_floor(cfg_t c);
     int loads = int'(c.interval_length) * int'(c.intervals) + 1;
@@ -2453,6 +2600,10 @@ module tb_amb_seq
                      cov_late_withdraw, cov_late_regrant));
     end
 
+    // Replays that end below P in launch-on-shift
+    run_replay_sweep();
+    if (errors != 0) finish_test();
+
     for (int n = 0; n < int'(SESSIONS); n++) begin
       kind_e kind;
       kind = pick_kind(n);
@@ -2557,6 +2708,8 @@ module tb_amb_seq
              cov_hold_word, cov_hold_room, cov_hold_first, cov_commit_word, cov_commit_room);
     $display("tb_amb_seq: grant withdrawn %0d and returned %0d times while a late load waited",
              cov_late_withdraw, cov_late_regrant);
+    $display("tb_amb_seq: launch-on-shift replays ended below P at d = 1, 2, 4, 8: %0d %0d %0d %0d",
+             cov_replay_end[0], cov_replay_end[1], cov_replay_end[2], cov_replay_end[3]);
     for (int final_unload = 0; final_unload < 2; final_unload++) begin
       $display("tb_amb_seq: aborts with a close pending in %0s at d = 1, 2, 4, 8: %0d %0d %0d %0d",
                (final_unload != 0) ? "the final unload" : "load 0",
