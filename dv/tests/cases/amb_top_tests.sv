@@ -2774,8 +2774,9 @@ task automatic run_test(string name);
     "meet_bisect_idle", "meet_start_busy", "meet_watchdog_post", "meet_inject", "meet_grant_timeout",
         "meet_abort_tile": run_meet_test(name);
     "inject_keyon", "inject_shadow", "inject_store_lanes", "inject_reg", "inject_reset", "upset_timing",
-        "upset_smask", "upset_buffers", "upset_store_regions", "upset_shadow_regs",
-        "store_reads_in_regions": run_parity_test(name);
+        "upset_smask", "upset_smask_boundary", "upset_buffers", "upset_store_regions",
+        "upset_shadow_regs", "store_reads_in_regions": run_parity_test(name);
+    "result_hold", "meet_store_lock", "bisect_los_replay_end": run_rule_test(name);
     default:              tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
