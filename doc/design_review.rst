@@ -784,23 +784,111 @@ reviewer who had no part in it. The findings are listed below.
        boundary cycles and in a grant pause with a store read for the next
        load in flight, against the watchdog and a grant timeout, and in
        launch-on-shift and top-up sessions, and under the heaviest store
-       traffic of its build checks that no cycle is spent in BOUNDARY.
+       traffic of its build runs the test ``upset_smask_boundary``, which
+       checks that no cycle is spent in BOUNDARY.
        ``store_reads_in_regions`` and ``upset_store_regions`` pass on the
        mixed build at seeds 211 and 209, and a copy whose read monitor
        leaves out the last golden word fails on that word. ``upset_buffers``
        passes on the default build at seed 208. ``upset_smask`` (mixed,
        seed 207) is listed for the dumped signature of an interval whose
        last load meets the upset. The sequencer never enters BOUNDARY in
-       range (section 10 of the specification), and the heaviest cases of
-       ``upset_smask`` on the big build showed no BOUNDARY cycle and no
-       stall.
+       range (section 10 of the specification), and
+       ``upset_smask_boundary`` on the mixed, wide and big builds showed no
+       BOUNDARY cycle and no stall.
 
 The reviewer recomputed the worst-case store budget with one more cycle of
 ``MEM_LATENCY`` and found it met, with at most 12 reads on one bank against
 14 slots. The latency stays at 2 cycles, because the parity bits are
 checked where each word is used and not in the read path.
 
-10 Status
+10 Release 2.1 code review
+=========================
+
+A code review of release 2.1 against the specifications came before its
+layout. Its findings are listed below. The tests named were seen failing on
+the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - W1
+     - A session failing interval 1 of 3 set ``sm_fail_interval_o`` about
+       400 cycles before the posting, because the output showed
+       FAIL_INTERVAL, which is set in mid-session.
+     - medium
+     - ``sm_fail_interval_o`` is a copy loaded at the posting and cleared at
+       the accepted start and at a clear while idle.
+     - port checker of section 13.2 in every top-level test, top-level test
+       ``result_hold``, ``amb_status`` unit test
+   * - W2
+     - An APB store write judged the lock in its setup cycle, so one
+       performed in the first idle cycle was refused and one performed in
+       the cycle after a start was stored.
+     - medium
+     - The lock is judged in the first access cycle, where the write is
+       performed, and a refused write takes no injection bit.
+     - top-level test ``meet_store_lock`` on the default and small builds,
+       ``amb_regs`` unit test
+   * - W3
+     - A launch-on-shift replay ending at a load below ``P`` with ``d`` of
+       2 or more tripped the assertion ``loop_last_after_close``, which
+       took the lead of a final unload from ``final_unload`` alone.
+     - low
+     - The checks and covers of ``amb_seq_loop`` take the replay's last load
+       as a final unload.
+     - top-level test ``bisect_los_replay_end``, ``amb_seq`` unit test
+   * - W4
+     - In ``amb_sched`` a grant decided as its request fell stayed high until
+       the drop server reached it, up to ``TILES`` cycles, and a new request
+       of the tile inherited it with its old cost, so a cost of 200 was
+       granted against a limit of 120.
+     - high
+     - A grant falls in the first cycle its request is seen low, its cost
+       stays booked until the drop server takes it out, and a new request is
+       taken with its own cost (Amble-LBIST Power Scheduler Specification,
+       sections 3.3 to 3.5).
+     - proof ``amb_sched:no_stale_grant``, scheduler unit test case
+       ``case_ask_again`` at ``TILES`` 2, 8 and 32
+   * - W5
+     - The store macro pins were combinational from flops with asynchronous
+       reset, so a falling ``rst_ni`` could clear a write's address under a
+       raised write enable and store it at another word with valid parity.
+     - high
+     - The macro inputs are registered in flops without reset, and
+       ``rst_ni`` gates the chip enable, so no pin moves between clock edges
+       and no access is made while ``rst_ni`` is low.
+     - ``make synth-timing`` and ``make pnr-report`` fail on any path from
+       ``rst_ni`` through an asynchronous clear to a macro enable,
+       write-enable or address pin
+   * - W6
+     - The seven 1687 client inputs were timed as ``clk_i`` inputs with no
+       bound on their skew to the first synchronizer flops.
+     - medium
+     - Each path is bounded to between -80 and 80 ps, the pins are placed
+       side by side, and the skew is checked against each flop's clock.
+     - ``make pnr-report``
+   * - W7
+     - A minimum output delay of +400 ps made every output hold check
+       vacuous.
+     - medium
+     - Port delays count from a reference flop of the block's own clock
+       tree, with a minimum output delay of -30 ps.
+     - ``make synth-timing``, ``make pnr-report``
+   * - W8
+     - One known-issue line, matched by test name, reported every failure
+       of ``upset_smask`` as known, its BOUNDARY check included.
+     - medium
+     - Known issues are keyed to test, build, seed and message, and the
+       BOUNDARY check is the test ``upset_smask_boundary``.
+     - runs with failures planted in copies of the test
+
+11 Status
 =========
 
 The status of every finding is listed below. A finding is closed when its
@@ -866,6 +954,9 @@ project's test targets.
    * - I1 to I4
      - closed
      - The tests named in their rows pass in the fast suite.
+   * - W1 to W8
+     - closed
+     - The tests and checks named in their rows pass.
    * - I5
      - closed
      - ``upset_buffers``, ``upset_store_regions`` and

@@ -166,6 +166,27 @@ The results of the session rules at the ports are listed below.
      - the block clears and no check fires
      - passes at seeds 55 to 57
      - ``make test``, test ``reset_short_pulse`` (seed 55 in the suite)
+   * - Result outputs hold from the posting to the next accepted start or
+       clear while idle (section 13.2)
+     - no change in between
+     - checked in every top-level test, and ``result_hold`` fails an
+       interval in mid-session with ``sm_fail_interval_o`` held at 0 until
+       the posting
+     - ``make test``, test ``result_hold``
+   * - Store and register writes at both edges of the lock (sections 10.1
+       and 11)
+     - a write performed in the first idle cycle is taken, one performed in
+       the cycle after the start or bisect request acts is refused and
+       takes no injection bit
+     - APB, TDR and 1687 client writes swept around both edges of sessions
+       and bisection runs on the default and small builds
+     - ``make test``, test ``meet_store_lock``
+   * - Store writes when ``rst_ni`` falls (section 14)
+     - no timing path from ``rst_ni`` through an asynchronous clear to a
+       store macro's enable, write-enable or address pin
+     - none of 40 pins reached in the synthesized default build (all 40
+       reached before the store macro inputs were registered)
+     - ``make synth-timing``, ``make pnr-report``
    * - Invariants of the requirements
      - hold in every test
      - checked at the ports in every top-level test by
@@ -234,12 +255,14 @@ the endings that it causes.
      - every reader's upset word ends the session with its detail, and
        nothing is reported in a later session
      - ``upset_buffers`` and ``upset_store_regions`` pass, and
-       ``upset_smask`` fails only on the dumped signature of an interval
-       whose last load meets the upset (a known issue). At the heaviest store traffic of the big build (long suite)
-       no cycle was spent in BOUNDARY, STALLS stayed 0 and every boundary
-       took 2 cycles
-     - ``make test``, tests ``upset_smask``, ``upset_buffers``,
-       ``upset_store_regions``
+       ``upset_smask`` at the mixed build and seed 207 fails only on the
+       dumped signature of an interval whose last load meets the upset (a
+       known issue keyed to that run and message). At the heaviest store
+       traffic ``upset_smask_boundary`` spent no cycle in BOUNDARY, with
+       STALLS 0 and every boundary at 2 cycles, on the mixed, wide and big
+       builds (the big build in the long suite)
+     - ``make test``, tests ``upset_smask``, ``upset_smask_boundary``,
+       ``upset_buffers``, ``upset_store_regions``
    * - Port-side reads and store injection from APB, the TDR and the 1687
        client (sections 20.4 and 20.6)
      - a failing lane returned with PSLVERR or the error flag and logged,
@@ -471,6 +494,14 @@ Specification are listed below.
        request (3 at two synchronizer stages), checked cycle by cycle
        against the model
      - ``make test`` (suite ``unit-amb_sched``)
+   * - A request raised again right after its grant falls (Amble-LBIST
+       Design Review, W4)
+     - taken anew with its own cost, never served by the earlier grant
+     - the directed case ``case_ask_again`` at ``TILES`` 2, 8 and 32 and
+       random bursts of quick requests pass, with pin checks of stale
+       grants, of the limit at every rising grant and of the drop bound
+       ``S``. Proof ``no_stale_grant`` at ``TILES`` 2
+     - ``make test`` (suite ``unit-amb_sched``), ``make formal-ci``
 
 6 Coverage, proofs and mutants
 ==============================

@@ -99,7 +99,7 @@ The status of each feature is listed below.
 | Test-point enables per phase (`PHASES` 1 to 8, `TP_CTRL` and `TP_OBS` 1 to 64), configuration check 22 | built, tested at the top level at `PHASES` 1, 3, 4 and 8 and enable counts 1 to 64, switching rule proved on the unit |
 | IEEE 1687 client with SIB, command and status registers, ICL (`rtl/amb_ijtag.icl`) and PDL (`rtl/amb_ijtag.pdl`) | built, tested in a network at the TCK limits with the PDL retargeted (`dv/ijtag/amb_retarget.tcl`), update and closed-segment rules proved on the unit |
 | On-chip bisection to the first failing pattern from APB, the TDR or the 1687 client, checks 24 to 27 (specification section 19) | built, tested at the top level against the model, search proved on `amb_bisect`, 208-fault run (`make bisect`) |
-| Parity of the store, the programming registers and the shadow, with injection from APB, the TDR and the 1687 client (specification section 20) | built, tested by the unit benches of every changed unit and at the top level by `inject_keyon`, `inject_shadow`, `inject_store_lanes`, `inject_reg`, `inject_reset`, `upset_timing`, `upset_smask`, `upset_buffers`, `upset_store_regions`, `upset_shadow_regs` and `store_reads_in_regions`, upset detection proved on `amb_mem` |
+| Parity of the store, the programming registers and the shadow, with injection from APB, the TDR and the 1687 client (specification section 20) | built, tested by the unit benches of every changed unit and at the top level by `inject_keyon`, `inject_shadow`, `inject_store_lanes`, `inject_reg`, `inject_reset`, `upset_timing`, `upset_smask`, `upset_smask_boundary`, `upset_buffers`, `upset_store_regions`, `upset_shadow_regs` and `store_reads_in_regions`, upset detection proved on `amb_mem` |
 | Power-budget scheduler `amb_sched` for 2 to 32 tiles on the PMU's clock | built, tested against its model at `TILES` 2, 8 and 32 and with three instances (`make sched-int`), proofs at `TILES` 2 |
 | Session cost and activity outputs for a shared power scheduler (`pwr_units_o`, `pwr_active_o`, `PWR_LIMIT` 1 to 255 in BUILD3), configuration check 23 | built, port rules checked in every top-level test and by assertions in `amb_power`, check 23 tested in `config_errors` and the `amb_seq` unit test |
 
@@ -143,9 +143,11 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | Scheduler grants as its model predicts | every cycle matches at `TILES` 2, 8 and 32 | `make test`, `make sched-long` |
 | Scheduler with three real instances | every session passes | `make sched-int` |
 | Scheduler grant latency | `S + 1` scheduler cycles | `make test` |
+| A tile's returning request never served by its earlier grant | held at `TILES` 2, 8 and 32, proved at `TILES` 2 | `make test`, `make formal-ci` |
+| No path from `rst_ni` through an asynchronous clear to a store macro's enable, write-enable or address pin | none of 40 pins reached | `make synth-timing`, `make pnr-report` |
 | Line and branch coverage of at least 90% in every RTL file | lowest 92.0% of lines and 92.9% of branches (`amb_regfile_tp`) | `make coverage` |
 | Functional coverage, every bin hit or listed | 350 of 351 bins hit, one listed with its reason, 68 of 68 in the scheduler | `make coverage` |
-| Formal proofs of the unit invariants | 49 of 49 in `make formal-ci` on the release 2.1 RTL, the five slowest last proved on release 2.0 | `make formal-ci`, `make formal` |
+| Formal proofs of the unit invariants | 50 of 50 in `make formal-ci` on the release 2.1 RTL, the five slowest last proved on release 2.0 | `make formal-ci`, `make formal` |
 | Mutants killed or proved equivalent, at most two waived | 199 rows, 2 waived, every other row killed or proved equivalent (the CI sample of 67 rows at commit ac416ce) | `make mutants`, `make mutants-proofs` |
 | 320 MHz before placement, default build of release 2.1 | +1,400.3 ps setup slack | `make synth`, `make synth-timing` |
 | 320 MHz before placement, full-size build of release 1.5 | +1,400.3 ps setup slack | `make synth PNR_BUILD=large` |
@@ -164,9 +166,14 @@ has a row of its own (`xmask_full`).
 
 `make setup` installs the pinned Python packages (galois 0.4.12, kyupy
 0.0.5 and numba 0.68.1), and `.ci/run` installs them before it calls
-`make ci`. The CI run ends with the line `N passed, M failed`. Tests listed
-in `dv/tests/known_issues.txt` print as `KNOWN` and do not fail the run, and
-a step that exits non-zero without a FAIL line of its own counts as failed.
+`make ci`. The CI run ends with the line `N passed, M failed`. Each line of
+`dv/tests/known_issues.txt` names one top-level run by test, build and seed,
+with the failure it shows as a regular expression over its error messages.
+That run prints as `KNOWN` and does not fail CI only when it ends with its
+own FAIL line and every error it printed matches. Any other failure of the
+run (another check, a build error, a crash, an assertion or a stop at the
+CPU limit) prints `FAIL`. A step that exits non-zero without a FAIL line of
+its own counts as failed.
 From four cores up the CI steps run side by side, and job counts follow
 `nproc`. Every C++ compile of a Verilator build is started by
 `scripts/compile.sh`, which takes one of a few compile slots (one per 2 GB of
@@ -198,7 +205,7 @@ The runs below stay outside CI because of their length.
 | Command | What it checks | Time |
 |---|---|---|
 | `make mutants` | every row of the mutant table and the fast miter proofs | 1,768 s in the CI run of commit 357ec79 |
-| `make formal` | all 54 proofs, two at a time | 9 minutes for the 52 proofs of release 2.0 |
+| `make formal` | all 55 proofs, two at a time | 9 minutes for the 52 proofs of release 2.0 |
 | `make formal-mutants` | that each proof with a row fails on a broken copy of its unit | not measured |
 | `make mutants-proofs` | every equivalence proof of the mutant table | 23 minutes |
 | `make tb-checker-mutants` | that the port checkers catch one-line testbench bugs | not measured |
@@ -222,7 +229,9 @@ The known issues are listed below with their reasons.
 | Issue | Reason |
 |---|---|
 | The layout of the release 2.1 RTL has not been run | The routed rows are of release 2.0. Release 2.1 changes the store macro to `fakeram7_256x34` and adds the parity logic, and `make pnr` of the default build takes 79 to 152 minutes and up to 19.5 GB. |
-| The test `upset_smask` fails on a dumped signature | At seed 207 a static mask upset in the last load of interval 0 of a launch-on-shift session ends the session with ERR_STORE_PARITY as it should, but the dumped signature of interval 0 differs from the model's. Slices still in the observe pipeline are compacted with the upset mask, and the model assumes the stored one. The specification does not say what such a dump holds. |
+| The run of `upset_smask` on the mixed build at seed 207 fails on a dumped signature | A static mask upset in the last load of interval 0 of a launch-on-shift session ends the session with ERR_STORE_PARITY as it should, but the dumped signature of interval 0 differs from the model's. Slices still in the observe pipeline are compacted with the upset mask, and the model assumes the stored one. The specification does not say what such a dump holds. |
 | After an abort the sequencer does not wait for the MISR to be idle | Section 3.2 waits at step 6 until the last interval has been compared and dumped, and section 9.7 still compares and dumps the signatures in the observe pipeline after an abort. `amb_seq` goes from its abort state to step 6 at once, so such a compare could land after the result is posted. This was found by reading the RTL, and no test has shown it. |
 | Store macro nets of the full-size build are unbuffered after synthesis | The address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation. |
+| The `amb_sched` layout and netlist rows are of the scheduler RTL before the returning-request mend | `amb_sched_core` changed after the `sched32` layout, and only one layout runs at a time, so `make pnr PNR_BUILD=sched32` has not been run again. `make gate-sched-sim` on that old netlist would fail the new testbench's model. Synthesis, lint and elaboration of `sched2` to `sched32` pass on the new RTL. |
+| No mutant rows drawn for the lines of the latest mends | The new lines of `amb_mem`, `amb_regs`, `amb_status`, `amb_seq_loop` and `amb_sched_core` have no rows of their own yet. Rows whose lines moved were re-pointed, and those of `amb_status` and `amb_sched_core` were run and killed, while those of `amb_mem` and `amb_regs` (M10, M46, M66, M190, M203) run only where the CI sample takes them. |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | With 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`), and every other tested build shows no repeat within 4,096 ticks. |
