@@ -232,6 +232,6 @@ The known issues are listed below with their reasons.
 | The run of `upset_smask` on the mixed build at seed 207 fails on a dumped signature | A static mask upset in the last load of interval 0 of a launch-on-shift session ends the session with ERR_STORE_PARITY as it should, but the dumped signature of interval 0 differs from the model's. Slices still in the observe pipeline are compacted with the upset mask, and the model assumes the stored one. The specification does not say what such a dump holds. |
 | After an abort the sequencer does not wait for the MISR to be idle | Section 3.2 waits at step 6 until the last interval has been compared and dumped, and section 9.7 still compares and dumps the signatures in the observe pipeline after an abort. `amb_seq` goes from its abort state to step 6 at once, so such a compare could land after the result is posted. This was found by reading the RTL, and no test has shown it. |
 | Store macro nets of the full-size build are unbuffered after synthesis | The address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation. |
-| The `amb_sched` layout and netlist rows are of the scheduler RTL before the returning-request mend | `amb_sched_core` changed after the `sched32` layout, and only one layout runs at a time, so `make pnr PNR_BUILD=sched32` has not been run again. `make gate-sched-sim` on that old netlist would fail the new testbench's model. Synthesis, lint and elaboration of `sched2` to `sched32` pass on the new RTL. |
+| The `amb_sched` layout and netlist rows are of the scheduler RTL before the returning-request mend | `amb_sched_core` changed after the `sched32` layout, and only one layout runs at a time, so `make pnr PNR_BUILD=sched32` has not been run again. `make gate-sched-sim` on that old netlist would fail the new testbench's model. Lint and elaboration of `sched2`, `sched8` and `sched32` and synthesis and port timing of `sched2` pass on the new RTL. |
 | No mutant rows drawn for the lines of the latest mends | The new lines of `amb_mem`, `amb_regs`, `amb_status`, `amb_seq_loop` and `amb_sched_core` have no rows of their own yet. Rows whose lines moved were re-pointed, and those of `amb_status` and `amb_sched_core` were run and killed, while those of `amb_mem` and `amb_regs` (M10, M46, M66, M190, M203) run only where the CI sample takes them. |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | With 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`), and every other tested build shows no repeat within 4,096 ticks. |
