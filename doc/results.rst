@@ -723,10 +723,9 @@ the slow corner.
 7.3 Layout
 ----------
 
-The layout of the release 2.1 RTL has not been run. The routed rows of the
-default build are of the release 2.0 RTL, whose store used
-``fakeram7_256x32`` macros and had no parity logic. A layout run of the
-default build takes 79 to 152 minutes and up to 19.5 GB (section 8.3).
+The default build of the release 2.1 RTL was laid out at commit e77144c.
+Later commits change only assertions of ``amb_seq_loop``, which synthesis
+leaves out, and comments and report printing of ``syn/``.
 
 The routed results are listed below. The release rule is every net routed,
 no DRC or antenna violation, no max slew, capacitance or fanout violation,
@@ -740,6 +739,26 @@ on every port.
      - Target
      - Measured
      - Measured by
+   * - Default build, routed from the release 2.1 RTL (commit e77144c)
+     - the release rule, with port delays counted from a reference flop of
+       the block's clock tree, a minimum output delay of -30 ps and the
+       1687 client inputs bounded to their first synchronizer flops
+     - every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout
+       violations. Setup slack +33.6 ps (WC) and +58.0 ps (BC), both at the
+       80 ps bound of a 1687 client input path. Hold slack +73.6 ps (WC) and
+       +22.6 ps (BC), every output's hold checked. 974 ports with minimum
+       and maximum delays, 10 unconstrained endpoints, all behind the false
+       paths of the acknowledges and TDR inputs. Clock insertion delay 307.7
+       to 334.9 ps (WC) and 183.9 to 197.3 ps (BC), the reference flop
+       within 3 ps of the median. Client paths 19.5 to 20.0 ps (WC) and
+       10.1 to 10.3 ps (BC), skew within 8 ps and 20 ps (printed as 0.0,
+       because this run's report clipped a negative skew at zero). No path
+       from ``rst_ni`` through an asynchronous clear to any of the 40
+       store macro enable, write-enable and address pins. 23,003.8 um2 at
+       44.5% utilization, 73,294 cells and 4 macros, 11.0 mW (WC, default
+       activity). 123 minutes of flow steps and 22.5 GB at the peak step
+       (detailed routing at eight threads, with other builds held back)
+     - ``make pnr``, ``make pnr-report``
    * - Default build, routed from the release 2.0 RTL (commit c0e1eec,
        with hold repaired to 35 ps above zero at CTS and global route)
      - the release rule

@@ -151,7 +151,7 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | Mutants killed or proved equivalent, at most two waived | 199 rows, 2 waived, every other row killed or proved equivalent (the CI sample of 67 rows at commit ac416ce) | `make mutants`, `make mutants-proofs` |
 | 320 MHz before placement, default build of release 2.1 | +1,400.3 ps setup slack | `make synth`, `make synth-timing` |
 | 320 MHz before placement, full-size build of release 1.5 | +1,400.3 ps setup slack | `make synth PNR_BUILD=large` |
-| Release rule of the layout, default build, release 2.0 RTL (commit c0e1eec) | met, hold slack +2.5 ps at BC, setup slack +1,007.3 ps at WC | `make pnr` |
+| Release rule of the layout, default build, release 2.1 RTL (commit e77144c) | met, hold slack +22.6 ps at BC with every output's hold checked, setup slack +33.6 ps at WC (the 1687 client input bound), client skew within its bound, no reset path to the store macros | `make pnr` |
 | Release rule of the layout, `amb_sched` at `TILES` 32 | met, hold slack +18.5 ps at BC | `make pnr PNR_BUILD=sched32` |
 | Release rule of the layout, `amb_xmask` at full size | met, hold slack +20.6 ps at BC | `make pnr PNR_BUILD=xmask_full` |
 | Routed netlists (release 2.0 RTL) pass their tests and leave reset known from X | pass | `make gate-sim`, `make gate-x`, `make gate-sched-sim`, `make gate-sched-x` |
@@ -218,7 +218,7 @@ The runs below stay outside CI because of their length.
 | `make sched-long` | the scheduler testbench on long seeds | not measured |
 | `make ps-separation` | phase-shifter separation of every tested build | not measured |
 | `make synth`, `make synth-timing` | synthesis and port delays of one build (`PNR_BUILD`) | 167 s for the default build |
-| `make pnr` | layout of one build against the release rule, ending with `make pnr-report` | 79 to 152 minutes and up to 19.5 GB for the default build |
+| `make pnr` | layout of one build against the release rule, ending with `make pnr-report` | 79 to 152 minutes and up to 22.5 GB for the default build |
 | `make gate-sim`, `make gate-x` | four top-level tests and the start from X on the default build's netlist | 14 s to 72 s a test |
 | `make gate-sched-sim`, `make gate-sched-x` | the scheduler's unit test and the start from X on the `sched32` netlist | 4 minutes and 10 s |
 
@@ -228,7 +228,6 @@ The known issues are listed below with their reasons.
 
 | Issue | Reason |
 |---|---|
-| The layout of the release 2.1 RTL has not been run | The routed rows are of release 2.0. Release 2.1 changes the store macro to `fakeram7_256x34` and adds the parity logic, and `make pnr` of the default build takes 79 to 152 minutes and up to 19.5 GB. |
 | The run of `upset_smask` on the mixed build at seed 207 fails on a dumped signature | A static mask upset in the last load of interval 0 of a launch-on-shift session ends the session with ERR_STORE_PARITY as it should, but the dumped signature of interval 0 differs from the model's. Slices still in the observe pipeline are compacted with the upset mask, and the model assumes the stored one. The specification does not say what such a dump holds. |
 | After an abort the sequencer does not wait for the MISR to be idle | Section 3.2 waits at step 6 until the last interval has been compared and dumped, and section 9.7 still compares and dumps the signatures in the observe pipeline after an abort. `amb_seq` goes from its abort state to step 6 at once, so such a compare could land after the result is posted. This was found by reading the RTL, and no test has shown it. |
 | Store macro nets of the full-size build are unbuffered after synthesis | The address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation. |
