@@ -1349,6 +1349,12 @@ fixed in amb_hold, which now keeps the empty block at chain 0 when HOLD is
        signatures are wrong.
      - The rotation keeps the start at chain 0 while HOLD is 0.
 
+The amb_seq harness left the session cost at 0 until release 2.1, so
+configuration check 23 refused every start and its proofs held without a
+session ever reaching ``isolate_o``. Its fault-injection rows survived on
+that harness. The harness now sets a cost of 1, every amb_seq row of the
+fault-injection table is killed, and the five amb_seq proofs pass.
+
 Writing the harness of amb_sched showed that a tile may start a load on a
 grant that the scheduler has just withdrawn, because the withdrawal reaches
 the tile through its synchronizer, and that the scheduler then released the
