@@ -814,7 +814,7 @@ builds and was run again at four threads from the global route.
 ----------------------
 
 The results of the gate-level runs are listed below. Every run from X is in
-Icarus. No netlist of the release 2.1 RTL has been simulated.
+Icarus.
 
 .. list-table::
    :header-rows: 1
@@ -823,6 +823,17 @@ Icarus. No netlist of the release 2.1 RTL has been simulated.
      - Target
      - Measured
      - Measured by
+   * - Routed default build of the release 2.1 RTL (commit e77144c)
+     - ``smoke``, ``keyon_short``, one bisection and one test-point test
+       pass
+     - ``smoke`` (22 s), ``keyon_short`` (78 s), ``bisect_found`` (76 s)
+       and ``tp_phases`` (29 s) pass, every scan-in bit and signature
+       checked
+     - ``make gate-sim``
+   * - Routed default build of the release 2.1 RTL from X
+     - every output known and at its reset value after reset
+     - pass, every output known and zero for 32 cycles after reset
+     - ``make gate-x``
    * - Routed default build of the release 2.0 RTL (commit c0e1eec)
      - ``smoke``, ``keyon_short``, one bisection and one test-point test
        pass
