@@ -155,7 +155,7 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | Release rule of the layout, `amb_sched` at `TILES` 32 | met, hold slack +18.5 ps at BC | `make pnr PNR_BUILD=sched32` |
 | Release rule of the layout, `amb_xmask` at full size | met, hold slack +20.6 ps at BC | `make pnr PNR_BUILD=xmask_full` |
 | Routed netlists pass their tests and leave reset known from X | default build of release 2.1 (commit e77144c): `smoke`, `keyon_short`, `bisect_found` and `tp_phases` pass, every output known after reset. `amb_sched` at `TILES` 32: pass on the release 2.0 scheduler RTL | `make gate-sim`, `make gate-x`, `make gate-sched-sim`, `make gate-sched-x` |
-| Whole CI run within half an hour | missed, 2,739 s (commit 3f59d14, beside two gate-level runs for its first 12 minutes), 1,168 s at commit ac416ce | `make ci` |
+| Whole CI run within half an hour | missed, 2,739 s (commit d136786, beside two gate-level runs for its first 12 minutes), 1,168 s at commit ac416ce | `make ci` |
 
 The full-size build has more than 40,000 cells, so its layout is run at a
 reduced size (the default build) or unit by unit, from the same
@@ -233,5 +233,5 @@ The known issues are listed below with their reasons.
 | Store macro nets of the full-size build are unbuffered after synthesis | The address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation. |
 | The `amb_sched` layout and netlist rows are of the scheduler RTL before the returning-request mend | `amb_sched_core` changed after the `sched32` layout, and only one layout runs at a time, so `make pnr PNR_BUILD=sched32` has not been run again. `make gate-sched-sim` on that old netlist would fail the new testbench's model. Lint and elaboration of `sched2`, `sched8` and `sched32` and synthesis and port timing of `sched2` pass on the new RTL. |
 | No mutant rows drawn for the lines of the latest mends | The new lines of `amb_mem`, `amb_regs`, `amb_status`, `amb_seq_loop` and `amb_sched_core` have no rows of their own yet. Rows whose lines moved were re-pointed, and those of `amb_status` and `amb_sched_core` were run and killed, while those of `amb_mem` and `amb_regs` (M10, M46, M66, M190, M203) run only where the CI sample takes them. |
-| The CI run missed its half hour | The run of commit 3f59d14 took 2,739 s (test step 2,436 s and 11,686 CPU s, mutant sample 2,122 s, formal 721 s), against 1,168 s and 5,433 CPU s of the test step at commit ac416ce. Two gate-level runs shared the machine for its first 12 minutes. The new tests and the amb_seq replay sweep add CPU time, and the rest of the rise has not been traced. The 120-minute limit is met. |
+| The CI run missed its half hour | The run of commit d136786 took 2,739 s (test step 2,436 s and 11,686 CPU s, mutant sample 2,122 s, formal 721 s), against 1,168 s and 5,433 CPU s of the test step at commit ac416ce. Two gate-level runs shared the machine for its first 12 minutes. The new tests and the amb_seq replay sweep add CPU time, and the rest of the rise has not been traced. The 120-minute limit is met. |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | With 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`), and every other tested build shows no repeat within 4,096 ticks. |
