@@ -420,12 +420,13 @@ returned before the sequencer checks it causes no pause, and
 A session starts from the CTRL register (``start``), written from APB, the
 TDR or the 1687 client, or from a rising level of ``sm_start_i``. Starts
 that meet in one cycle give one session, and its source is recorded with the
-priority ``sm_start_i``, then APB, then TDR, then the 1687 client. A start while the sequencer is not idle is refused. A
-refused start is logged in the second cycle after it acts
-(``ERR_START_REFUSED``, its source in the log entry),
-sets the ``refused`` interrupt bit, and pulses ``sm_refused_o`` when it came
-from ``sm_start_i``. It never changes the running session or the posted
-result.
+priority ``sm_start_i``, then APB, then TDR, then the 1687 client. A start
+while the sequencer is not idle is refused. A refused start's entry
+(``ERR_START_REFUSED``, its source in the log entry) and the ``error``
+interrupt bit show in reads from the second cycle after the start acts. The
+refused start also sets the ``refused`` interrupt bit and pulses
+``sm_refused_o`` when it came from ``sm_start_i``. It never changes the
+running session or the posted result.
 
 An accepted start clears the posted result, ``sm_done_o``, the fail map, the
 first failing interval and STALLS, and records the source (``STATUS.source``
@@ -864,7 +865,9 @@ mode at every boundary (reseed, interval end and masked patterns included)
 unless a prefetch is late, the grant is withdrawn or a tick is held back
 (sections 9.4 and 9.6). Every extra cycle counts once in ``STALLS``. A
 pause that an abort, a parity error or the grant timeout ends counts its
-cycles up to and including the one in which that ending acts. The
+cycles up to and including the one in which ``scan_en_o`` falls. That is the
+cycle after the acting cycle of an abort or a parity error, and cycle
+``E + 1`` for the grant timeout (section 3.6). The
 requirement limit is 6 cycles, for loads without such extra cycles.
 
 The final unload is followed by the end of the session in every mode:
@@ -2143,10 +2146,10 @@ sequencer is idle from the second cycle after it unless it halts.
      - it stays pending, and one write or load is injected
    * - a pending injection bit and a refused store or register write, a dump write or a start refused by the configuration check
      - the bit stays pending
-   * - a port-side ERR_STORE_PARITY entry and a sequencer entry in one cycle
+   * - a port-side ERR_STORE_PARITY entry and a sequencer entry that show from the same cycle
      - both are logged, the sequencer's first, and when only one entry is free the port's sets the overflow flag
-   * - an IRQ_STATUS write that clears a bit, and the event that sets that bit, in one cycle
-     - the write clears in its first access cycle and the event wins, so the bit stays set. The ``done`` bit set in the posting cycle survives a write performed in that cycle and is cleared by one performed in the next
+   * - an IRQ_STATUS write that clears a bit, and an event that sets that bit, a cycle or two apart
+     - a write performed in cycle ``w`` clears the bits of the events that show in IRQ_STATUS by cycle ``w + 1``, and an event that shows from ``w + 2`` leaves its bit set. The ``done`` bit shows from the second cycle after the posting cycle, so it survives a write performed in that cycle and is cleared by one performed in the next
    * - a CTRL ``clear`` and a port-side ERR_STORE_PARITY entry, the read completing in cycle ``c``
      - a clear that acts in cycle ``c`` or earlier leaves the entry, and one that acts from ``c + 1`` removes it while the ``error`` interrupt bit stays set
 
@@ -3113,8 +3116,8 @@ client response, whose captured data is then the lane as read rather than
 zero. The read is logged as ERR_STORE_PARITY with the port's source code (2
 APB, 3 TDR, 4 1687 client) and the detail ``{3'b000, lane, word}``, whether
 a session or run is in progress or not. The entry is visible in ERR_STATUS
-and the ``error`` interrupt bit is set from the second cycle after the one
-in which the read completes, so the next access from any port sees it. A
+and the ``error`` interrupt bit is set from the cycle after the one in which
+the read completes, so the next access from any port sees it. A
 port-side error never ends a session or run. A read above the last word
 ends as section 10.1 states, with no check and no entry. A port-side error
 changes no posted result, no bisection result and no safety-manager
