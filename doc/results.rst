@@ -714,9 +714,10 @@ the slow corner.
        ``make synth-timing PNR_BUILD=large``
    * - 320 MHz on ASAP7, ``amb_sched`` before placement
      - no negative slack
-     - ``TILES`` 8: +1,902.7 ps, 4,829 cells. ``TILES`` 32: +1,644.3 ps,
-       22,632 cells. Release 2.0 at ``TILES`` 8: +1,902.7 ps, 191 of 191
-       ports with a minimum and a maximum delay
+     - ``TILES`` 8: +1,902.7 ps, 4,829 cells, 191 of 191 ports with a
+       minimum and a maximum delay (release 2.0 RTL). ``TILES`` 32 at commit
+       267afd3: +1,787.8 ps, 23,482 cells, 455 of 455 ports with a minimum
+       and a maximum delay
      - ``make synth PNR_BUILD=sched8`` and ``sched32``,
        ``make synth-timing``
 
@@ -772,18 +773,20 @@ on every port.
        macros, 9.45 mW (WC, default activity). 78.6 minutes of flow steps
        and 18.4 GB at the peak step (detailed routing at four threads)
      - ``make pnr``, ``make pnr-report``
-   * - ``amb_sched`` at ``TILES`` 32, routed (commit f6ff816, whose
-       scheduler RTL is that of release 2.0)
+   * - ``amb_sched`` at ``TILES`` 32, routed (commit 267afd3, the release
+       2.1 scheduler RTL)
      - the release rule
      - every net routed, 0 DRC, 0 antenna, 0 slew, capacitance and fanout
-       violations. Setup slack +1,104.4 ps (WC) and +1,824.9 ps (BC), hold
-       slack +60.5 ps (WC) and +18.5 ps (BC). 455 ports with minimum and
-       maximum delays. 320 unconstrained endpoints, the first synchronizer
-       stages of the tile requests, costs and active levels behind the false
-       path that ``syn/sched_constraints.sdc`` gives with its reason. 8,697
-       um2 at 45.3% utilization, 29,428 cells, 4.9 mW (WC, default
-       activity), 77 minutes of flow steps and 11.3 GB at the peak step,
-       beside other builds at two jobs
+       violations. Setup slack +856.6 ps (WC) and +1,693.6 ps (BC), hold
+       slack +67.5 ps (WC) and +21.0 ps (BC). 455 ports with minimum and
+       maximum delays. Clock insertion delay 183.4 to 201.4 ps (WC) and
+       108.4 to 123.9 ps (BC), the reference flop within 3 ps of the
+       median. 320 unconstrained endpoints, the first synchronizer stages
+       of the tile requests, costs and active levels behind the false path
+       that ``syn/sched_constraints.sdc`` gives with its reason. 8,848.8 um2
+       at 47.1% utilization, 32,609 cells, 4.97 mW (WC, default activity),
+       32.8 minutes of flow steps and 11.3 GB at the peak step, beside
+       other builds at two jobs
      - ``make pnr PNR_BUILD=sched32``,
        ``make pnr-report PNR_BUILD=sched32``
    * - ``amb_xmask`` alone at full size (1,024 chains, MISR_W 128, 16
@@ -847,12 +850,13 @@ Icarus.
        power, 1687 and test-point outputs included, widths taken from the
        netlist's ports
      - ``make gate-x``
-   * - Routed ``amb_sched`` at ``TILES`` 32 (commit f6ff816)
+   * - Routed ``amb_sched`` at ``TILES`` 32 (commit 267afd3)
      - one unit test passes, and every output is known after reset from X
-     - the unit testbench's seed 1 passes, every grant and withdrawal
-       checked against the model. Every output known and zero in reset and
-       for 48 cycles after it. 4 minutes and 10 s on an otherwise idle
-       8-core machine
+     - the unit testbench's seed 1 passes (its directed cases, the
+       returning-request cases included, and 5,000 random cycles), every
+       grant and withdrawal checked against the model. Every output known
+       and zero in reset and for 48 cycles after it. 4 minutes and 11 s
+       beside other builds at two jobs
      - ``make gate-sched-sim``, ``make gate-sched-x``
    * - Synthesized netlist of release 1.5 (``make synth`` at commit
        cd90952)
@@ -1072,8 +1076,8 @@ only where a run was measured, with its conditions.
        ``make pnr-report``, which fails on a missing report or any breach of
        the release rule. ``make synth-timing`` fails when a port lacks its
        own minimum or maximum delay and names it
-     - ``make pnr`` of the default build 79 to 152 minutes and up to 19.5 GB
-       at the peak step, of ``sched32`` 77 minutes and 11.3 GB (commit f6ff816), of
+     - ``make pnr`` of the default build 79 to 152 minutes and up to 22.5 GB
+       at the peak step, of ``sched32`` 34 minutes and 11.3 GB (commit 267afd3), of
        ``xmask_full`` 144 minutes and 16.8 GB
    * - ``make gate-sim``, ``make gate-x``
      - ``smoke``, ``keyon_short``, ``bisect_found`` and ``tp_phases`` on the
@@ -1085,8 +1089,8 @@ only where a run was measured, with its conditions.
      - the scheduler's unit testbench (seed 1, its directed cases and 5,000
        random cycles) and the check from X on the ``sched32`` netlist
        (routed once the layout has run, else synthesized)
-     - 4 minutes and 10 s on the routed netlist, on an otherwise idle 8-core
-       machine
+     - 4 minutes and 11 s on the routed netlist, beside other builds at two
+       jobs
    * - ``make ps-separation``
      - the measured phase-shifter separation of every tested build
      - not measured

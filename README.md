@@ -152,9 +152,9 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | 320 MHz before placement, default build of release 2.1 | +1,400.3 ps setup slack | `make synth`, `make synth-timing` |
 | 320 MHz before placement, full-size build of release 1.5 | +1,400.3 ps setup slack | `make synth PNR_BUILD=large` |
 | Release rule of the layout, default build, release 2.1 RTL (commit e77144c) | met, hold slack +22.6 ps at BC with every output's hold checked, setup slack +33.6 ps at WC (the 1687 client input bound), client skew within its bound, no reset path to the store macros | `make pnr` |
-| Release rule of the layout, `amb_sched` at `TILES` 32 | met, hold slack +18.5 ps at BC | `make pnr PNR_BUILD=sched32` |
+| Release rule of the layout, `amb_sched` at `TILES` 32, release 2.1 RTL (commit 267afd3) | met, hold slack +21.0 ps at BC, setup slack +856.6 ps at WC | `make pnr PNR_BUILD=sched32` |
 | Release rule of the layout, `amb_xmask` at full size | met, hold slack +20.6 ps at BC | `make pnr PNR_BUILD=xmask_full` |
-| Routed netlists pass their tests and leave reset known from X | default build of release 2.1 (commit e77144c): `smoke`, `keyon_short`, `bisect_found` and `tp_phases` pass, every output known after reset. `amb_sched` at `TILES` 32: pass on the release 2.0 scheduler RTL | `make gate-sim`, `make gate-x`, `make gate-sched-sim`, `make gate-sched-x` |
+| Routed netlists pass their tests and leave reset known from X | default build of release 2.1 (commit e77144c): `smoke`, `keyon_short`, `bisect_found` and `tp_phases` pass, every output known after reset. `amb_sched` at `TILES` 32 (commit 267afd3): the unit test of seed 1 passes, every output known after reset | `make gate-sim`, `make gate-x`, `make gate-sched-sim`, `make gate-sched-x` |
 | Whole CI run within half an hour | missed, 2,739 s (commit d136786, beside two gate-level runs for its first 12 minutes), 1,168 s at commit ac416ce | `make ci` |
 
 The full-size build has more than 40,000 cells, so its layout is run at a
@@ -220,7 +220,7 @@ The runs below stay outside CI because of their length.
 | `make synth`, `make synth-timing` | synthesis and port delays of one build (`PNR_BUILD`) | 167 s for the default build |
 | `make pnr` | layout of one build against the release rule, ending with `make pnr-report` | 79 to 152 minutes and up to 22.5 GB for the default build |
 | `make gate-sim`, `make gate-x` | four top-level tests and the start from X on the default build's netlist | 14 s to 72 s a test |
-| `make gate-sched-sim`, `make gate-sched-x` | the scheduler's unit test and the start from X on the `sched32` netlist | 4 minutes and 10 s |
+| `make gate-sched-sim`, `make gate-sched-x` | the scheduler's unit test and the start from X on the `sched32` netlist | 4 minutes and 11 s |
 
 ## Known issues
 
@@ -231,7 +231,6 @@ The known issues are listed below with their reasons.
 | The run of `upset_smask` on the mixed build at seed 207 fails on a dumped signature | A static mask upset in the last load of interval 0 of a launch-on-shift session ends the session with ERR_STORE_PARITY as it should, but the dumped signature of interval 0 differs from the model's. Slices still in the observe pipeline are compacted with the upset mask, and the model assumes the stored one. The specification does not say what such a dump holds. |
 | After an abort the sequencer does not wait for the MISR to be idle | Section 3.2 waits at step 6 until the last interval has been compared and dumped, and section 9.7 still compares and dumps the signatures in the observe pipeline after an abort. `amb_seq` goes from its abort state to step 6 at once, so such a compare could land after the result is posted. This was found by reading the RTL, and no test has shown it. |
 | Store macro nets of the full-size build are unbuffered after synthesis | The address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation. |
-| The `amb_sched` layout and netlist rows are of the scheduler RTL before the returning-request mend | `amb_sched_core` changed after the `sched32` layout, and only one layout runs at a time, so `make pnr PNR_BUILD=sched32` has not been run again. `make gate-sched-sim` on that old netlist would fail the new testbench's model. Lint and elaboration of `sched2`, `sched8` and `sched32` and synthesis and port timing of `sched2` pass on the new RTL. |
 | No mutant rows drawn for the lines of the latest mends | The new lines of `amb_mem`, `amb_regs`, `amb_status`, `amb_seq_loop` and `amb_sched_core` have no rows of their own yet. Rows whose lines moved were re-pointed, and those of `amb_status` and `amb_sched_core` were run and killed, while those of `amb_mem` and `amb_regs` (M10, M46, M66, M190, M203) run only where the CI sample takes them. |
 | The CI run missed its half hour | The run of commit d136786 took 2,739 s (test step 2,436 s and 11,686 CPU s, mutant sample 2,122 s, formal 721 s), against 1,168 s and 5,433 CPU s of the test step at commit ac416ce. Two gate-level runs shared the machine for its first 12 minutes. The new tests and the amb_seq replay sweep add CPU time, and the rest of the rise has not been traced. The 120-minute limit is met. |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | With 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`), and every other tested build shows no repeat within 4,096 ticks. |
