@@ -69,7 +69,7 @@ CI_PROOFS = {"dv/mutants/miter_prpg.sby", "dv/mutants/miter_occ.sby",
              "dv/mutants/miter_topup_channels.sby", "dv/mutants/miter_hold.sby",
              "dv/mutants/miter_xmask.sby", "dv/mutants/miter_ijtag.sby",
              "dv/mutants/miter_bus_port.sby", "dv/mutants/miter_tp.sby",
-             "dv/mutants/miter_sched_regs.sby"}
+             "dv/mutants/miter_sched_regs.sby", "dv/mutants/miter_mem.sby"}
 
 # ============================================================================
 # Files and their tests
