@@ -579,10 +579,21 @@ figures are those of the CI run of commit 5347b17.
      - ``make formal``, ``make formal-ci``, ``make formal-mutants``
    * - Mutants
      - every one killed or proved equivalent, at most two waived
-     - 199 rows, two waived (M179 and M201). CI runs every third row in
-       table order (67 of 199), and ``make mutants`` runs every row. In the
-       CI run of commit ac416ce the 67 rows were killed or proved by the
-       fast miters, with six proofs left to ``make mutants-proofs``. The
+     - 213 rows, two waived (M179 and M201). CI runs every third row in
+       table order (71 of 213), and ``make mutants`` runs every row. The
+       14 rows M225 to M238, drawn over the lines that the release 2.1
+       mends added to ``amb_mem``, ``amb_regs``, ``amb_sched_core`` and
+       ``amb_status`` since commit cdbe254, were run on their own with
+       ``scripts/mutants.py run`` on the RTL of commit f9139fd. Twelve were
+       killed by their unit benches, and M227 and M228 were proved
+       equivalent by the new ``amb_mem`` miter in about 20 s each. The
+       rows of ``amb_mem`` and ``amb_regs`` that were re-pointed to their
+       moved lines (M10, M46, M66, M190 and M203) were run in the same way
+       and killed. These 14 new rows have not yet run in a CI run or in
+       ``make mutants``. In the
+       CI run of commit ac416ce the 67 rows of the sample of 199 were
+       killed or proved by the fast miters, with six proofs left to
+       ``make mutants-proofs``. The
        rows of the files changed since commit 357ec79 (``amb_prpg``,
        ``amb_misr``, ``amb_xmask`` and ``amb_top``) were each run alone
        after their change and killed or proved. In the CI run of commit
@@ -632,7 +643,7 @@ Notes, section 4.
 6.3 Mutant table
 ----------------
 
-The mutant table holds 199 one-line RTL faults, drawn with shuf by
+The mutant table holds 213 one-line RTL faults, drawn with shuf by
 ``scripts/mutants.py draw`` from a fixed operator list, first over every RTL
 file but the generated polynomial table and the assertion macros, and then
 over the lines that each later feature added or changed. Rows that do not
@@ -641,7 +652,15 @@ no test can kill are proved equivalent by SymbiYosys miters
 (``dv/mutants/miter_*.sby``). The miters of ``amb_hold``, ``amb_tp`` and
 ``amb_misr`` assume the load order of the sequencer. That assumption is
 proved on ``amb_seq`` for the ``amb_tp`` miter
-(``amb_seq:no_shift_before_load``) and not for the others. Two rows are
+(``amb_seq:no_shift_before_load``) and not for the others. In the
+``amb_mem`` miter each macro keeps only one watched row, which is free and
+the same in both copies, and returns free data for every other read. That
+miter compares the handshakes in every cycle, the APB error in every cycle
+but the answer to a read of another row, and read data only where the store
+answers with the watched word, since no reader takes read data in any other
+cycle. The lines that the release 2.1 mends changed in ``amb_seq_loop``
+are a simulation check and a cover point, which the draw leaves out, so no
+row was drawn there. Two rows are
 waived. M201 is the initial value of a function variable in
 ``amb_regfile_tp`` whose every bit the loop that follows assigns. M179 is a reset value in ``amb_seq_loop`` that every session and
 replay start overwrites before it is read, and its miter proof was stopped
