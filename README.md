@@ -148,7 +148,7 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | Line and branch coverage of at least 90% in every RTL file | lowest 92.0% of lines and 92.9% of branches (`amb_regfile_tp`) | `make coverage` |
 | Functional coverage, every bin hit or listed | 350 of 351 bins hit, one listed with its reason, 68 of 68 in the scheduler | `make coverage` |
 | Formal proofs of the unit invariants | 50 of 50 in `make formal-ci` on the release 2.1 RTL, the five slowest last proved on release 2.0 | `make formal-ci`, `make formal` |
-| Mutants killed or proved equivalent, at most two waived | 199 rows, 2 waived, every other row killed or proved equivalent (the CI sample of 67 rows at commit ac416ce) | `make mutants`, `make mutants-proofs` |
+| Mutants killed or proved equivalent, at most two waived | 213 rows, 2 waived, every other row killed or proved equivalent when last run (rows M225 to M238 on their own, the rest in earlier whole runs, the CI sample of 71 rows in every CI run) | `make mutants`, `make mutants-proofs` |
 | 320 MHz before placement, default build of release 2.1 | +1,400.3 ps setup slack | `make synth`, `make synth-timing` |
 | 320 MHz before placement, full-size build of release 1.5 | +1,400.3 ps setup slack | `make synth PNR_BUILD=large` |
 | Release rule of the layout, default build, release 2.1 RTL (commit e77144c) | met, hold slack +22.6 ps at BC with every output's hold checked, setup slack +33.6 ps at WC (the 1687 client input bound), client skew within its bound, no reset path to the store macros | `make pnr` |
@@ -197,7 +197,7 @@ of commit ac416ce on a clean clone with an empty HOME, on an otherwise idle
 | `make elab` | Yosys on the default, largest and scheduler builds, failing on latches, loops and undriven or multiply driven nets | 83 s |
 | `make formal-ci` | every proof but the five slowest | 231 s |
 | `make test` | unit tests, the top-level fast suite and the model, fault, diagnosis, bisection and scheduler samples | 1,035 s |
-| `scripts/mutants.py run --sample` | every third row of the mutant table (67 of 199) and the fast miter proofs of its proved rows | 997 s |
+| `scripts/mutants.py run --sample` | every third row of the mutant table (71 of 213, 67 of 199 in the run timed) and the fast miter proofs of its proved rows | 997 s |
 | `make coverage` | line, branch, toggle and functional coverage on the data of the test step | 131 s |
 
 The runs below stay outside CI because of their length.
@@ -231,6 +231,5 @@ The known issues are listed below with their reasons.
 | The run of `upset_smask` on the mixed build at seed 207 fails on a dumped signature | A static mask upset in the last load of interval 0 of a launch-on-shift session ends the session with ERR_STORE_PARITY as it should, but the dumped signature of interval 0 differs from the model's. Slices still in the observe pipeline are compacted with the upset mask, and the model assumes the stored one. The specification does not say what such a dump holds. |
 | After an abort the sequencer does not wait for the MISR to be idle | Section 3.2 waits at step 6 until the last interval has been compared and dumped, and section 9.7 still compares and dumps the signatures in the observe pipeline after an abort. `amb_seq` goes from its abort state to step 6 at once, so such a compare could land after the result is posted. This was found by reading the RTL, and no test has shown it. |
 | Store macro nets of the full-size build are unbuffered after synthesis | The address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation. |
-| No mutant rows drawn for the lines of the latest mends | The new lines of `amb_mem`, `amb_regs`, `amb_status`, `amb_seq_loop` and `amb_sched_core` have no rows of their own yet. Rows whose lines moved were re-pointed, and those of `amb_status` and `amb_sched_core` were run and killed, while those of `amb_mem` and `amb_regs` (M10, M46, M66, M190, M203) run only where the CI sample takes them. |
 | The CI run missed its half hour | The run of commit d136786 took 2,739 s (test step 2,436 s and 11,686 CPU s, mutant sample 2,122 s, formal 721 s), against 1,168 s and 5,433 CPU s of the test step at commit ac416ce. Two gate-level runs shared the machine for its first 12 minutes. The new tests and the amb_seq replay sweep add CPU time, and the rest of the rise has not been traced. The 120-minute limit is met. |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | With 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`), and every other tested build shows no repeat within 4,096 ticks. |
