@@ -573,6 +573,19 @@ module amb_tb_top;
   int             bisect_length;
   replay_record_t replay_log[$];
 
+  // The replay just begun ends the run whatever its verdict: replay 1 when
+  // I = 1, or a search replay with hi - lo = 2
+  function automatic bit replay_ends_run();
+    int lo = 0;
+    int hi = int'(cfg.interval_length);
+    if (replay_log.size() <= 1) return cfg.interval_length == 1;
+    for (int r = 1; r < replay_log.size() - 1; r++) begin
+      if (replay_log[r].verdict > 0) hi = replay_log[r].prefix;
+      else lo = replay_log[r].prefix;
+    end
+    return hi - lo == 2;
+  endfunction
+
   // Where the model's tick stream stands, for the load number of a logged
   // watchdog or grant timeout: the first tick of each load of the session
   // or replay in progress, and whether the last tick ended its load
@@ -708,6 +721,7 @@ module amb_tb_top;
           unload_mask        = '1;
           checkers.replay_end = noise_last;
           tp_check.replay_end = noise_last;
+          tp_check.final_replay = replay_ends_run();
           load_first_tick.delete();
           coverage.sample_replay(tick.prefix, bisect_length);
         end
@@ -1237,6 +1251,17 @@ module amb_tb_top;
     int unsigned session_rises;
     int unsigned session_stalls;
 
+    // Test-point enable drops that only a watchdog explains, before the
+    // current session or run
+    int unsigned tp_drops_before;
+
+    function automatic void check_no_tp_drop(string what);
+      if (tp_check.watchdog_drops != tp_drops_before) begin
+        tb_error($sformatf("test-point enables fell before test_mode_o in a %s that ended without a watchdog",
+                           what));
+      end
+    endfunction
+
     // Checkers, scoreboard and model ready for a session about to start
     function automatic void arm_session();
       checkers.cfg = cfg;
@@ -1245,6 +1270,7 @@ module amb_tb_top;
       checkers.start_session_monitor();
       checkers.run_mode = 0;
       tp_check.replay_end = -1;
+      tp_drops_before = tp_check.watchdog_drops;
       checkers.window_checks = 1;
       checkers.quiet_from = -1;
       scoreboard_start();
@@ -1504,6 +1530,7 @@ module amb_tb_top;
       if (scan_noise_enable && sb_ticks > 0 && noise_ticks == 0) begin
         tb_error("no tick carried noise on an unobserved chain");
       end
+      check_no_tp_drop("session");
     endtask
 
     // A whole session from start to checked result
@@ -1724,6 +1751,7 @@ module amb_tb_top;
       bench.tile.clear_counts();
       pmu.requests    = 0;
       session_rises   = done_rises;
+      tp_drops_before = tp_check.watchdog_drops;
       run_port_errors = 0;
       run_post_cycle  = -1;
     endfunction
@@ -1865,6 +1893,7 @@ module amb_tb_top;
         tb_error("tile outputs still asserted after the run");
       end
       if (scan_noise_enable && sb_ticks > 0 && noise_ticks == 0) tb_error("no tick carried noise on a hidden chain");
+      check_no_tp_drop("run");
       if (replay_log.size() > 0) begin
         measured = replay_log[$].last_tick - replay_log[0].first_tick;
         tb_note($sformatf("run of %0d replays: %0d cycles from the first tick to the last, %0d by the formula, gap %0d",

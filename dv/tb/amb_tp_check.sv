@@ -152,8 +152,13 @@ module amb_tp_check
                          (sm_abort_i && !sm_abort_q);
 
   // Last load of the replay in progress in a bisection run, -1 in a session.
-  // The fall of se after it opens load 0 of the next replay.
+  // The fall of se after it opens load 0 of the next replay, unless the
+  // replay ends the run whatever its verdict. Its drain is then step 6,
+  // where an abort is ignored as after a session's final unload. A replay
+  // whose verdict decides whether the run ends is not marked, because an
+  // abort in its drain has no stated outcome.
   int replay_end = -1;
+  bit final_replay = 0;
 
   always_comb begin
     expected_phase = phase_of(load_q);
@@ -190,7 +195,8 @@ module amb_tp_check
         if (first_tick) armed_q <= 1'b0;
         if (se_q && !se_i) begin
           armed_q <= 1'b1;
-          load_q  <= replay_end >= 0 && load_q == replay_end ? 0 : load_q + 1;
+          load_q  <= load_q + 1;
+          if (replay_end >= 0 && load_q == replay_end) load_q <= final_replay ? pattern_count() + 1 : 0;
         end
         if (abort_request && load_q <= pattern_count() && !abort_pending_q) begin
           abort_pending_q <= 1'b1;
@@ -226,20 +232,31 @@ module amb_tp_check
                           load_q, tp_ctrl_en_i, tp_obs_en_i, expected_phase, expected_ctrl,
                           expected_obs));
 
-  // Aborts through the TDR or the 1687 client are not decoded here. A test
-  // that makes one sets this flag before the request and clears it after
-  // the session.
+  // Aborts through the TDR or the 1687 client are not decoded here, nor are
+  // endings on a grant timeout or a parity error. A test that makes one sets
+  // its flag before the request or the event and clears it after the session.
   bit remote_abort = 0;
+  bit undecoded_ending = 0;
 
   // Enables change at first ticks, and drop to zero after an abort or a watchdog
   property change_at_first_tick;
     @(posedge clk_i) disable iff (!rst_ni)
       test_mode_i && changed && !first_tick |->
-        enables_zero && (abort_pending_q || watchdog_q != 0 || remote_abort);
+        enables_zero && (abort_pending_q || watchdog_q != 0 || remote_abort || undecoded_ending);
   endproperty
   assert_change_at_first_tick :
   assert property (change_at_first_tick)
   else tb_error($sformatf("load %0d: test-point enables changed to %0h/%0h outside a first tick",
+                          load_q, tp_ctrl_en_i, tp_obs_en_i));
+
+  // The cycle after the request still shows the enables of the load
+  property held_after_abort;
+    @(posedge clk_i) disable iff (!rst_ni)
+      test_mode_i && abort_pending_q && abort_age_q == 0 && !first_tick |-> !changed;
+  endproperty
+  assert_held_after_abort :
+  assert property (held_after_abort)
+  else tb_error($sformatf("load %0d: test-point enables changed to %0h/%0h in the cycle after an abort request",
                           load_q, tp_ctrl_en_i, tp_obs_en_i));
 
   property low_after_abort;
@@ -276,14 +293,21 @@ module amb_tp_check
     if (!rst_ni && !enables_zero) tb_error("test-point enables high while rst_ni is low");
   end
 
-  // Counts that a test compares with its own sessions
+  // Counts that a test compares with its own sessions. A drop that only a
+  // watchdog explains passes the rules above, so a session or run that ends
+  // without one must not add to watchdog_drops.
   int unsigned first_ticks = 0;
   int unsigned abort_drops = 0;
   int unsigned reset_drops = 0;
+  int unsigned watchdog_drops = 0;
   logic        nonzero_q = 1'b0;
 
   always @(negedge clk_i) begin
     if (rst_ni && test_mode_i && first_tick) first_ticks++;
+    if (rst_ni && test_mode_i && changed && enables_zero && !first_tick && !abort_pending_q &&
+        !remote_abort && !undecoded_ending) begin
+      watchdog_drops++;
+    end
     if (rst_ni && test_mode_i && abort_pending_q && abort_age_q == 1 && abort_nonzero_q &&
         enables_zero) begin
       abort_drops++;
