@@ -1919,6 +1919,382 @@ task automatic test_bisect_err_log_full();
 endtask
 
 // ============================================================================
+// Test-point enables across replays
+// ============================================================================
+
+// Two intervals of six patterns, with phase starts on loads that end the
+// replays of a search in interval 1 (a flip in pattern 8 gives E = 12, 9,
+// 7 and 8). Every phase has masks that differ from those of phase 0.
+function automatic amb_session_cfg tp_replay_cfg(capture_mode_e mode);
+  amb_session_cfg session = bisect_cfg(2, 6);
+  int unsigned    starts[$];
+  if (PHASES >= 4) starts = '{0, 7, 9, 11};
+  else starts = '{0, 7, 11};
+  session.set_capture_mode(mode);
+  tp_set_table(session, starts);
+  for (int unsigned j = 1; j < starts.size(); j++) begin
+    while (session.tp_ctrl[j] == session.tp_ctrl[0] || session.tp_ctrl[j] == session.tp_ctrl[j-1]) begin
+      session.tp_ctrl[j] = tp_random_mask(TP_CTRL_BITS, session.tp_ctrl[j-1]);
+    end
+    while (session.tp_obs[j] == session.tp_obs[0] || session.tp_obs[j] == session.tp_obs[j-1]) begin
+      session.tp_obs[j] = tp_random_mask(TP_OBS_BITS, session.tp_obs[j-1]);
+    end
+  end
+  place_or_fail(session);
+  return session;
+endfunction
+
+// Phase of load p of a replay, the split final unload keeping that of P-1
+function automatic int unsigned tp_replay_phase(int unsigned load);
+  int unsigned pattern = load < cfg.patterns() ? load : cfg.patterns() - 1;
+  int unsigned phase = 0;
+  for (int unsigned j = 1; j < cfg.tp_phases; j++) if (pattern >= cfg.tp_start[j]) phase = j;
+  return phase;
+endfunction
+
+function automatic bit tp_masks_shown(int unsigned phase);
+  return tp_ctrl_en == TP_CTRL'(cfg.tp_ctrl[phase]) && tp_obs_en == TP_OBS'(cfg.tp_obs[phase]);
+endfunction
+
+function automatic int unsigned replay_last_load(int unsigned replay);
+  return cfg.bisect_interval * cfg.interval_length + replay_log[replay-1].prefix;
+endfunction
+
+// What tp_watch_run saw, and the cycle from which it leaves the enables to
+// the test (-1 for none)
+int unsigned tp_gap_cycles;
+int unsigned tp_rearms;
+bit          tp_watch_done;
+longint      tp_watch_stop = -1;
+
+// Every cycle in test mode from the last tick of load E of a replay, as the
+// scoreboard's ticks show it, to the first tick of the next replay, and to
+// the fall of test_mode_o after the last replay, against the masks of load
+// E. The first tick of the next replay shows those of phase 0. From the
+// second cycle after an abort request the test-point checker takes over,
+// and from the cycle after a parity error acts the parity ending checker.
+// The first wrong cycle of each stretch is reported.
+task automatic tp_watch_run();
+  int unsigned ended = 0;
+  bit          open = 0;
+  bit          reported = 0;
+  tp_gap_cycles = 0;
+  tp_rearms     = 0;
+  tp_watch_done = 0;
+  wait (run_busy);
+  while (run_busy) begin
+    int unsigned phase;
+    @(negedge clk);
+    if (!test_mode || (tp_watch_stop >= 0 && cycle >= tp_watch_stop)) continue;
+    if ((tp_check.abort_pending_q && tp_check.abort_age_q >= 1) || parity_end.ending) continue;
+    if (replay_log.size() == ended + 1 && sb_load_ended && sb_load == noise_last && !(|chain_shift_en)) begin
+      ended++;
+      open     = 1;
+      reported = 0;
+    end
+    if (!open) continue;
+    if (|chain_shift_en) begin
+      phase = 0;
+      open  = 0;
+      tp_rearms++;
+    end else begin
+      phase = tp_replay_phase(replay_last_load(ended));
+      tp_gap_cycles++;
+    end
+    if (!tp_masks_shown(phase) && !reported) begin
+      reported = 1;
+      tb_error($sformatf("cycle %0d %s replay %0d (load E %0d): test-point enables %0h/%0h, phase %0d masks %0h/%0h",
+                         cycle, open ? string'("after") : string'("at the first tick after"), ended,
+                         replay_last_load(ended), tp_ctrl_en, tp_obs_en, phase, TP_CTRL'(cfg.tp_ctrl[phase]),
+                         TP_OBS'(cfg.tp_obs[phase])));
+    end
+  end
+  tp_watch_done = 1;
+endtask
+
+task automatic tp_watch_start();
+  tp_watch_done = 0;
+  tp_watch_stop = -1;
+  fork
+    tp_watch_run();
+  join_none
+endtask
+
+// Gaps and re-arms of a run that ran all its replays
+task automatic tp_watch_end(int replays);
+  wait (tp_watch_done);
+  tb_note($sformatf("test-point enables held over %0d cycles after replay ends, phase 0 taken at %0d first ticks",
+                    tp_gap_cycles, tp_rearms));
+  if (replays > 0 && tp_rearms != replays - 1) begin
+    tb_error($sformatf("%0d replays, the phase-0 masks were checked at %0d first ticks of load 0", replays,
+                       tp_rearms));
+  end
+  if (tp_gap_cycles == 0) tb_error("no cycle after the end of a replay was checked");
+endtask
+
+// Whole run with the gaps watched and every first tick counted
+task automatic tp_watched_run(bisect_outcome_t expected);
+  bisect_outcome_t seen;
+  int unsigned     first_ticks = tp_check.first_ticks;
+  int unsigned     loads = 0;
+  tp_watch_start();
+  run_bisect(SRC_APB, expected, seen);
+  tp_watch_end(expected.replays);
+  foreach (replay_log[r]) loads += replay_last_load(r + 1) + 1;
+  if (tp_check.first_ticks - first_ticks != loads) begin
+    tb_error($sformatf("%0d first ticks checked by the test-point checker, %0d loads in the run (m %s)",
+                       tp_check.first_ticks - first_ticks, loads, prefix_list()));
+  end
+endtask
+
+// Replay 1 ends with the split final unload and the later ones on phase
+// starts or just before one. The repaired CUT then passes its only replay,
+// launch-on-shift replays follow where the build has a scan-enable
+// pipeline, and a session with a table of its own comes last.
+task automatic test_bisect_tp_replays();
+  amb_session_cfg  session;
+  bisect_outcome_t expected;
+  max_cycles = 4_000_000;
+  if (PHASES < 3) tb_error("the build has fewer than 3 phases");
+  session = tp_replay_cfg(LAUNCH_ON_CAPTURE);
+  fail_at_pattern(session, 8, expected);
+  tp_watched_run(expected);
+  flip_load = -1;
+  tp_watched_run(passing_outcome());
+
+  if (SE_PIPE >= 1) begin
+    session = tp_replay_cfg(LAUNCH_ON_SHIFT);
+    fail_at_pattern(session, 8, expected);
+    tp_watched_run(expected);
+    flip_load = -1;
+  end else begin
+    tb_note("SE_PIPE = 0: no launch-on-shift run on this build");
+  end
+
+  session = base_cfg(2, 3);
+  tp_even_table(session, 3);
+  tp_run(session);
+endtask
+
+// An abort from APB or sm_abort_i in the gap after replay 1 or inside
+// replay 2, with the enables seen high at the request and low two cycles
+// later
+task automatic tp_abort_in_run(bisect_outcome_t expected, int replay, source_e source);
+  int unsigned drops = tp_check.abort_drops;
+  tp_watch_start();
+  abort_in_run(expected, replay, source);
+  wait (tp_watch_done);
+  if (tp_check.abort_drops != drops + 1) begin
+    tb_error($sformatf("abort %s replay %0d: the test-point checker saw no drop from high enables",
+                       replay < 0 ? "after" : "in", replay < 0 ? -replay : replay));
+  end
+  if (replay < 0 && tp_gap_cycles == 0) tb_error("no gap cycle checked before the abort");
+endtask
+
+// An abort in the drain of a replay that ends the run whatever its verdict
+// is ignored: the run ends found, nothing is logged and the enables keep
+// the masks of load E until test_mode_o falls. The drain lasts only a few
+// cycles, so the request is made two cycles after se falls.
+task automatic tp_abort_in_drain(bisect_outcome_t expected);
+  kept_state_t     earlier;
+  bisect_outcome_t seen;
+  longint          request_cycle;
+  longint          abort_cycle;
+  int unsigned     phase;
+  bit              posted;
+  read_kept(earlier);
+  start_bisect(SRC_APB, request_cycle);
+  tp_watch_start();
+  while (run_busy && checkers.replays_ended < expected.replays) @(negedge clk);
+  if (!tp_check.final_replay) begin
+    tb_error($sformatf("replay %0d (m %s) is not marked as ending the run", replay_log.size(), prefix_list()));
+  end
+  phase = tp_replay_phase(replay_last_load(replay_log.size()));
+  abort_session(SRC_SM, abort_cycle);
+  while (cycle < abort_cycle + 2) @(negedge clk);
+  if (!test_mode) tb_error($sformatf("test_mode_o fell before cycle %0d, two after the abort request", cycle));
+  else if (!tp_masks_shown(phase)) begin
+    tb_error($sformatf("cycle %0d, two after an abort in the drain of the last replay: test-point enables %0h/%0h, phase %0d masks expected",
+                       cycle, tp_ctrl_en, tp_obs_en, phase));
+  end
+  checkers.quiet_from = -1;
+  wait_bisect(run_limit(cfg), posted);
+  seen = run_model.bisect_result();
+  if (seen != expected) tb_error("model run differs from the prediction");
+  check_bisect_registers(seen);
+  check_kept(earlier, log_entry(-1, 0, SRC_APB));
+  check_complete_run();
+  tp_watch_end(expected.replays);
+  tb_note($sformatf("abort %0d cycles after the last tick of the run, test_mode_o fell %0d cycles after it",
+                    abort_cycle - last_tick_cycle, test_mode_fall - abort_cycle));
+endtask
+
+// Grant withdrawn after the last tick of replay 1 and returned well before
+// the power timeout: the enables keep the masks of load E through the pause
+// and take phase 0 at the first tick of replay 2
+task automatic tp_pause_in_gap(bisect_outcome_t expected);
+  kept_state_t     earlier;
+  bisect_outcome_t seen;
+  longint          request_cycle;
+  bit              posted;
+  read_kept(earlier);
+  start_bisect(SRC_APB, request_cycle);
+  tp_watch_start();
+  while (run_busy && checkers.replays_ended < 1) @(negedge clk);
+  pmu.withdraw(REPLAY_GAP + 200);
+  wait_bisect(run_limit(cfg), posted);
+  seen = run_model.bisect_result();
+  if (seen != expected) tb_error("model run differs from the prediction");
+  check_bisect_registers(seen);
+  check_kept(earlier, log_entry(-1, 0, SRC_APB));
+  check_complete_run(0);
+  tp_watch_end(expected.replays);
+  if (replay_log.size() < 2 || replay_log[1].first_tick - replay_log[0].last_tick <= REPLAY_GAP + 100) begin
+    tb_error("replay 2 did not wait for the grant");
+  end
+endtask
+
+// Enables of the given phase with scan_en_o high up to the fall cycle, and
+// both low in it
+task automatic tp_expect_fall(longint from, longint fall, int unsigned phase, string what);
+  while (cycle < from) @(negedge clk);
+  while (cycle < fall && run_busy) begin
+    if (!test_mode || !scan_en || !tp_masks_shown(phase)) begin
+      tb_error($sformatf("%s, cycle %0d before the fall in %0d: test_mode_o %0b scan_en_o %0b test-point enables %0h/%0h, phase %0d masks expected",
+                         what, cycle, fall, test_mode, scan_en, tp_ctrl_en, tp_obs_en, phase));
+      return;
+    end
+    @(negedge clk);
+  end
+  if (cycle != fall || !test_mode || scan_en || tp_ctrl_en != '0 || tp_obs_en != '0) begin
+    tb_error($sformatf("%s, cycle %0d, the fall expected: test_mode_o %0b scan_en_o %0b test-point enables %0h/%0h",
+                       what, cycle, test_mode, scan_en, tp_ctrl_en, tp_obs_en));
+  end
+endtask
+
+// Power timeout of 3 units past a grant withdrawn after the last tick of
+// replay 1, so that replay 2 pauses before load 0, or at load 7 of replay
+// 2, so that it pauses before load 8. The pause begins in cycle R, when the
+// first tick of the waiting load would have come, and scan_en_o and the
+// enables fall in cycle R + 16*3 + 1.
+task automatic tp_grant_timeout(bit before_load_0);
+  kept_state_t earlier;
+  longint      request_cycle;
+  longint      pause;
+  int unsigned phase;
+  int          load;
+  bit          posted;
+  string       what = before_load_0 ? "grant timeout before load 0 of replay 2" :
+                                      "grant timeout before load 8 of replay 2";
+  cfg.pwr_timeout = 3;
+  apb.write_ok(REG_TIMEOUT0, {16'(cfg.quiesce_timeout), 16'(cfg.pwr_timeout)});
+  read_kept(earlier, 0);
+  start_bisect(SRC_APB, request_cycle);
+  tp_watch_start();
+  tp_check.undecoded_ending = 1;
+  if (before_load_0) begin
+    while (run_busy && checkers.replays_ended < 1) @(negedge clk);
+    phase = tp_replay_phase(replay_last_load(1));
+    pause = replay_log[0].last_tick + REPLAY_GAP;
+  end else begin
+    while (run_busy && !(replay_log.size() >= 2 && sb_load >= 7)) @(negedge clk);
+    phase = tp_replay_phase(7);
+  end
+  tp_watch_stop = before_load_0 ? pause + 16 * cfg.pwr_timeout + 1 : -1;
+  checkers.window_checks = 0;
+  fork
+    pmu.withdraw(600);
+  join_none
+  if (!before_load_0) begin
+    @(negedge clk);
+    while (run_busy && pwr_active) @(negedge clk);
+    pause = cycle;
+  end
+  load = grant_load();
+  tp_expect_fall(pause - 2, pause + 16 * cfg.pwr_timeout + 1, phase, what);
+  wait_bisect(run_limit(cfg), posted);
+  run_model.bisect_stop(BISECT_TIMEOUT);
+  check_bisect_registers(ended_outcome(BISECT_TIMEOUT, 2));
+  check_kept(earlier, log_entry(ERR_GRANT_TIMEOUT, load, SRC_APB), 0);
+  wait (tp_watch_done);
+  tp_check.undecoded_ending = 0;
+  tb_note($sformatf("%s: pause from cycle %0d, enables of phase %0d held, load %0d logged", what, pause, phase,
+                    load));
+  wait (!pmu.withdrawn);
+  wait_cycles(200);
+  cfg.pwr_timeout = 16'h0100;
+  apb.write_ok(REG_TIMEOUT0, {16'(cfg.quiesce_timeout), 16'(cfg.pwr_timeout)});
+endtask
+
+// Seed 0 is read again in the gap before replay 2, so an upset of its word
+// made at the last tick of replay 1 ends the run in that gap. The enables
+// keep the masks of load E up to the cycle F in which the error acts, and
+// the parity ending checker finds them low from F + 1. The window checks
+// are off in a parity run, so the end of replay 1 is taken from the
+// scoreboard's ticks.
+task automatic tp_parity_in_gap();
+  tp_watch_start();
+  tp_check.undecoded_ending = 1;
+  fork
+    begin
+      wait (run_busy);
+      while (run_busy && !(replay_log.size() == 1 && sb_load_ended && sb_load == noise_last)) @(negedge clk);
+      flip_store(cfg.seed_base, 0, upset_position());
+    end
+  join_none
+  expect_parity_run(SRC_APB, ERR_STORE_PARITY, reader_detail(READER_SEED, cfg.seed_base, 0), 2);
+  wait (tp_watch_done);
+  tp_check.undecoded_ending = 0;
+  store_put(cfg.seed_base);
+  tb_note($sformatf("seed 0 parity error acting in cycle %0d, %0d cycles after the last tick of replay 1",
+                    parity_end.detected, parity_end.detected - last_tick_cycle));
+  if (replay_log.size() != 1 || parity_end.detected <= last_tick_cycle ||
+      parity_end.detected - last_tick_cycle >= REPLAY_GAP) begin
+    tb_error($sformatf("parity error acting in cycle %0d, outside the gap after replay 1 (last tick %0d, %0d replays ticked)",
+                       parity_end.detected, last_tick_cycle, replay_log.size()));
+  end
+  if (tp_gap_cycles == 0) tb_error("no gap cycle checked before the parity error");
+endtask
+
+// Aborts in the gap and in a replay, a pause in the gap, grant timeouts in
+// the gap and in a replay and a parity error in the gap, all with phases
+// that change at the replay ends
+task automatic test_bisect_tp_abort();
+  amb_session_cfg  session;
+  bisect_outcome_t expected;
+  max_cycles = 6_000_000;
+  if (PHASES < 3) tb_error("the build has fewer than 3 phases");
+  session = tp_replay_cfg(LAUNCH_ON_CAPTURE);
+  fail_at_pattern(session, 8, expected);
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
+  tp_abort_in_run(expected, -1, SRC_APB);
+  tp_abort_in_run(expected, 2, SRC_SM);
+  tp_pause_in_gap(expected);
+  tp_grant_timeout(1);
+  tp_grant_timeout(0);
+  tp_parity_in_gap();
+  tp_watched_run(expected);
+  flip_load = -1;
+endtask
+
+// The last replay of the search (m = 2 with lo = 1 and hi = 3) ends the
+// run whatever its verdict, so an abort in its drain falls in step 6
+task automatic test_bisect_tp_drain_abort();
+  amb_session_cfg  session;
+  bisect_outcome_t expected;
+  max_cycles = 2_000_000;
+  if (PHASES < 3) tb_error("the build has fewer than 3 phases");
+  session = tp_replay_cfg(LAUNCH_ON_CAPTURE);
+  fail_at_pattern(session, 8, expected);
+  bench.tile.reset_latency_min = 1;
+  bench.tile.reset_latency_max = 12;
+  tp_abort_in_drain(expected);
+  tp_watched_run(expected);
+  flip_load = -1;
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -1943,6 +2319,9 @@ task automatic run_bisect_test(string name);
     "bisect_watchdog_gap": test_bisect_watchdog_gap();
     "bisect_abort_post": test_bisect_abort_post();
     "bisect_start_meet": test_bisect_start_meet();
+    "bisect_tp_replays": test_bisect_tp_replays();
+    "bisect_tp_abort": test_bisect_tp_abort();
+    "bisect_tp_drain_abort": test_bisect_tp_drain_abort();
     default:          tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

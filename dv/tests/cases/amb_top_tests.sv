@@ -2765,7 +2765,8 @@ task automatic run_test(string name);
     "bisect_found", "bisect_table", "bisect_config", "bisect_ends", "bisect_reseed", "bisect_hold",
         "bisect_modes", "bisect_tp", "bisect_abort", "bisect_grant", "bisect_sources",
         "bisect_locked", "bisect_reset", "bisect_err_log_full", "bisect_timeouts",
-        "bisect_watchdog_replay", "bisect_watchdog_gap", "bisect_abort_post", "bisect_start_meet":
+        "bisect_watchdog_replay", "bisect_watchdog_gap", "bisect_abort_post", "bisect_start_meet",
+        "bisect_tp_replays", "bisect_tp_abort", "bisect_tp_drain_abort":
         run_bisect_test(name);
     "pwr_units_check":    run_pwr_test(name);
     "regs_strobes", "regs_refused", "regs_clear_idle", "regs_start_stalls", "regs_sm_reset",
