@@ -414,6 +414,10 @@ module tb_amb_status;
     irq_clear          = '0;
   endtask
 
+  // Sequencer and port-side log entries in one cycle
+  int both_entries;
+  int port_overflows;
+
   // Inputs change after each edge, outputs are compared before the next one
   task automatic step(bit quiet);
     if (quiet) drive_quiet();
@@ -511,8 +515,6 @@ module tb_amb_status;
   int overflows;
   int saturations;
   int client_entries;
-  int both_entries;
-  int port_overflows;
 
   initial begin
     rnd_seed(64'h94D0_49BB_1331_11EB ^ 64'(SEED));
