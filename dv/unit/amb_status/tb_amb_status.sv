@@ -536,8 +536,10 @@ module tb_amb_status;
 
     // Phases alternate busy traffic with long quiet or error-heavy stretches
     while (cycle < CYCLES) begin
-      int phase = rnd(4);
-      int length = rnd_between(50, 600);
+      int phase;
+      int length;
+      phase  = rnd(4);
+      length = rnd_between(50, 600);
       clear_rate = (phase == 0) ? 0 : 3;
       event_rate = (phase == 1) ? 60 : 12;
       for (int k = 0; k < length && cycle < CYCLES; k++) begin
