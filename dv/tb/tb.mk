@@ -42,6 +42,9 @@ TB_SOURCES := $(TB_ROOT)/dv/tb/amb_tb_pkg.sv \
               $(TB_ROOT)/dv/tb/amb_tb_tile.sv \
               $(TB_ROOT)/dv/tb/amb_pmu_model.sv \
               $(TB_ROOT)/dv/tb/amb_tb_checkers.sv \
+              $(TB_ROOT)/dv/tb/amb_invariant_check.sv \
+              $(TB_ROOT)/dv/tb/amb_tb_coverage.sv \
+              $(TB_ROOT)/dv/tb/amb_result_hold_check.sv \
               $(TB_ROOT)/dv/tb/amb_tester.sv \
               $(TB_ROOT)/dv/tb/amb_tp_check.sv \
               $(TB_ROOT)/dv/tb/amb_ijtag_net.sv \
