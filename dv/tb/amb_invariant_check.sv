@@ -5,6 +5,8 @@
 module amb_invariant_check
   import amb_pkg::REG_CAPTURE;
   import amb_pkg::REG_MODE;
+  import amb_tb_pkg::SCAN_PORTS;
+  import amb_tb_pkg::scan_command_t;
   import amb_tb_pkg::tb_error;
 #(
     parameter int unsigned CHAINS  = 256,
@@ -21,20 +23,8 @@ module amb_invariant_check
     input logic [       3:0] pstrb_i,
     input logic              pready_i,
     input logic              pslverr_i,
-    input logic              tck_i,
-    input logic              tdi_i,
-    input logic              tdr_select_i,
-    input logic              capture_dr_i,
-    input logic              shift_dr_i,
-    input logic              update_dr_i,
-    input logic              tap_reset_i,
-    input logic              ijtag_tck_i,
-    input logic              ijtag_reset_ni,
-    input logic              ijtag_select_i,
-    input logic              ijtag_capture_en_i,
-    input logic              ijtag_shift_en_i,
-    input logic              ijtag_update_en_i,
-    input logic              ijtag_si_i,
+    input scan_command_t     scan_command_i[SCAN_PORTS],
+    input int unsigned       scan_count_i  [SCAN_PORTS],
     input logic              scan_en_i,
     input logic              se_i,
     input logic [CHAINS-1:0] chain_shift_en_i,
@@ -54,85 +44,16 @@ module amb_invariant_check
   // Programmed capture settings
   // ==========================================================================
 
-  // Writes from the TDR and the 1687 client are decoded from their scans at
-  // the ports. A programming register is locked in a session, so a write
-  // decoded while sm_busy_o is high is taken as refused.
-
-  // TDR commands
-  logic [49:0] tdr_shift;
-  logic        tdr_captured;
-  logic [47:0] tdr_command;
-  int unsigned tdr_commands = 0;
-
-  always @(posedge tck_i or posedge tap_reset_i or negedge rst_ni) begin
-    if (tap_reset_i || !rst_ni) begin
-      tdr_captured <= 1'b0;
-    end else if (tdr_select_i && capture_dr_i) begin
-      tdr_captured <= 1'b1;
-    end else if (tdr_select_i && shift_dr_i) begin
-      tdr_shift <= {tdi_i, tdr_shift[49:1]};
-    end
-  end
-
-  always @(negedge tck_i) begin
-    if (rst_ni && !tap_reset_i && tdr_select_i && update_dr_i && tdr_captured && tdr_shift[48]) begin
-      tdr_command  = tdr_shift[47:0];
-      tdr_commands = tdr_commands + 1;
-    end
-  end
-
-  // Client commands: SIB, status and command register as the network sees them
-  logic        sib_shift;
-  logic        sib_open;
-  logic [31:0] status_shift;
-  logic [49:0] command_shift;
-  logic        client_captured;
-  logic [49:0] client_result;
-  logic [47:0] client_command;
-  int unsigned client_commands = 0;
-
-  always @(posedge ijtag_tck_i or negedge ijtag_reset_ni or negedge rst_ni) begin
-    if (!ijtag_reset_ni || !rst_ni) begin
-      sib_shift       <= 1'b0;
-      command_shift   <= '0;
-      client_captured <= 1'b0;
-    end else if (ijtag_select_i && ijtag_capture_en_i) begin
-      sib_shift       <= sib_open;
-      command_shift   <= client_result;
-      client_captured <= 1'b1;
-    end else if (ijtag_select_i && ijtag_shift_en_i && sib_open) begin
-      sib_shift     <= status_shift[0];
-      status_shift  <= {command_shift[0], status_shift[31:1]};
-      command_shift <= {ijtag_si_i, command_shift[49:1]};
-    end else if (ijtag_select_i && ijtag_shift_en_i) begin
-      sib_shift <= ijtag_si_i;
-    end
-  end
-
-  always @(negedge ijtag_tck_i or negedge ijtag_reset_ni or negedge rst_ni) begin
-    if (!ijtag_reset_ni || !rst_ni) begin
-      sib_open      <= 1'b0;
-      client_result <= '0;
-    end else if (ijtag_select_i && ijtag_update_en_i && client_captured) begin
-      if (sib_open) begin
-        client_result <= {1'b0, command_shift[48:32], command_shift[48] ? 32'd0 : command_shift[31:0]};
-        if (command_shift[48]) begin
-          client_command  = command_shift[47:0];
-          client_commands = client_commands + 1;
-        end
-      end
-      sib_open <= sib_shift;
-    end
-  end
-
-  // Programmed settings from the three ports
+  // TDR and client writes are taken from amb_cmd_snoop in the cycle after
+  // their update. A programming register is locked in a session, so a write
+  // decoded while sm_busy_o is high is taken as refused. Writes of one cycle
+  // apply in the order APB, TDR, client.
   logic [3:0]        settle_q;
   logic [1:0]        divider_q;
   logic              launch_on_shift_q;
   logic [GROUPS-1:0] group_enable_q;
   logic              write_ok;
-  int unsigned       tdr_taken_q;
-  int unsigned       client_taken_q;
+  int unsigned       scan_taken_q[SCAN_PORTS];
 
   assign write_ok = psel_i && penable_i && pwrite_i && pready_i && !pslverr_i;
 
@@ -142,8 +63,7 @@ module amb_invariant_check
       divider_q         <= '0;
       launch_on_shift_q <= 1'b0;
       group_enable_q    <= ALL_GROUPS;
-      tdr_taken_q       <= tdr_commands;
-      client_taken_q    <= client_commands;
+      scan_taken_q      <= scan_count_i;
     end else begin
       logic [47:0] command;
       logic [3:0]  strobe;
@@ -154,20 +74,14 @@ module amb_invariant_check
         strobe  = pstrb_i;
         taken   = 1'b1;
       end
-      if (tdr_taken_q != tdr_commands) begin
-        tdr_taken_q <= tdr_commands;
-        if (!sm_busy_i) begin
-          command = tdr_command;
-          strobe  = 4'b1111;
-          taken   = 1'b1;
-        end
-      end
-      if (client_taken_q != client_commands) begin
-        client_taken_q <= client_commands;
-        if (!sm_busy_i) begin
-          command = client_command;
-          strobe  = 4'b1111;
-          taken   = 1'b1;
+      for (int unsigned port = 0; port < SCAN_PORTS; port++) begin
+        if (scan_taken_q[port] != scan_count_i[port]) begin
+          scan_taken_q[port] <= scan_count_i[port];
+          if (!sm_busy_i && scan_command_i[port].write) begin
+            command = {scan_command_i[port].address, scan_command_i[port].data};
+            strobe  = 4'b1111;
+            taken   = 1'b1;
+          end
         end
       end
       if (taken && command[47:34] == REG_CAPTURE[15:2]) begin

@@ -4,48 +4,38 @@
 
 module amb_result_hold_check
   import amb_pkg::REG_CTRL;
+  import amb_tb_pkg::SCAN_PORTS;
+  import amb_tb_pkg::scan_command_t;
   import amb_tb_pkg::tb_error;
 (
-  input logic         clk_i,
-  input logic         rst_ni,
-  input longint       cycle_i,
-  input logic         run_i,
-  input logic         isolate_i,
-  input logic         psel_i,
-  input logic         penable_i,
-  input logic         pwrite_i,
-  input logic [ 15:0] paddr_i,
-  input logic [ 31:0] pwdata_i,
-  input logic [  3:0] pstrb_i,
-  input logic         pready_i,
-  input logic         tck_i,
-  input logic         tdi_i,
-  input logic         tdr_select_i,
-  input logic         capture_dr_i,
-  input logic         shift_dr_i,
-  input logic         update_dr_i,
-  input logic         tap_reset_i,
-  input logic         ijtag_tck_i,
-  input logic         ijtag_reset_ni,
-  input logic         ijtag_select_i,
-  input logic         ijtag_capture_en_i,
-  input logic         ijtag_shift_en_i,
-  input logic         ijtag_update_en_i,
-  input logic         ijtag_si_i,
-  input logic         sm_busy_i,
-  input logic         sm_done_i,
-  input logic         sm_pass_i,
-  input logic         sm_fail_i,
-  input logic         sm_error_i,
-  input logic [  7:0] sm_fail_interval_i,
-  input logic [  2:0] sm_source_i
+  input logic          clk_i,
+  input logic          rst_ni,
+  input longint        cycle_i,
+  input logic          run_i,
+  input logic          isolate_i,
+  input logic          psel_i,
+  input logic          penable_i,
+  input logic          pwrite_i,
+  input logic [ 15:0]  paddr_i,
+  input logic [ 31:0]  pwdata_i,
+  input logic [  3:0]  pstrb_i,
+  input logic          pready_i,
+  input scan_command_t scan_command_i[SCAN_PORTS],
+  input int unsigned   scan_count_i  [SCAN_PORTS],
+  input logic          sm_busy_i,
+  input logic          sm_done_i,
+  input logic          sm_pass_i,
+  input logic          sm_fail_i,
+  input logic          sm_error_i,
+  input logic [  7:0]  sm_fail_interval_i,
+  input logic [  2:0]  sm_source_i
 );
 
-  // A CTRL write acts two cycles after it is performed, and TDR and client
-  // writes are performed four or five cycles after TCK falls in their
-  // update. No cycle is given for a clear to reach the outputs, so the one
+  // A CTRL write acts two cycles after it is performed, and a TDR or client
+  // write may be performed one cycle after the cycle that amb_cmd_snoop
+  // gives. No cycle is given for a clear to reach the outputs, so the one
   // after it acts and the next are both taken.
-  localparam int unsigned SCAN_ACT    = 6;
+  localparam int unsigned SCAN_ACT    = 2;
   localparam int unsigned ERROR_LIMIT = 5;
 
   typedef struct packed {
@@ -92,61 +82,20 @@ module amb_result_hold_check
     end
   end
 
-  // TDR updates, in the cycle in which TCK falls
-  logic [49:0] tdr_shift;
-  logic        tdr_captured;
-  longint      tdr_update = -1000;
+  // TDR and client clears by their performed cycle
+  int unsigned scan_seen[SCAN_PORTS];
+  longint      scan_performed[SCAN_PORTS] = '{default: -1000};
 
-  always @(posedge tck_i or posedge tap_reset_i or negedge rst_ni) begin
-    if (tap_reset_i || !rst_ni) begin
-      tdr_captured <= 1'b0;
-    end else if (tdr_select_i && capture_dr_i) begin
-      tdr_captured <= 1'b1;
-    end else if (tdr_select_i && shift_dr_i) begin
-      tdr_shift <= {tdi_i, tdr_shift[49:1]};
-    end
-  end
-
-  always @(negedge tck_i) begin
-    if (rst_ni && !tap_reset_i && tdr_select_i && update_dr_i && tdr_captured && tdr_shift[48] &&
-        clear_command(tdr_shift[47:32], tdr_shift[31:0], 4'b1111)) begin
-      tdr_update = cycle_i;
-    end
-  end
-
-  // Client updates through its SIB and command register
-  logic        sib_shift;
-  logic        sib_open;
-  logic [31:0] status_shift;
-  logic [49:0] command_shift;
-  logic        client_captured;
-  longint      client_update = -1000;
-
-  always @(posedge ijtag_tck_i or negedge ijtag_reset_ni or negedge rst_ni) begin
-    if (!ijtag_reset_ni || !rst_ni) begin
-      sib_shift       <= 1'b0;
-      command_shift   <= '0;
-      client_captured <= 1'b0;
-    end else if (ijtag_select_i && ijtag_capture_en_i) begin
-      sib_shift       <= sib_open;
-      client_captured <= 1'b1;
-    end else if (ijtag_select_i && ijtag_shift_en_i && sib_open) begin
-      sib_shift     <= status_shift[0];
-      status_shift  <= {command_shift[0], status_shift[31:1]};
-      command_shift <= {ijtag_si_i, command_shift[49:1]};
-    end else if (ijtag_select_i && ijtag_shift_en_i) begin
-      sib_shift <= ijtag_si_i;
-    end
-  end
-
-  always @(negedge ijtag_tck_i or negedge ijtag_reset_ni or negedge rst_ni) begin
-    if (!ijtag_reset_ni || !rst_ni) begin
-      sib_open <= 1'b0;
-    end else if (ijtag_select_i && ijtag_update_en_i && client_captured) begin
-      if (sib_open && command_shift[48] && clear_command(command_shift[47:32], command_shift[31:0], 4'b1111)) begin
-        client_update = cycle_i;
+  always @(negedge clk_i) begin
+    for (int unsigned port = 0; port < SCAN_PORTS; port++) begin
+      if (scan_seen[port] != scan_count_i[port]) begin
+        scan_command_t command;
+        command         = scan_command_i[port];
+        scan_seen[port] = scan_count_i[port];
+        if (command.write && clear_command(command.address, command.data, 4'b1111)) begin
+          scan_performed[port] = command.performed;
+        end
       end
-      sib_open <= sib_shift;
     end
   end
 
@@ -155,8 +104,8 @@ module amb_result_hold_check
     return cycle_i == acting + 1 || cycle_i == acting + 2;
   endfunction
 
-  function automatic bit scan_clear_shows(longint update);
-    return cycle_i >= update + SCAN_ACT + 1 && cycle_i <= update + SCAN_ACT + 3;
+  function automatic bit scan_clear_shows(longint performed);
+    return cycle_i >= performed + SCAN_ACT + 1 && cycle_i <= performed + SCAN_ACT + 3;
   endfunction
 
   // ==========================================================================
@@ -196,7 +145,8 @@ module amb_result_hold_check
       bit clear_due;
       started     = sm_busy_i && !busy_q[0];
       posted      = sm_done_i && !result_q.done;
-      clear_shows = shows_now(apb_act) || scan_clear_shows(tdr_update) || scan_clear_shows(client_update);
+      clear_shows = shows_now(apb_act);
+      foreach (scan_performed[port]) clear_shows |= scan_clear_shows(scan_performed[port]);
 
       // An APB clear that acted two cycles ago while idle has shown by now.
       // The sequencer was idle if sm_busy_o was low in the cycle after. A

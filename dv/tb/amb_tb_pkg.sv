@@ -187,6 +187,28 @@ package amb_tb_pkg;
   endfunction
 
   // ==========================================================================
+  // Scan-port commands
+  // ==========================================================================
+
+  typedef enum int unsigned {
+    PORT_TDR,
+    PORT_CLIENT
+  } scan_port_e;
+
+  localparam int unsigned SCAN_PORTS = 2;
+
+  // A TDR or 1687 client command decoded at the pins, with the cycle in
+  // which TCK fell in its update and the cycle in which it is performed
+  typedef struct packed {
+    scan_port_e  port;
+    logic        write;
+    logic [15:0] address;
+    logic [31:0] data;
+    longint      update;
+    longint      performed;
+  } scan_command_t;
+
+  // ==========================================================================
   // Error accounting
   // ==========================================================================
 

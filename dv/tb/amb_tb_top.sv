@@ -2058,6 +2058,31 @@ module amb_tb_top;
     .tp_obs_en_i     (tp_obs_en)
   );
 
+  // TDR and client commands, as both checkers below see them
+  scan_command_t scan_command[SCAN_PORTS];
+  int unsigned   scan_count  [SCAN_PORTS];
+
+  amb_cmd_snoop cmd_snoop (
+    .rst_ni            (rst_n),
+    .cycle_i           (cycle),
+    .tck_i             (tdr_on_net ? ijtag_tck : tck),
+    .tdi_i             (tdi),
+    .tdr_select_i      (tdr_select),
+    .capture_dr_i      (capture_dr),
+    .shift_dr_i        (shift_dr),
+    .update_dr_i       (update_dr),
+    .tap_reset_i       (tap_reset),
+    .ijtag_tck_i       (ijtag_tck),
+    .ijtag_reset_ni    (ijtag_reset_n),
+    .ijtag_select_i    (ijtag_select),
+    .ijtag_capture_en_i(ijtag_capture_en),
+    .ijtag_shift_en_i  (ijtag_shift_en),
+    .ijtag_update_en_i (ijtag_update_en),
+    .ijtag_si_i        (ijtag_si),
+    .command_o         (scan_command),
+    .count_o           (scan_count)
+  );
+
   amb_invariant_check #(
     .CHAINS (CHAINS),
     .GROUPS (GROUPS),
@@ -2073,20 +2098,8 @@ module amb_tb_top;
     .pstrb_i           (apb_bus.pstrb),
     .pready_i          (apb_bus.pready),
     .pslverr_i         (apb_bus.pslverr),
-    .tck_i             (tdr_on_net ? ijtag_tck : tck),
-    .tdi_i             (tdi),
-    .tdr_select_i      (tdr_select),
-    .capture_dr_i      (capture_dr),
-    .shift_dr_i        (shift_dr),
-    .update_dr_i       (update_dr),
-    .tap_reset_i       (tap_reset),
-    .ijtag_tck_i       (ijtag_tck),
-    .ijtag_reset_ni    (ijtag_reset_n),
-    .ijtag_select_i    (ijtag_select),
-    .ijtag_capture_en_i(ijtag_capture_en),
-    .ijtag_shift_en_i  (ijtag_shift_en),
-    .ijtag_update_en_i (ijtag_update_en),
-    .ijtag_si_i        (ijtag_si),
+    .scan_command_i    (scan_command),
+    .scan_count_i      (scan_count),
     .scan_en_i         (scan_en),
     .se_i              (se),
     .chain_shift_en_i  (chain_shift_en),
@@ -2107,20 +2120,8 @@ module amb_tb_top;
     .pwdata_i          (apb_bus.pwdata),
     .pstrb_i           (apb_bus.pstrb),
     .pready_i          (apb_bus.pready),
-    .tck_i             (tdr_on_net ? ijtag_tck : tck),
-    .tdi_i             (tdi),
-    .tdr_select_i      (tdr_select),
-    .capture_dr_i      (capture_dr),
-    .shift_dr_i        (shift_dr),
-    .update_dr_i       (update_dr),
-    .tap_reset_i       (tap_reset),
-    .ijtag_tck_i       (ijtag_tck),
-    .ijtag_reset_ni    (ijtag_reset_n),
-    .ijtag_select_i    (ijtag_select),
-    .ijtag_capture_en_i(ijtag_capture_en),
-    .ijtag_shift_en_i  (ijtag_shift_en),
-    .ijtag_update_en_i (ijtag_update_en),
-    .ijtag_si_i        (ijtag_si),
+    .scan_command_i    (scan_command),
+    .scan_count_i      (scan_count),
     .sm_busy_i         (sm_busy),
     .sm_done_i         (sm_done),
     .sm_pass_i         (sm_pass),

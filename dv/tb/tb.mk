@@ -41,6 +41,7 @@ TB_SOURCES := $(TB_ROOT)/dv/tb/amb_tb_pkg.sv \
               $(TB_ROOT)/dv/tb/amb_tile_model.sv \
               $(TB_ROOT)/dv/tb/amb_tb_tile.sv \
               $(TB_ROOT)/dv/tb/amb_pmu_model.sv \
+              $(TB_ROOT)/dv/tb/amb_cmd_snoop.sv \
               $(TB_ROOT)/dv/tb/amb_tb_checkers.sv \
               $(TB_ROOT)/dv/tb/amb_invariant_check.sv \
               $(TB_ROOT)/dv/tb/amb_tb_coverage.sv \
