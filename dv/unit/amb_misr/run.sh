@@ -27,7 +27,10 @@ run_one() {
   local name="amb_misr_${misr}_${intervals}_${channels}"
   local dir="$out/$name"
   mkdir -p "$dir"
+  # A run takes under two seconds and a build minutes, so the C++ is compiled
+  # at -O0, a third of the build time of the default -Os
   if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -j 1 -Irtl -Idv/unit \
+      -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
       -GMISR_W="$misr" -GINTERVALS="$intervals" -GCHANNELS="$channels" -GSEED="$seed" \
       --top-module tb_amb_misr ${AMB_UNIT_VFLAGS:-} -Mdir "$dir/obj" \
       rtl/amb_pkg.sv rtl/amb_misr.sv dv/unit/amb_misr/tb_amb_misr.sv >"$dir/build.log" 2>&1; then

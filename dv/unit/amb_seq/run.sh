@@ -12,11 +12,13 @@ command -v verilator >/dev/null || { echo "FAIL amb_seq (verilator not found)"; 
 
 rtl="rtl/amb_pkg.sv rtl/amb_hs4.sv rtl/amb_seq_cmd.sv rtl/amb_seq_wait.sv rtl/amb_seq_check.sv rtl/amb_bisect.sv rtl/amb_seq_report.sv rtl/amb_seq_loop.sv rtl/amb_seq.sv"
 
-# Build name, then parameter overrides
+# Build name, then parameter overrides. The runs take seconds and the builds
+# minutes, so the C++ is compiled at -O0.
 build() {
   local name=$1
   shift
   if ! verilator --binary --timing --assert -j 2 -Irtl -Idv/unit $rtl dv/unit/amb_seq/tb_amb_seq.sv \
+      -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
       --top-module tb_amb_seq -Mdir "$out/obj_$name" "$@" ${AMB_UNIT_VFLAGS:-} >"$out/$name.build.log" 2>&1; then
     echo "FAIL amb_seq_$name (build, see $out/$name.build.log)"
     return 1
