@@ -22,7 +22,8 @@ run    applies each row to a copy of the tree in $BUILD_DIR/mutants/<id> and
        proof when that takes seconds (PASS when it closes) and prints KNOWN
        otherwise. A row that does not build, whose line is gone, whose test
        times out or whose top-level tests were all stopped without a verdict
-       prints FAIL, because no test killed it.
+       prints FAIL, because no test killed it. Each line ends with the
+       row's wall-clock and CPU seconds.
        With --sample it runs a fixed sample of the table: every third row in
        table order, the first, fourth, seventh and so on. CI runs the sample
        and make mutants every row.
@@ -487,6 +488,24 @@ def proof_of(row):
     return match.group(1) if match else None
 
 
+# CPU seconds of each row's process tree, by row id
+ROW_CPU = {}
+
+
+def wait_counted(process, seconds, row):
+    """Waits for a process like Popen.wait and books its CPU seconds to the row."""
+    deadline = time.monotonic() + seconds
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            ROW_CPU[row["id"]] = ROW_CPU.get(row["id"], 0) + usage.ru_utime + usage.ru_stime
+            return process.returncode
+        if time.monotonic() > deadline:
+            raise subprocess.TimeoutExpired(process.args, seconds)
+        time.sleep(0.5)
+
+
 def prove(row, script):
     """Runs the SymbiYosys miter script on the original and the mutated file."""
     work = BUILD / "proofs" / row["id"]
@@ -521,7 +540,7 @@ def prove(row, script):
         proof = subprocess.Popen(["sby", "-f", sby.name], cwd=work, env=env, stdout=handle,
                                  stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            proof.wait(timeout=PROOF_SECONDS)
+            wait_counted(proof, PROOF_SECONDS, row)
         except subprocess.TimeoutExpired:
             os.killpg(proof.pid, signal.SIGKILL)
             proof.wait()
@@ -537,8 +556,11 @@ def run_one(row):
     # Each copy with its builds takes about half a gigabyte, so only the log
     # is kept once the row has run
     work = BUILD / row["id"]
+    start = time.monotonic()
     try:
-        return run_row(row, work)
+        verdict, reason = run_row(row, work)
+        return verdict, (f"{reason} ({time.monotonic() - start:.0f} s, "
+                         f"{ROW_CPU.get(row['id'], 0):.0f} CPU s)")
     finally:
         log = work / "test.log"
         if log.exists():
@@ -577,7 +599,7 @@ def run_row(row, work):
         test = subprocess.Popen(row["test"], shell=True, cwd=work, env=env, stdout=handle,
                                 stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            returncode = test.wait(timeout=ROW_SECONDS)
+            returncode = wait_counted(test, ROW_SECONDS, row)
         except subprocess.TimeoutExpired:
             os.killpg(test.pid, signal.SIGKILL)
             test.wait()
