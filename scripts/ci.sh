@@ -25,7 +25,9 @@ run_step() {
   local name=$1; shift
   local log="$out/ci-$name.log"
   local start=$SECONDS
-  { "$@"; echo "$?" >"$out/ci-$name.status"; times >"$out/ci-$name.times"; } >"$log" 2>&1
+  # A subshell of its own, so that times counts this step alone and not the
+  # steps that ended before it in the background
+  ( "$@"; echo "$?" >"$out/ci-$name.status"; times >"$out/ci-$name.times" ) >"$log" 2>&1
   local status
   status=$(cat "$out/ci-$name.status" 2>/dev/null || echo 1)
   if [ "$status" -ne 0 ] && ! grep -q '^FAIL ' "$log"; then
