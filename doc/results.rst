@@ -901,7 +901,10 @@ the steps side by side. The runs of commits 2c9c76d and ecaaf80 were on two
 different machines, as were the two runs of release 1.5, whose commits have
 the same checks. Such figures differ between machines of the same kind. CI
 aims at half an hour, and its limit of 120 minutes is met by every run
-below.
+below. The run of commit 678d4e6 was ``make ci`` in a working clone with a
+new build folder, the Python packages and ccache already installed, on an
+idle machine. The run of commit d136786 shared the machine with two
+gate-level runs for its first 12 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -910,6 +913,14 @@ below.
      - Release
      - Time
      - Result
+   * - 678d4e6
+     - 2.1
+     - 1,331 s (22.2 minutes)
+     - 744 passed, 0 failed, 7 known
+   * - d136786
+     - 2.1
+     - 2,739 s (45.7 minutes)
+     - missed the half hour, test step 2,436 s and 11,686 CPU s
    * - ac416ce
      - 2.1
      - 1,168 s (19.5 minutes)
@@ -945,9 +956,9 @@ below.
      - about 17 minutes
      - not given
 
-The runs of commits 2c9c76d and ac416ce met the half hour, and those of
-commits ecaaf80, 357ec79, 02290e2 and 5347b17 missed it. In the run of
-commit 02290e2 the two 1,024-chain builds of the ``amb_xmask`` unit bench
+The runs of commits 2c9c76d, ac416ce and 678d4e6 met the half hour, and
+those of commits ecaaf80, 357ec79, 02290e2, 5347b17 and d136786 missed it.
+In the run of commit 02290e2 the two 1,024-chain builds of the ``amb_xmask`` unit bench
 took about 4 GB of compiler memory each beside the other steps. Since commit
 5347b17 that bench compiles each procedure once and a build takes about
 0.4 GB, every compile takes a memory slot of ``scripts/compile.sh``,
@@ -958,9 +969,12 @@ a job per core.
 8.2 CI steps
 ------------
 
-The steps of the runs of commits ac416ce, 2c9c76d and ecaaf80 are listed
-below side by side. The test step of commit ac416ce took 5,433 CPU s and its
-mutant sample 2,251 CPU s. In the run of commit 357ec79 the test step took
+The steps of the runs of commits 678d4e6, ac416ce, 2c9c76d and ecaaf80 are
+listed below side by side. In the run of commit 678d4e6 the test step took
+5,775 CPU s and the mutant sample 2,844 CPU s, and all steps together 9,384
+CPU s, an average of seven busy cores. The test step of commit ac416ce took
+5,433 CPU s and its mutant sample 2,251 CPU s. In the run of commit
+357ec79 the test step took
 2,597 s and 8,079 CPU s, and the whole mutant table 1,768 s and 7,949 CPU s. The test step of commit ecaaf80 took 8,259 CPU s, and within it the
 top-level suite took 1,829 s and the fault samples 1,834 s. Its mutants step
 took 6,986 CPU s.
@@ -970,11 +984,13 @@ took 6,986 CPU s.
 
    * - Command
      - What it checks
+     - 678d4e6
      - ac416ce
      - 2c9c76d
      - ecaaf80
    * - ``make lint``
      - Verilator ``-Wall`` and slang on every build of ``syn/builds.txt``
+     - 171 s
      - 109 s
      - 370 s
      - 736 s
@@ -982,6 +998,7 @@ took 6,986 CPU s.
      - Yosys (``read_slang``) on the default and largest builds and on
        ``amb_sched`` at ``TILES`` 2, 8 and 32, failing on latches, loops,
        undriven or multiply driven nets
+     - 130 s
      - 83 s
      - 174 s
      - 360 s
@@ -990,6 +1007,7 @@ took 6,986 CPU s.
        except the five slowest (the signature word order, the 13-chain
        rotation, the two test-point proofs at four phases and the bounded
        charged-sum proof of the scheduler)
+     - 355 s
      - 231 s
      - 884 s
      - 1,828 s
@@ -1001,6 +1019,7 @@ took 6,986 CPU s.
        transition sample of both launch modes, the diagnosis and bisection
        samples and ``make sched-int`` (three small-build instances under one
        ``amb_sched``)
+     - 1,189 s
      - 1,035 s
      - 1,053 s
      - 2,065 s
@@ -1009,6 +1028,7 @@ took 6,986 CPU s.
      - every third row of ``dv/mutants/mutants.tsv`` (every row before
        commit 5347b17) against its test, and the miter proofs that take
        seconds
+     - 1,097 s
      - 997 s
      - 623 s
      - 1,195 s
@@ -1018,6 +1038,7 @@ took 6,986 CPU s.
        ``AMB_COVER`` point, the top's port toggles and the covergroups of
        the top level and the scheduler. In CI it reports on the data of the
        test step
+     - 141 s
      - 131 s
      - 83 s
      - 152 s
@@ -1027,9 +1048,103 @@ varies more than the others. It took 1,195 s in the run of commit ecaaf80
 and 2,223 s in a run of commit f6ff816, in which one unit row waited more
 than 420 s, the row limit then, and failed. A row now has a wall-clock
 backstop of 4,000 s, above the backstop of the top-level tests, and its
-simulations stop at their CPU-time limits.
+simulations stop at their CPU-time limits. Each result line of the mutant
+run ends with the row's wall-clock and CPU seconds. In the run of commit
+678d4e6 the nine top-level rows took 1,693 of the sample's 2,840 CPU s, and
+the longest row, M224, took 539 s and 482 CPU s, because
+``upset_timing`` runs every session to its end when the shadow timing
+check is cut off.
 
-8.3 Runs outside CI
+In the run of commit 678d4e6 the test step ended 227 s after its two longest
+suites, the top-level suite (958 s, 2,569 CPU s) and the fault samples
+(967 s, 696 CPU s). Four suites run side by side, and the unit suites from
+``amb_regs`` on waited for a free place until then.
+
+8.3 CPU time of the test step
+-----------------------------
+
+The CPU seconds of the test step of commits ac416ce and f9139fd are listed
+below by suite. Both were measured on the same machine
+with ``SUITES=1 JOBS=2``, coverage on and a new build folder, beside other
+work on the machine. The right column gives the two suites whose builds
+changed in commit 678d4e6. Suites of less than 100 CPU s are summed in
+one row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - ac416ce
+     - f9139fd
+     - 678d4e6
+   * - ``top`` (214 runs at f9139fd, 207 at ac416ce, 6 builds)
+     - 2,258
+     - 2,469
+     -
+   * - ``fault``
+     - 607
+     - 717
+     -
+   * - ``unit-amb_misr`` (8 builds)
+     - 972
+     - 965
+     - 302
+   * - ``unit-amb_seq`` (5 builds)
+     - 386
+     - 395
+     - 269
+   * - ``cut``
+     - 308
+     - 281
+     -
+   * - ``unit-amb_regs``
+     - 268
+     - 276
+     -
+   * - ``unit-amb_prpg``
+     - 243
+     - 263
+     -
+   * - ``unit-amb_sched``, ``unit-amb_mem``, ``unit-amb_occ``,
+       ``unit-amb_xmask``, ``unit-amb_status``, ``sched-int``
+     - 630
+     - 648
+     -
+   * - other suites
+     - 442
+     - 414
+     -
+   * - whole step
+     - 6,114
+     - 6,428
+     - about 5,640
+
+Between commits ac416ce and f9139fd the step grew by 314 CPU s (5%), and
+the top-level suite by 211 CPU s. Its seven new runs take 60 CPU s. The 207
+runs of both commits took 1,070 and 1,256 CPU s, and six of them run one
+after the other on both default builds took 7% more at f9139fd
+(``keyon_full`` 36 and 46 CPU s), from the testbench and RTL changes between
+the commits, among them the result-hold checker that runs in every test.
+The amb_seq replay sweep adds no CPU time that can be measured.
+
+The CPU seconds of one simulation grow with the load of the machine.
+``keyon_short`` took 10.4 CPU s alone and 11.5 to 13.5 CPU s as one of
+eight copies beside other work, and the figures that
+``dv/tests/cases/fast.times`` held before commit 678d4e6 were up to 1.75
+times those measured here. The test step of commit
+d136786 took 11,686 CPU s, twice the figure measured here for the same
+tests. What the step runs grew by 5% only, so the rest of that rise comes
+from the conditions of that run, in which the load of a shared machine
+raised the CPU seconds of every simulation.
+
+The unit simulations of ``amb_misr`` and ``amb_seq`` take seconds while
+their builds took minutes at Verilator's default ``-Os``, so these two
+benches are compiled at ``-O0``. An ``amb_misr`` build takes 45 s in place of
+131 s, and the coverage data of all 18 runs of the two benches are the same
+byte for byte. The other benches run longer (``amb_regs`` rose to 1,092 CPU s
+at ``-O0``), so they keep ``-Os``.
+
+8.4 Runs outside CI
 -------------------
 
 The runs below stay outside CI because of their length. A time is given
