@@ -232,5 +232,5 @@ The known issues are listed below with their reasons.
 | After an abort the sequencer does not wait for the MISR to be idle | Section 3.2 waits at step 6 until the last interval has been compared and dumped, and section 9.7 still compares and dumps the signatures in the observe pipeline after an abort. `amb_seq` goes from its abort state to step 6 at once, so such a compare could land after the result is posted. This was found by reading the RTL, and no test has shown it. |
 | Store macro nets of the full-size build are unbuffered after synthesis | The address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation. |
 | The CI run missed its half hour | The run of commit d136786 took 2,739 s (test step 2,436 s and 11,686 CPU s, mutant sample 2,122 s, formal 721 s), against 1,168 s and 5,433 CPU s of the test step at commit ac416ce. Two gate-level runs shared the machine for its first 12 minutes. The new tests and the amb_seq replay sweep add CPU time, and the rest of the rise has not been traced. The 120-minute limit is met. |
-| The last replay of a bisection run acts on an abort in its drain | `bisect_tp_drain_abort` (small seed 234, mixed seed 235) requests `sm_abort_i` two cycles after `se` falls after load E of a replay that ends the run whatever its verdict. The block drops the test-point enables and ends the run aborted with ERR_ABORT, where sections 3.6, 17.2 and 19.6 of the specification ignore an abort from the cycle before `se` falls after the final unload. The specification also gives no rule for an abort in the drain of a replay whose verdict decides whether the run ends, which at `d` = 1 comes after `test_mode_o` falls. The RTL is unchanged, because the layouts on record are of it. |
+| The last replay of a bisection run acts on an abort in its drain | `bisect_tp_drain_abort` (small seed 234, mixed seed 235) requests `sm_abort_i` two cycles after `se` falls after load E of a replay that ends the run whatever its verdict. The block drops the test-point enables and ends the run aborted with ERR_ABORT, where sections 3.6, 17.2 and 19.6 of the specification ignore an abort from the cycle before `se` falls after the final unload. The specification also gives no rule for an abort in the drain of a replay whose verdict decides whether the run ends, and at `d` = 1 that verdict comes after `test_mode_o` has fallen. The RTL is unchanged until the specification settles both cases, and the layouts on record are of the current RTL. |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | With 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`), and every other tested build shows no repeat within 4,096 ticks. |
