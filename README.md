@@ -137,7 +137,7 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | A `rst_ni` pulse inside one cycle clears the block | pass at seeds 55 to 57 | `make test` |
 | Bisection finds the first failing pattern as the model does | 208 of 208 fault runs match | `make bisect` |
 | Bisection run length and the largest table with the key-on watchdog | gap 96 cycles, 505 entries accepted | `make test` |
-| Test-point enables and the invariants of the requirements hold | held in every top-level test | `make test` |
+| Test-point enables and the invariants of the requirements hold | held in every top-level test but `bisect_tp_drain_abort`, a known issue | `make test` |
 | 1687 client at the TCK limits | no bit lost or borrowed | `make test` |
 | Zero and over-limit session costs refused | refused with check 23 | `make test` |
 | Scheduler grants as its model predicts | every cycle matches at `TILES` 2, 8 and 32 | `make test`, `make sched-long` |
