@@ -901,10 +901,8 @@ the steps side by side. The runs of commits 2c9c76d and ecaaf80 were on two
 different machines, as were the two runs of release 1.5, whose commits have
 the same checks. Such figures differ between machines of the same kind. CI
 aims at half an hour, and its limit of 120 minutes is met by every run
-below. The run of commit 678d4e6 was ``make ci`` in a working clone with a
-new build folder, the Python packages and ccache already installed, on an
-idle machine. The run of commit d136786 shared the machine with two
-gate-level runs for its first 12 minutes.
+below. The run of commit d136786 shared the machine with two gate-level
+runs for its first 12 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -913,10 +911,10 @@ gate-level runs for its first 12 minutes.
      - Release
      - Time
      - Result
-   * - 678d4e6
+   * - 7c420ea
      - 2.1
-     - 1,331 s (22.2 minutes)
-     - 744 passed, 0 failed, 7 known
+     - 1,406 s (23.4 minutes)
+     - 752 passed, 0 failed, 9 known
    * - d136786
      - 2.1
      - 2,739 s (45.7 minutes)
@@ -956,7 +954,7 @@ gate-level runs for its first 12 minutes.
      - about 17 minutes
      - not given
 
-The runs of commits 2c9c76d, ac416ce and 678d4e6 met the half hour, and
+The runs of commits 2c9c76d, ac416ce and 7c420ea met the half hour, and
 those of commits ecaaf80, 357ec79, 02290e2, 5347b17 and d136786 missed it.
 In the run of commit 02290e2 the two 1,024-chain builds of the ``amb_xmask`` unit bench
 took about 4 GB of compiler memory each beside the other steps. Since commit
@@ -969,9 +967,9 @@ a job per core.
 8.2 CI steps
 ------------
 
-The steps of the runs of commits 678d4e6, ac416ce, 2c9c76d and ecaaf80 are
-listed below side by side. In the run of commit 678d4e6 the test step took
-5,775 CPU s and the mutant sample 2,844 CPU s, and all steps together 9,384
+The steps of the runs of commits 7c420ea, ac416ce, 2c9c76d and ecaaf80 are
+listed below side by side. In the run of commit 7c420ea the test step took
+6,035 CPU s and the mutant sample 2,918 CPU s, and all steps together 9,891
 CPU s, an average of seven busy cores. The test step of commit ac416ce took
 5,433 CPU s and its mutant sample 2,251 CPU s. In the run of commit
 357ec79 the test step took
@@ -984,13 +982,13 @@ took 6,986 CPU s.
 
    * - Command
      - What it checks
-     - 678d4e6
+     - 7c420ea
      - ac416ce
      - 2c9c76d
      - ecaaf80
    * - ``make lint``
      - Verilator ``-Wall`` and slang on every build of ``syn/builds.txt``
-     - 171 s
+     - 140 s
      - 109 s
      - 370 s
      - 736 s
@@ -998,7 +996,7 @@ took 6,986 CPU s.
      - Yosys (``read_slang``) on the default and largest builds and on
        ``amb_sched`` at ``TILES`` 2, 8 and 32, failing on latches, loops,
        undriven or multiply driven nets
-     - 130 s
+     - 93 s
      - 83 s
      - 174 s
      - 360 s
@@ -1007,7 +1005,7 @@ took 6,986 CPU s.
        except the five slowest (the signature word order, the 13-chain
        rotation, the two test-point proofs at four phases and the bounded
        charged-sum proof of the scheduler)
-     - 355 s
+     - 595 s
      - 231 s
      - 884 s
      - 1,828 s
@@ -1019,7 +1017,7 @@ took 6,986 CPU s.
        transition sample of both launch modes, the diagnosis and bisection
        samples and ``make sched-int`` (three small-build instances under one
        ``amb_sched``)
-     - 1,189 s
+     - 1,255 s
      - 1,035 s
      - 1,053 s
      - 2,065 s
@@ -1028,7 +1026,7 @@ took 6,986 CPU s.
      - every third row of ``dv/mutants/mutants.tsv`` (every row before
        commit 5347b17) against its test, and the miter proofs that take
        seconds
-     - 1,097 s
+     - 1,220 s
      - 997 s
      - 623 s
      - 1,195 s
@@ -1038,7 +1036,7 @@ took 6,986 CPU s.
        ``AMB_COVER`` point, the top's port toggles and the covergroups of
        the top level and the scheduler. In CI it reports on the data of the
        test step
-     - 141 s
+     - 149 s
      - 131 s
      - 83 s
      - 152 s
@@ -1050,15 +1048,15 @@ than 420 s, the row limit then, and failed. A row now has a wall-clock
 backstop of 4,000 s, above the backstop of the top-level tests, and its
 simulations stop at their CPU-time limits. Each result line of the mutant
 run ends with the row's wall-clock and CPU seconds. In the run of commit
-678d4e6 the nine top-level rows took 1,693 of the sample's 2,840 CPU s, and
-the longest row, M224, took 539 s and 482 CPU s, because
+7c420ea the 71 rows of the sample took 2,911 CPU s, and the longest row,
+M224, took 633 s and 536 CPU s, because
 ``upset_timing`` runs every session to its end when the shadow timing
 check is cut off.
 
-In the run of commit 678d4e6 the test step ended 227 s after its two longest
-suites, the top-level suite (958 s, 2,569 CPU s) and the fault samples
-(967 s, 696 CPU s). Four suites run side by side, and the unit suites from
-``amb_regs`` on waited for a free place until then.
+In the run of commit 7c420ea the test step took 1,255 s, 217 s more than
+its longest suite, the top-level suite (1,038 s, 2,600 CPU s), which ran
+beside the fault samples (831 s, 688 CPU s). Four suites run side by side,
+so the later unit suites start only as places free up.
 
 8.3 CPU time of the test step
 -----------------------------
@@ -1067,7 +1065,8 @@ The CPU seconds of the test step of commits ac416ce and f9139fd are listed
 below by suite. Both were measured on the same machine
 with ``SUITES=1 JOBS=2``, coverage on and a new build folder, beside other
 work on the machine. The right column gives the two suites whose builds
-changed in commit 678d4e6. Suites of less than 100 CPU s are summed in
+changed in commit 7791b97, measured on the tree of commit f9139fd with that
+change. Suites of less than 100 CPU s are summed in
 one row.
 
 .. list-table::
@@ -1076,7 +1075,7 @@ one row.
    * - Suite
      - ac416ce
      - f9139fd
-     - 678d4e6
+     - 7791b97
    * - ``top`` (214 runs at f9139fd, 207 at ac416ce, 6 builds)
      - 2,258
      - 2,469
@@ -1117,7 +1116,7 @@ one row.
    * - whole step
      - 6,114
      - 6,428
-     - about 5,640
+     - 5,640, the two suites above measured and the others taken from the f9139fd column
 
 Between commits ac416ce and f9139fd the step grew by 314 CPU s (5%), and
 the top-level suite by 211 CPU s. Its seven new runs take 60 CPU s. The 207
@@ -1130,7 +1129,7 @@ The amb_seq replay sweep adds no CPU time that can be measured.
 The CPU seconds of one simulation grow with the load of the machine.
 ``keyon_short`` took 10.4 CPU s alone and 11.5 to 13.5 CPU s as one of
 eight copies beside other work, and the figures that
-``dv/tests/cases/fast.times`` held before commit 678d4e6 were up to 1.75
+``dv/tests/cases/fast.times`` held before commit bb2d40d were up to 1.75
 times those measured here. The test step of commit
 d136786 took 11,686 CPU s, twice the figure measured here for the same
 tests. What the step runs grew by 5% only, so the rest of that rise comes

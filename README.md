@@ -146,7 +146,7 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | A tile's returning request never served by its earlier grant | held at `TILES` 2, 8 and 32, proved at `TILES` 2 | `make test`, `make formal-ci` |
 | No path from `rst_ni` through an asynchronous clear to a store macro's enable, write-enable or address pin | none of 40 pins reached | `make synth-timing`, `make pnr-report` |
 | Line and branch coverage of at least 90% in every RTL file | lowest 92.0% of lines and 92.9% of branches (`amb_regfile_tp`) | `make coverage` |
-| Functional coverage, every bin hit or listed | 350 of 351 bins hit, one listed with its reason, 68 of 68 in the scheduler | `make coverage` |
+| Functional coverage, every bin hit or listed | 350 of 351 bins hit, one listed with its reason, 71 of 71 in the scheduler | `make coverage` |
 | Formal proofs of the unit invariants | 50 of 50 in `make formal-ci` on the release 2.1 RTL, the five slowest last proved on release 2.0 | `make formal-ci`, `make formal` |
 | Mutants killed or proved equivalent, at most two waived | 213 rows, 2 waived, every other row killed or proved equivalent when last run (rows M225 to M238 on their own, the rest in earlier whole runs, the CI sample of 71 rows in every CI run) | `make mutants`, `make mutants-proofs` |
 | 320 MHz before placement, default build of release 2.1 | +1,400.3 ps setup slack | `make synth`, `make synth-timing` |
@@ -155,7 +155,7 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | Release rule of the layout, `amb_sched` at `TILES` 32, release 2.1 RTL (commit 267afd3) | met, hold slack +21.0 ps at BC, setup slack +856.6 ps at WC | `make pnr PNR_BUILD=sched32` |
 | Release rule of the layout, `amb_xmask` at full size | met, hold slack +20.6 ps at BC | `make pnr PNR_BUILD=xmask_full` |
 | Routed netlists pass their tests and leave reset known from X | default build of release 2.1 (commit e77144c): `smoke`, `keyon_short`, `bisect_found` and `tp_phases` pass, every output known after reset. `amb_sched` at `TILES` 32 (commit 267afd3): the unit test of seed 1 passes, every output known after reset | `make gate-sim`, `make gate-x`, `make gate-sched-sim`, `make gate-sched-x` |
-| Whole CI run within half an hour | missed, 2,739 s (commit d136786, beside two gate-level runs for its first 12 minutes), 1,168 s at commit ac416ce | `make ci` |
+| Whole CI run within half an hour | met, 1,406 s (commit 7c420ea), 2,739 s at commit d136786 on a shared machine | `make ci` |
 
 The full-size build has more than 40,000 cells, so its layout is run at a
 reduced size (the default build) or unit by unit, from the same
@@ -187,18 +187,18 @@ whole run grows to about 17 GB, so `.ci/run` stops at once with a FAIL line
 when less than 20 GB is free.
 
 The CI targets are listed below. Their times are those of a whole `.ci/run`
-of commit ac416ce on a clean clone with an empty HOME, on an otherwise idle
+of commit 7c420ea on a clean clone with an empty HOME, on an otherwise idle
 8-core machine, with the steps side by side.
 
 | Command | What it checks | Time |
 |---|---|---|
-| `make ci` | the six steps below | 1,168 s |
-| `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` | 109 s |
-| `make elab` | Yosys on the default, largest and scheduler builds, failing on latches, loops and undriven or multiply driven nets | 83 s |
-| `make formal-ci` | every proof but the five slowest | 231 s |
-| `make test` | unit tests, the top-level fast suite and the model, fault, diagnosis, bisection and scheduler samples | 1,035 s |
-| `scripts/mutants.py run --sample` | every third row of the mutant table (71 of 213, 67 of 199 in the run timed) and the fast miter proofs of its proved rows | 997 s |
-| `make coverage` | line, branch, toggle and functional coverage on the data of the test step | 131 s |
+| `make ci` | the six steps below | 1,406 s |
+| `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` | 140 s |
+| `make elab` | Yosys on the default, largest and scheduler builds, failing on latches, loops and undriven or multiply driven nets | 93 s |
+| `make formal-ci` | every proof but the five slowest | 595 s |
+| `make test` | unit tests, the top-level fast suite and the model, fault, diagnosis, bisection and scheduler samples | 1,255 s |
+| `scripts/mutants.py run --sample` | every third row of the mutant table (71 of 213) and the fast miter proofs of its proved rows | 1,220 s |
+| `make coverage` | line, branch, toggle and functional coverage on the data of the test step | 149 s |
 
 The runs below stay outside CI because of their length.
 
@@ -231,6 +231,5 @@ The known issues are listed below with their reasons.
 | The run of `upset_smask` on the mixed build at seed 207 fails on a dumped signature | A static mask upset in the last load of interval 0 of a launch-on-shift session ends the session with ERR_STORE_PARITY as it should, but the dumped signature of interval 0 differs from the model's. Slices still in the observe pipeline are compacted with the upset mask, and the model assumes the stored one. The specification does not say what such a dump holds. |
 | After an abort the sequencer does not wait for the MISR to be idle | Section 3.2 waits at step 6 until the last interval has been compared and dumped, and section 9.7 still compares and dumps the signatures in the observe pipeline after an abort. `amb_seq` goes from its abort state to step 6 at once, so such a compare could land after the result is posted. This was found by reading the RTL, and no test has shown it. |
 | Store macro nets of the full-size build are unbuffered after synthesis | The address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation. |
-| The CI run missed its half hour | The run of commit d136786 took 2,739 s (test step 2,436 s and 11,686 CPU s, mutant sample 2,122 s, formal 721 s), against 1,168 s and 5,433 CPU s of the test step at commit ac416ce. Two gate-level runs shared the machine for its first 12 minutes. The new tests and the amb_seq replay sweep add CPU time, and the rest of the rise has not been traced. The 120-minute limit is met. |
 | The last replay of a bisection run acts on an abort in its drain | `bisect_tp_drain_abort` (small seed 234, mixed seed 235) requests `sm_abort_i` two cycles after `se` falls after load E of a replay that ends the run whatever its verdict. The block drops the test-point enables and ends the run aborted with ERR_ABORT, where sections 3.6, 17.2 and 19.6 of the specification ignore an abort from the cycle before `se` falls after the final unload. The specification also gives no rule for an abort in the drain of a replay whose verdict decides whether the run ends, and at `d` = 1 that verdict comes after `test_mode_o` has fallen. The RTL is unchanged until the specification settles both cases, and the layouts on record are of the current RTL. |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | With 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`), and every other tested build shows no repeat within 4,096 ticks. |
