@@ -643,7 +643,7 @@ and 0 disables it. The action for each event is listed below.
    * - abort or watchdog after ``isolate_o``
      - ``scan_en_o``, ``chain_shift_en_o``, ``capture_en_o``, ``tp_ctrl_en_o`` and ``tp_obs_en_o`` low from the second cycle after the request, also inside a double pulse or a launch-on-shift window, then steps 6 and 7, incomplete
    * - abort or watchdog during steps 6 and 7
-     - ignored and not logged, the sequence completes. Step 6 begins, for this rule, in the cycle before ``se`` falls after the final unload
+     - ignored and not logged, the sequence completes. Step 6 begins, for this rule, in the cycle before ``se`` falls after the final unload (section 19.6 for a run)
    * - abort while idle or in the cycle the result is posted
      - ignored
    * - tile-reset timeout
@@ -2804,8 +2804,11 @@ reaches idle within 64 cycles under the conditions of section 3.6.
 
 An abort from any source, or the watchdog, that acts during steps 6 and 7,
 in the posting cycle ``Q`` (section 19.5) or in the cycle after it is
-ignored. It changes neither the cause nor BISECT_STATUS replays, and nothing
-is logged for it. When the configuration check refuses the run or a
+ignored. In a run, step 6 begins, for this rule, in the fifth cycle after
+the last tick of load ``E`` of the last replay, or in the cycle before
+``se`` falls after that load when that is later. An ignored abort or
+watchdog changes neither the cause nor BISECT_STATUS replays, and nothing is
+logged for it. When the configuration check refuses the run or a
 handshake-busy, power or quiesce timeout expires, that cycle is ``Q``, so an
 abort or the watchdog of the same cycle is ignored as well and the run ends
 refused or on the timeout.
