@@ -342,10 +342,12 @@ module amb_seq_fv
   // ==========================================================================
 
   // Cycles since an abort command that found a session or a run going, or
-  // since a parity error ended one. An abort in the drain of a session or of
-  // a run's last replay belongs to the closing steps and is ignored, and
-  // between replays it is taken. A parity error in the drain of a session
-  // still stops the compares, and the MISR is taken as idle once they stop.
+  // since a parity error ended one. An abort in the drain of a session
+  // belongs to the closing steps and is ignored. In a run's drain it is taken
+  // until the sequencer marks the run complete, between replays and in the
+  // first cycles after the last replay alike. A parity error in the drain of
+  // a session still stops the compares, and the MISR is taken as idle once
+  // they stop.
   logic               session_live;
   logic               aborting_q;
   logic [BOUND_W-1:0] abort_age_q;

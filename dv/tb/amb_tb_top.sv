@@ -586,6 +586,20 @@ module amb_tb_top;
     return hi - lo == 2;
   endfunction
 
+  // Whether the replay in progress ends the run, with its own verdict when
+  // that is known: replay 1 passing, or a search narrowed to one prefix
+  function automatic bit replay_is_last();
+    int lo = 0;
+    int hi = int'(cfg.interval_length);
+    foreach (replay_log[r]) begin
+      if (replay_log[r].verdict < 0) return replay_ends_run();
+      if (r == 0 && replay_log[r].verdict == 0) return 1;
+      if (r > 0 && replay_log[r].verdict > 0) hi = replay_log[r].prefix;
+      else if (r > 0) lo = replay_log[r].prefix;
+    end
+    return hi - lo <= 1;
+  endfunction
+
   // Where the model's tick stream stands, for the load number of a logged
   // watchdog or grant timeout: the first tick of each load of the session
   // or replay in progress, and whether the last tick ended its load
@@ -635,6 +649,7 @@ module amb_tb_top;
 
   function automatic void scoreboard_start();
     sb_active     = 1;
+    tp_check.clear_final_tick();
     sb_ticks      = 0;
     sb_mismatches = 0;
     sb_x_hits     = 0;
@@ -721,7 +736,12 @@ module amb_tb_top;
           unload_mask        = '1;
           checkers.replay_end = noise_last;
           tp_check.replay_end = noise_last;
+          if (tp_check.marked_tick >= 0) begin
+            tb_error($sformatf("replay %0d begins after the one taken as the last of the run",
+                               replay_log.size() + 1));
+          end
           tp_check.final_replay = replay_ends_run();
+          tp_check.clear_final_tick();
           load_first_tick.delete();
           coverage.sample_replay(tick.prefix, bisect_length);
         end
@@ -798,6 +818,11 @@ module amb_tb_top;
           end
         end
         account_toggles(tick);
+        if (tick.last && tick.replay > 0 && tick.load == noise_last) begin
+          tp_check.final_replay = replay_is_last();
+          if (tp_check.final_replay) tp_check.mark_final_tick();
+        end
+        if (tick.last && tick.replay == 0 && tick.load == int'(cfg.patterns())) tp_check.mark_final_tick();
       end
     end
   end
@@ -1864,6 +1889,9 @@ module amb_tb_top;
       if (replay_log.size() != run_model.bisect_result().replays) begin
         tb_error($sformatf("%0d replays seen, the model ran %0d", replay_log.size(),
                            run_model.bisect_result().replays));
+      end
+      if (sb_active && replay_log.size() > 0 && tp_check.marked_tick < 0) begin
+        tb_error($sformatf("replay %0d ended the run without being taken as the last", replay_log.size()));
       end
       foreach (replay_log[r]) begin
         int unsigned last_load = cfg.bisect_interval * cfg.interval_length + replay_log[r].prefix;

@@ -65,6 +65,7 @@ module amb_tp_check
   logic [ MAX_PHASES-1:0][ 63:0] ctrl_q;
   logic [ MAX_PHASES-1:0][ 63:0] obs_q;
   logic                          topup_q;
+  logic [                   1:0] divider_q;
   logic [                  31:0] patterns_q;
   logic [                  31:0] watchdog_q;
   logic [                  31:0] byte_mask;
@@ -87,6 +88,7 @@ module amb_tp_check
       ctrl_q     <= '0;
       obs_q      <= '0;
       topup_q    <= 1'b0;
+      divider_q  <= '0;
       patterns_q <= 32'h0001_0001;
       watchdog_q <= '0;
     end else if (write_ok) begin
@@ -98,11 +100,19 @@ module amb_tp_check
         end
       end
       if (word == REG_TP_PHASES[15:2]) phases_q <= 4'(merged(32'(phases_q)));
-      if (word == REG_MODE[15:2] && pstrb_i[0]) topup_q <= pwdata_i[0];
+      if (word == REG_MODE[15:2] && pstrb_i[0]) begin
+        topup_q   <= pwdata_i[0];
+        divider_q <= pwdata_i[3:2];
+      end
       if (word == REG_PATTERNS[15:2]) patterns_q <= merged(patterns_q);
       if (word == REG_WATCHDOG[15:2]) watchdog_q <= merged(watchdog_q);
     end
   end
+
+  // Shift divider d in cycles
+  function automatic int period();
+    return 1 << divider_q;
+  endfunction
 
   function automatic int unsigned pattern_count();
     return int'(patterns_q[15:0]) * int'(patterns_q[24:16]);
@@ -137,6 +147,12 @@ module amb_tp_check
   logic        abort_request;
   logic        abort_pending_q;
   int unsigned abort_age_q;
+  longint      cycle_q = 0;
+  longint      request_q;
+  int          step6_lead;
+  logic        abort_ignored;
+  logic        abort_acts;
+  logic        abort_taken;
   logic        dropped_q;
   logic        abort_nonzero_q;
   int unsigned expected_phase;
@@ -153,12 +169,47 @@ module amb_tp_check
 
   // Last load of the replay in progress in a bisection run, -1 in a session.
   // The fall of se after it opens load 0 of the next replay, unless the
-  // replay ends the run whatever its verdict. Its drain is then step 6,
-  // where an abort is ignored as after a session's final unload. A replay
-  // whose verdict decides whether the run ends is not marked, because an
-  // abort in its drain has no stated outcome.
+  // bench's scoreboard has marked the replay as the last of the run.
   int replay_end = -1;
   bit final_replay = 0;
+
+  // Last tick of the final unload of a session or of load E of the last
+  // replay, marked by the scoreboard in the cycle of that tick, because an
+  // abort that acts earlier stops the ticks and the ports then show no last
+  // tick. A mark from before the present stretch of test mode is stale.
+  // Without the scoreboard nothing is marked, and in a session only a
+  // request after the fall of se is then taken as ignored.
+  longint marked_tick = -1;
+  logic   test_mode_q;
+  longint test_mode_rise_q;
+  longint final_tick;
+
+  function automatic void mark_final_tick();
+    marked_tick = cycle_q;
+  endfunction
+
+  function automatic void clear_final_tick();
+    marked_tick = -1;
+  endfunction
+
+  assign final_tick = marked_tick >= test_mode_rise_q ? marked_tick : -1;
+
+  // An abort is ignored when it acts in step 6 or later. With t the final
+  // tick and d the divider, step 6 begins in the cycle before se falls,
+  // t + d - 1, after a session's final unload, and in a run in t + 5 or
+  // t + d - 1, whichever is later. The abort acts in the cycle after its
+  // request r, so it is ignored when r is at least t + d - 2, or in a run
+  // at least t + 4 and t + d - 2. Such an r is at least t - 1, so the tick
+  // is marked by r + 2, the first cycle in which an abort that acts shows
+  // the enables low, and the decision is taken then.
+  assign step6_lead    = replay_end < 0 ? period() - 2 : (period() > 6 ? period() - 2 : 4);
+  assign abort_ignored = abort_pending_q && abort_age_q == 1 && final_tick >= 0 &&
+                         request_q >= final_tick + step6_lead;
+  assign abort_acts    = abort_pending_q && !abort_ignored;
+
+  // A request while one is pending leaves it and its age as they are
+  assign abort_taken = test_mode_i && abort_request && (!abort_pending_q || abort_ignored) &&
+                       !(replay_end < 0 && load_q > pattern_count());
 
   always_comb begin
     expected_phase = phase_of(load_q);
@@ -181,7 +232,13 @@ module amb_tp_check
       abort_age_q     <= 0;
       dropped_q       <= 1'b0;
       abort_nonzero_q <= 1'b0;
+      request_q        <= -1;
+      test_mode_q      <= 1'b0;
+      test_mode_rise_q <= 0;
     end else begin
+      cycle_q     <= cycle_q + 1;
+      test_mode_q <= test_mode_i;
+      if (test_mode_i && !test_mode_q) test_mode_rise_q <= cycle_q;
       se_q        <= se_i;
       sm_abort_q  <= sm_abort_i;
       ctrl_last_q <= tp_ctrl_en_i;
@@ -198,13 +255,15 @@ module amb_tp_check
           load_q  <= load_q + 1;
           if (replay_end >= 0 && load_q == replay_end) load_q <= final_replay ? pattern_count() + 1 : 0;
         end
-        if (abort_request && load_q <= pattern_count() && !abort_pending_q) begin
+        if (abort_ignored) abort_pending_q <= 1'b0;
+        if (abort_taken) begin
           abort_pending_q <= 1'b1;
           abort_nonzero_q <= !enables_zero;
+          request_q       <= cycle_q;
         end
         if (changed && enables_zero && !first_tick) dropped_q <= 1'b1;
       end
-      if (abort_request) abort_age_q <= 0;
+      if (abort_taken) abort_age_q <= 0;
       else if (abort_age_q < AGE_LIMIT) abort_age_q <= abort_age_q + 1;
     end
   end
@@ -223,7 +282,7 @@ module amb_tp_check
 
   property masks_at_first_tick;
     @(posedge clk_i) disable iff (!rst_ni)
-      first_tick && !abort_pending_q && !dropped_q |->
+      first_tick && !abort_acts && !dropped_q |->
         tp_ctrl_en_i == expected_ctrl && tp_obs_en_i == expected_obs;
   endproperty
   assert_masks_at_first_tick :
@@ -242,7 +301,7 @@ module amb_tp_check
   property change_at_first_tick;
     @(posedge clk_i) disable iff (!rst_ni)
       test_mode_i && changed && !first_tick |->
-        enables_zero && (abort_pending_q || watchdog_q != 0 || remote_abort || undecoded_ending);
+        enables_zero && (abort_acts || watchdog_q != 0 || remote_abort || undecoded_ending);
   endproperty
   assert_change_at_first_tick :
   assert property (change_at_first_tick)
@@ -252,7 +311,7 @@ module amb_tp_check
   // The cycle after the request still shows the enables of the load
   property held_after_abort;
     @(posedge clk_i) disable iff (!rst_ni)
-      test_mode_i && abort_pending_q && abort_age_q == 0 && !first_tick |-> !changed;
+      test_mode_i && abort_acts && abort_age_q == 0 && !first_tick |-> !changed;
   endproperty
   assert_held_after_abort :
   assert property (held_after_abort)
@@ -261,7 +320,7 @@ module amb_tp_check
 
   property low_after_abort;
     @(posedge clk_i) disable iff (!rst_ni)
-      test_mode_i && abort_pending_q && abort_age_q >= 1 |-> enables_zero;
+      test_mode_i && abort_acts && abort_age_q >= 1 |-> enables_zero;
   endproperty
   assert_low_after_abort :
   assert property (low_after_abort)
@@ -304,11 +363,11 @@ module amb_tp_check
 
   always @(negedge clk_i) begin
     if (rst_ni && test_mode_i && first_tick) first_ticks++;
-    if (rst_ni && test_mode_i && changed && enables_zero && !first_tick && !abort_pending_q &&
+    if (rst_ni && test_mode_i && changed && enables_zero && !first_tick && !abort_acts &&
         !remote_abort && !undecoded_ending) begin
       watchdog_drops++;
     end
-    if (rst_ni && test_mode_i && abort_pending_q && abort_age_q == 1 && abort_nonzero_q &&
+    if (rst_ni && test_mode_i && abort_acts && abort_age_q == 1 && abort_nonzero_q &&
         enables_zero) begin
       abort_drops++;
     end
@@ -396,7 +455,7 @@ module amb_tp_check
   always @(negedge clk_i) begin
     int unsigned phase;
     bit          marked;
-    if (rst_ni && test_mode_i && first_tick && !abort_pending_q) begin
+    if (rst_ni && test_mode_i && first_tick && !abort_acts) begin
       phase         = expected_phase;
       marked        = 0;
       ctrl_all_seen = tp_ctrl_en_i == '1;

@@ -351,12 +351,9 @@ endfunction
 // run of expected, with the idle bound, the enables, the cause and the log
 task automatic abort_in_run(bisect_outcome_t expected, int replay, source_e source, bit at_end = 0);
   longint          request_cycle;
-  bit              posted;
   kept_state_t     earlier;
-  bisect_outcome_t result;
   int              low;
   int              high;
-  bit [31:0]       value;
   int unsigned     target = replay < 0 ? -replay : replay;
   bench.tile.reset_latency_min = 1;
   bench.tile.reset_latency_max = 12;
@@ -386,6 +383,16 @@ task automatic abort_in_run(bisect_outcome_t expected, int replay, source_e sour
     abort_replays(later_low, later_high);
     if (later_high > high) high = later_high;
   end
+  check_aborted_run(earlier, source, request_cycle, low, high);
+endtask
+
+// A run ended by an abort of the given source and request cycle, with
+// BISECT_STATUS replays from low to high, reaching idle within the bound
+task automatic check_aborted_run(kept_state_t earlier, source_e source, longint request_cycle, int low,
+                                 int high);
+  bit              posted;
+  bisect_outcome_t result;
+  bit [31:0]       value;
   wait_bisect(400, posted);
   run_model.bisect_stop(BISECT_ABORTED);
   if (|capture_en) tb_error("capture enable asserted after the aborted run");
@@ -470,20 +477,26 @@ endtask
 // An abort while the tile reset of the run is requested is ignored
 task automatic abort_in_post_test(bisect_outcome_t expected);
   kept_state_t     earlier;
-  bisect_outcome_t seen;
   longint          request_cycle;
-  bit              posted;
   read_kept(earlier);
   start_bisect(SRC_APB, request_cycle);
   while (run_busy && !tile_reset_req) @(negedge clk);
   abort_session(SRC_SM, request_cycle);
   checkers.quiet_from = -1;
+  check_ignored_abort_run(expected, earlier, 0);
+endtask
+
+// A run started from APB that ended as predicted after an abort it
+// ignored, with nothing logged
+task automatic check_ignored_abort_run(bisect_outcome_t expected, kept_state_t earlier, bit timed);
+  bisect_outcome_t seen;
+  bit              posted;
   wait_bisect(run_limit(cfg), posted);
   seen = run_model.bisect_result();
   if (seen != expected) tb_error("model run differs from the prediction");
   check_bisect_registers(seen);
   check_kept(earlier, log_entry(-1, 0, SRC_APB));
-  check_complete_run(0);
+  check_complete_run(timed);
 endtask
 
 // Abort and bisect in one CTRL write: aborted before pwr_req_o rises
@@ -1986,7 +1999,7 @@ task automatic tp_watch_run();
     int unsigned phase;
     @(negedge clk);
     if (!test_mode || (tp_watch_stop >= 0 && cycle >= tp_watch_stop)) continue;
-    if ((tp_check.abort_pending_q && tp_check.abort_age_q >= 1) || parity_end.ending) continue;
+    if ((tp_check.abort_acts && tp_check.abort_age_q >= 1) || parity_end.ending) continue;
     if (replay_log.size() == ended + 1 && sb_load_ended && sb_load == noise_last && !(|chain_shift_en)) begin
       ended++;
       open     = 1;
@@ -2091,42 +2104,58 @@ task automatic tp_abort_in_run(bisect_outcome_t expected, int replay, source_e s
   if (replay < 0 && tp_gap_cycles == 0) tb_error("no gap cycle checked before the abort");
 endtask
 
-// An abort in the drain of a replay that ends the run whatever its verdict
-// is ignored: the run ends found, nothing is logged and the enables keep
-// the masks of load E until test_mode_o falls. The drain lasts only a few
-// cycles, so the request is made two cycles after se falls.
-task automatic tp_abort_in_drain(bisect_outcome_t expected);
+// An abort requested in cycle t + offset, t being the last tick of load E
+// of the last replay. Step 6 of the run begins in cycle max(t + 5, t + d -
+// 1) (section 19.6), and an abort acts in the cycle after its request, so it
+// acts up to offset max(3, d - 3) and is ignored from the offset after. One
+// that acts ends the run aborted with its replays and drops the enables
+// from the second cycle after the request. One that is ignored leaves the
+// run to end as predicted with nothing logged. test_mode_o can fall in the
+// cycle in which an acting abort would drop the enables, so the ignored
+// case is told by BISECT_STATUS and the error log.
+task automatic tp_abort_in_drain(bisect_outcome_t expected, int offset);
   kept_state_t     earlier;
-  bisect_outcome_t seen;
   longint          request_cycle;
   longint          abort_cycle;
-  int unsigned     phase;
-  bit              posted;
-  read_kept(earlier);
+  longint          last_tick;
+  int              period = 1 << cfg.divider;
+  int              last_acting = period > 6 ? period - 3 : 3;
+  bit              acts = offset <= last_acting;
+  int unsigned     drops = tp_check.abort_drops;
+  if (offset < 2) tb_error($sformatf("abort offset %0d, the last tick is seen one cycle late", offset));
+  read_kept(earlier, !acts);
   start_bisect(SRC_APB, request_cycle);
   tp_watch_start();
-  while (run_busy && checkers.replays_ended < expected.replays) @(negedge clk);
+  while (run_busy && !(replay_log.size() == expected.replays && sb_load == noise_last && sb_load_ended)) begin
+    @(negedge clk);
+  end
   if (!tp_check.final_replay) begin
     tb_error($sformatf("replay %0d (m %s) is not marked as ending the run", replay_log.size(), prefix_list()));
   end
-  phase = tp_replay_phase(replay_last_load(replay_log.size()));
+  last_tick = replay_log[$].last_tick;
+  while (cycle < last_tick + offset - 1) @(negedge clk);
+  if (!test_mode) tb_error($sformatf("test_mode_o low in cycle %0d, before the abort request", cycle));
   abort_session(SRC_SM, abort_cycle);
-  while (cycle < abort_cycle + 2) @(negedge clk);
-  if (!test_mode) tb_error($sformatf("test_mode_o fell before cycle %0d, two after the abort request", cycle));
-  else if (!tp_masks_shown(phase)) begin
-    tb_error($sformatf("cycle %0d, two after an abort in the drain of the last replay: test-point enables %0h/%0h, phase %0d masks expected",
-                       cycle, tp_ctrl_en, tp_obs_en, phase));
+  if (abort_cycle != last_tick + offset) begin
+    tb_error($sformatf("abort requested in cycle %0d, %0d after the last tick in %0d, expected %0d", abort_cycle,
+                       abort_cycle - last_tick, last_tick, offset));
   end
-  checkers.quiet_from = -1;
-  wait_bisect(run_limit(cfg), posted);
-  seen = run_model.bisect_result();
-  if (seen != expected) tb_error("model run differs from the prediction");
-  check_bisect_registers(seen);
-  check_kept(earlier, log_entry(-1, 0, SRC_APB));
-  check_complete_run();
+  while (cycle < abort_cycle + 2) @(negedge clk);
+  if (acts) begin
+    if (tp_ctrl_en != '0 || tp_obs_en != '0 || scan_en) begin
+      tb_error($sformatf("cycle %0d, two after an abort that acts in the drain of the last replay: scan_en_o %0b test-point enables %0h/%0h",
+                         cycle, scan_en, tp_ctrl_en, tp_obs_en));
+    end
+    check_aborted_run(earlier, SRC_SM, abort_cycle, expected.replays, expected.replays);
+    if (tp_check.abort_drops != drops + 1) tb_error("the test-point checker saw no drop after the abort");
+  end else begin
+    checkers.quiet_from = -1;
+    check_ignored_abort_run(expected, earlier, 1);
+  end
   tp_watch_end(expected.replays);
-  tb_note($sformatf("abort %0d cycles after the last tick of the run, test_mode_o fell %0d cycles after it",
-                    abort_cycle - last_tick_cycle, test_mode_fall - abort_cycle));
+  tb_note($sformatf("d = %0d: abort %0d cycles after the last tick of the run %s, test_mode_o fell %0d cycles after the request",
+                    period, abort_cycle - last_tick, acts ? string'("acted on") : string'("ignored"),
+                    test_mode_fall - abort_cycle));
 endtask
 
 // Grant withdrawn after the last tick of replay 1 and returned well before
@@ -2278,20 +2307,30 @@ task automatic test_bisect_tp_abort();
   flip_load = -1;
 endtask
 
-// The last replay of the search (m = 2 with lo = 1 and hi = 3) ends the
-// run whatever its verdict, so an abort in its drain falls in step 6
+// At every divider an abort in the drain of the last replay is requested in
+// the last cycle in which it acts and in the first in which it is ignored.
+// The last replay of the search (m = 2 with lo = 1 and hi = 3) ends the run
+// whatever its verdict, and on the repaired CUT replay 1 ends it by passing.
 task automatic test_bisect_tp_drain_abort();
   amb_session_cfg  session;
   bisect_outcome_t expected;
-  max_cycles = 2_000_000;
+  max_cycles = 4_000_000;
   if (PHASES < 3) tb_error("the build has fewer than 3 phases");
-  session = tp_replay_cfg(LAUNCH_ON_CAPTURE);
-  fail_at_pattern(session, 8, expected);
   bench.tile.reset_latency_min = 1;
   bench.tile.reset_latency_max = 12;
-  tp_abort_in_drain(expected);
-  tp_watched_run(expected);
-  flip_load = -1;
+  for (int unsigned divider = 0; divider < 4; divider++) begin
+    int          period = 1 << divider;
+    int          last_acting = period > 6 ? period - 3 : 3;
+    session = tp_replay_cfg(LAUNCH_ON_CAPTURE);
+    session.divider = 2'(divider);
+    fail_at_pattern(session, 8, expected);
+    tp_abort_in_drain(expected, last_acting);
+    tp_abort_in_drain(expected, last_acting + 1);
+    if (divider == 3) tp_watched_run(expected);
+    flip_load = -1;
+    tp_abort_in_drain(passing_outcome(), last_acting);
+    tp_abort_in_drain(passing_outcome(), last_acting + 1);
+  end
 endtask
 
 // ============================================================================

@@ -440,6 +440,13 @@ task automatic test_abort_final_unload();
   prepare_session(session);
   start_session(SRC_APB, request_cycle);
   while (!tile_reset_req && sm_busy) @(negedge clk);
+  sm_abort_ignored(abort_cycle);
+endtask
+
+// An sm_abort_i request that the session started from APB ignores: the
+// session completes with the model's result
+task automatic sm_abort_ignored(output longint abort_cycle);
+  bit posted;
   abort_session(SRC_SM, abort_cycle);
   checkers.quiet_from = -1;
   wait_result(400, posted);

@@ -170,6 +170,60 @@ endtask
 // Abort and reset
 // ============================================================================
 
+// An abort requested in cycle t + d + offset, t being the last tick of the
+// final unload. Step 6 begins in the cycle before se falls, t + d - 1
+// (section 3.6), and an abort acts in the cycle after its request, so it
+// acts at offset -3 and is ignored at offset -2. The request is timed from
+// a tick four before the last, with the ticks d cycles apart.
+task automatic tp_abort_at_step6(int unsigned divider, int offset);
+  amb_session_cfg session = keyon_cfg(2, 2, divider);
+  int             period = 1 << divider;
+  int             last_index = int'(session.length) - 1;
+  int             last_pass;
+  longint         request_cycle;
+  longint         abort_cycle;
+  longint         last_tick;
+  longint         latency;
+  bit             aborted;
+  int unsigned    drops = tp_check.abort_drops;
+  tp_even_table(session, PHASES < 2 ? PHASES : 2);
+  last_pass = session.split_loads() ? 1 : 0;
+  prepare_session(session);
+  start_session(SRC_APB, request_cycle);
+  do begin
+    @(negedge clk);
+    #1;
+  end while (sm_busy && !(sb_load == int'(session.patterns()) && sb_pass == last_pass &&
+                          sb_index >= last_index - 4));
+  last_tick = last_tick_cycle + longint'(last_index - sb_index) * period;
+  while (cycle < last_tick + period + offset - 1) @(negedge clk);
+  if (cycle != last_tick + period + offset - 1) begin
+    tb_error($sformatf("d = %0d: cycle %0d, past the cycle before the abort request at offset %0d from %0d",
+                       period, cycle, offset, last_tick + period));
+  end
+  if (offset < -2) begin
+    abort_checked(session, SRC_APB, SRC_SM, "final unload", latency, aborted);
+    if (!aborted) tb_error($sformatf("d = %0d: no abort made in the final unload", period));
+    else if (tp_check.abort_drops != drops + 1) tb_error("the test-point checker saw no drop after the abort");
+  end else begin
+    sm_abort_ignored(abort_cycle);
+    if (abort_cycle != last_tick + period + offset) begin
+      tb_error($sformatf("d = %0d: abort requested in cycle %0d, %0d expected", period, abort_cycle,
+                         last_tick + period + offset));
+    end
+  end
+  // An abort that acts before the last tick leaves the last tick seen on
+  // the same grid of d cycles
+  if (last_tick_cycle > last_tick || (last_tick - last_tick_cycle) % period != 0 ||
+      (offset >= -2 && last_tick_cycle != last_tick)) begin
+    tb_error($sformatf("d = %0d: last tick of the final unload in cycle %0d, %0d expected", period,
+                       last_tick_cycle, last_tick));
+  end
+  tb_note($sformatf("d = %0d: abort requested at offset %0d from the last tick of the final unload, %s", period,
+                    period + offset, offset < -2 ? string'("acted on") : string'("ignored")));
+  clear_results();
+endtask
+
 // Abort from APB or sm_abort_i in a load, a capture window or a double pulse
 task automatic test_tp_abort();
   max_cycles = 4_000_000;
@@ -202,7 +256,6 @@ task automatic test_tp_abort();
     amb_session_cfg session = keyon_cfg(2, 2, n);
     longint         request_cycle;
     longint         abort_cycle;
-    bit             posted;
     bit             in_test_mode;
     tp_even_table(session, PHASES < 2 ? PHASES : 2);
     prepare_session(session);
@@ -210,14 +263,17 @@ task automatic test_tp_abort();
     wait_load(session.patterns(), session.length - 1);
     while (se && sm_busy) @(negedge clk);
     in_test_mode = test_mode;
-    abort_session(SRC_SM, abort_cycle);
-    checkers.quiet_from = -1;
-    wait_result(400, posted);
-    check_result(expected_result(0), SRC_APB);
-    check_complete_session();
+    sm_abort_ignored(abort_cycle);
     if (in_test_mode) tb_note("abort after the final unload, test_mode_o still high");
     else tb_note("abort after the final unload, test_mode_o already low");
     clear_results();
+  end
+
+  // The last cycle in which an abort in the final unload acts and the first
+  // in which it is ignored, at every divider
+  for (int unsigned divider = 0; divider < 4; divider++) begin
+    tp_abort_at_step6(divider, -3);
+    tp_abort_at_step6(divider, -2);
   end
   tp_run(keyon_cfg(2, 2, 0));
 endtask

@@ -6,14 +6,15 @@ found by the top-level testbench. The build is one of the configurations of
 start of the simulation. Every case is reproduced with
 `make tb-run TEST=<test> CFG=<build> SEED=<seed>`.
 
-The open cases are listed below. The cycle is that of the request.
+No case is open.
 
-| Test | Build | Seed | Cycle | Expected | Seen |
-|------|-------|------|-------|----------|------|
-| bisect_tp_drain_abort | small | 234 | 11641 | `sm_abort_i` requested two cycles after `se` falls after load 8, the last load of the run's last replay (m = 2 with lo = 1 and hi = 3, so the run ends whatever the verdict), falls in step 6 and is ignored. `tp_ctrl_en_o` and `tp_obs_en_o` keep the masks of phase 1 until `test_mode_o` falls in cycle 11644, the run ends found with pattern 8 and nothing is logged | the abort acts. The enables are low from cycle 11643, BISECT_STATUS reads 00000412 (cause aborted after 4 replays), BISECT_PATTERN and BISECT_SIG0 read zero and ERR_ABORT is logged |
-| bisect_tp_drain_abort | mixed | 235 | 13338 | as above, with `test_mode_o` falling in cycle 13341 | as above, with the enables low from cycle 13340 |
+The last case closed, `bisect_tp_drain_abort` (an abort in the drain of
+a run's last replay), was settled by section 19.6 of the specification,
+which gives the cycle from which such an abort is ignored. The test now
+requests the abort in the last cycle in which it acts and in the first in
+which it is ignored, at every divider.
 
-The last case closed, `reset_short_pulse` (an `rst_ni` pulse inside one
+The case closed before it, `reset_short_pulse` (an `rst_ni` pulse inside one
 cycle that spans no rising edge), tripped assertions that compared with
 values sampled before the pulse. Those assertions now leave out the cycle
 after such a pulse (`AMB_RESET_PULSE` in `rtl/amb_assert.svh`), or compare
