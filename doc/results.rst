@@ -200,8 +200,18 @@ The results of the session rules at the ports are listed below.
        pattern's phase, low outside test mode and after an abort
      - held in every top-level test, checked at the ports by
        ``amb_tp_check``, and every interval signature matched with the test
-       points switching
-     - ``make test``, tests ``tp_*`` and every session test
+       points switching. An ``sm_abort_i`` abort requested in the last
+       cycle in which it acts and in the first in which it is ignored
+       (sections 3.6 and 19.6), at every divider on the small and mixed
+       builds, after the split final unload of a session and after load E
+       of a run's last replay, both of a replay that ends the run whatever
+       its verdict and of replay 1 ending it by passing. In a session the
+       enables tell the two cases apart. In a run ``test_mode_o`` falls in
+       the second cycle after an ignored request, so there BISECT_STATUS
+       and the error log do. The watchdog at that boundary, top-up sessions
+       and a split load E are not tested there
+     - ``make test``, tests ``tp_*``, ``bisect_tp_drain_abort`` and every
+       session test
    * - 1687 client at the TCK limits (Amble-LBIST Interface Specification,
        section 18.3)
      - every bit of the network correct at the limits

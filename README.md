@@ -137,7 +137,7 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | A `rst_ni` pulse inside one cycle clears the block | pass at seeds 55 to 57 | `make test` |
 | Bisection finds the first failing pattern as the model does | 208 of 208 fault runs match | `make bisect` |
 | Bisection run length and the largest table with the key-on watchdog | gap 96 cycles, 505 entries accepted | `make test` |
-| Test-point enables and the invariants of the requirements hold | held in every top-level test but `bisect_tp_drain_abort`, a known issue | `make test` |
+| Test-point enables and the invariants of the requirements hold | held in every top-level test | `make test` |
 | 1687 client at the TCK limits | no bit lost or borrowed | `make test` |
 | Zero and over-limit session costs refused | refused with check 23 | `make test` |
 | Scheduler grants as its model predicts | every cycle matches at `TILES` 2, 8 and 32 | `make test`, `make sched-long` |
@@ -231,5 +231,4 @@ The known issues are listed below with their reasons.
 | The run of `upset_smask` on the mixed build at seed 207 fails on a dumped signature | A static mask upset in the last load of interval 0 of a launch-on-shift session ends the session with ERR_STORE_PARITY as it should, but the dumped signature of interval 0 differs from the model's. Slices still in the observe pipeline are compacted with the upset mask, and the model assumes the stored one. The specification does not say what such a dump holds. |
 | After an abort the sequencer does not wait for the MISR to be idle | Section 3.2 waits at step 6 until the last interval has been compared and dumped, and section 9.7 still compares and dumps the signatures in the observe pipeline after an abort. `amb_seq` goes from its abort state to step 6 at once, so such a compare could land after the result is posted. This was found by reading the RTL, and no test has shown it. |
 | Store macro nets of the full-size build are unbuffered after synthesis | The address, write-enable and write-data nets drive 8 or 16 macro pins there and carry every max-slew and max-capacitance violation of the full-size netlist. In the routed default build they drive one or two pins and have no violation. |
-| The last replay of a bisection run acts on an abort in its drain | `bisect_tp_drain_abort` (small seed 234, mixed seed 235) requests `sm_abort_i` two cycles after `se` falls after load E of a replay that ends the run whatever its verdict. The block drops the test-point enables and ends the run aborted with ERR_ABORT, where sections 3.6, 17.2 and 19.6 of the specification ignore an abort from the cycle before `se` falls after the final unload. The specification also gives no rule for an abort in the drain of a replay whose verdict decides whether the run ends, and at `d` = 1 that verdict comes after `test_mode_o` has fallen. The RTL is unchanged until the specification settles both cases, and the layouts on record are of the current RTL. |
 | Phase-shifter outputs repeat within a load at PRPG_W 24 | With 256 and 1,024 chains two outputs repeat each other 13 and 12 ticks apart (`make ps-separation`), and every other tested build shows no repeat within 4,096 ticks. |
