@@ -921,6 +921,10 @@ runs for its first 12 minutes.
      - Release
      - Time
      - Result
+   * - 5a7ee32
+     - 2.1
+     - 1,296 s (21.6 minutes)
+     - 754 passed, 0 failed, 7 known
    * - 7c420ea
      - 2.1
      - 1,406 s (23.4 minutes)
@@ -964,7 +968,7 @@ runs for its first 12 minutes.
      - about 17 minutes
      - not given
 
-The runs of commits 2c9c76d, ac416ce and 7c420ea met the half hour, and
+The runs of commits 2c9c76d, ac416ce, 7c420ea and 5a7ee32 met the half hour, and
 those of commits ecaaf80, 357ec79, 02290e2, 5347b17 and d136786 missed it.
 In the run of commit 02290e2 the two 1,024-chain builds of the ``amb_xmask`` unit bench
 took about 4 GB of compiler memory each beside the other steps. Since commit

@@ -126,7 +126,7 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | Diagnosis matches the C model for at least 98% of detected faults | 200 of 200 | `make diag` |
 | Top-up encoding of at least 95% of cubes at 80% care-bit fill | every one of 587 rows, worst 97.0% | `make topup-sweep` |
 | Encoded cubes loaded through the RTL | every care bit correct | `make test` |
-| Abort to idle within 64 cycles | worst 23 cycles, proved on `amb_seq` | `make test`, `make formal-ci` |
+| Abort to idle within 64 cycles | worst 24 cycles, proved on `amb_seq` | `make test`, `make formal-ci` |
 | Parity error to idle within 64 cycles | worst 18 cycles over 252 parity endings (`upset_timing`) | `make test` |
 | No store read outside the words of specification section 20.1 | held in `store_reads_in_regions` | `make test` |
 | One or two adjacent upset bits of a store word flagged, a word written since never flagged | proved on `amb_mem` | `make formal-ci` |
@@ -155,7 +155,7 @@ given in [Amble-LBIST Measured Results](doc/results.rst).
 | Release rule of the layout, `amb_sched` at `TILES` 32, release 2.1 RTL (commit 267afd3) | met, hold slack +21.0 ps at BC, setup slack +856.6 ps at WC | `make pnr PNR_BUILD=sched32` |
 | Release rule of the layout, `amb_xmask` at full size | met, hold slack +20.6 ps at BC | `make pnr PNR_BUILD=xmask_full` |
 | Routed netlists pass their tests and leave reset known from X | default build of release 2.1 (commit e77144c): `smoke`, `keyon_short`, `bisect_found` and `tp_phases` pass, every output known after reset. `amb_sched` at `TILES` 32 (commit 267afd3): the unit test of seed 1 passes, every output known after reset | `make gate-sim`, `make gate-x`, `make gate-sched-sim`, `make gate-sched-x` |
-| Whole CI run within half an hour | met, 1,406 s (commit 7c420ea), 2,739 s at commit d136786 on a shared machine | `make ci` |
+| Whole CI run within half an hour | met, 1,296 s (commit 5a7ee32), 2,739 s at commit d136786 on a shared machine | `make ci` |
 
 The full-size build has more than 40,000 cells, so its layout is run at a
 reduced size (the default build) or unit by unit, from the same
@@ -187,18 +187,18 @@ whole run grows to about 17 GB, so `.ci/run` stops at once with a FAIL line
 when less than 20 GB is free.
 
 The CI targets are listed below. Their times are those of a whole `.ci/run`
-of commit 7c420ea on a clean clone with an empty HOME, on an otherwise idle
+of commit 5a7ee32 on a clean clone with an empty HOME, on an otherwise idle
 8-core machine, with the steps side by side.
 
 | Command | What it checks | Time |
 |---|---|---|
-| `make ci` | the six steps below | 1,406 s |
-| `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` | 140 s |
-| `make elab` | Yosys on the default, largest and scheduler builds, failing on latches, loops and undriven or multiply driven nets | 93 s |
-| `make formal-ci` | every proof but the five slowest | 595 s |
-| `make test` | unit tests, the top-level fast suite and the model, fault, diagnosis, bisection and scheduler samples | 1,255 s |
-| `scripts/mutants.py run --sample` | every third row of the mutant table (71 of 213) and the fast miter proofs of its proved rows | 1,220 s |
-| `make coverage` | line, branch, toggle and functional coverage on the data of the test step | 149 s |
+| `make ci` | the six steps below | 1,296 s |
+| `make lint` | Verilator `-Wall` and slang on every build of `syn/builds.txt` | 141 s |
+| `make elab` | Yosys on the default, largest and scheduler builds, failing on latches, loops and undriven or multiply driven nets | 105 s |
+| `make formal-ci` | every proof but the five slowest | 514 s |
+| `make test` | unit tests, the top-level fast suite and the model, fault, diagnosis, bisection and scheduler samples | 1,146 s |
+| `scripts/mutants.py run --sample` | every third row of the mutant table (71 of 213) and the fast miter proofs of its proved rows | 1,037 s |
+| `make coverage` | line, branch, toggle and functional coverage on the data of the test step | 142 s |
 
 The runs below stay outside CI because of their length.
 
