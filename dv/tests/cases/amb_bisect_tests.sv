@@ -2104,25 +2104,24 @@ task automatic tp_abort_in_run(bisect_outcome_t expected, int replay, source_e s
   if (replay < 0 && tp_gap_cycles == 0) tb_error("no gap cycle checked before the abort");
 endtask
 
-// An abort requested in cycle t + offset, t being the last tick of load E
-// of the last replay. Step 6 of the run begins in cycle max(t + 5, t + d -
-// 1) (section 19.6), and an abort acts in the cycle after its request, so it
-// acts up to offset max(3, d - 3) and is ignored from the offset after. One
-// that acts ends the run aborted with its replays and drops the enables
+// An abort requested in the drain of the last replay, with t the last tick
+// of its load E. Step 6 of the run begins in cycle max(t + 5, t + d - 1)
+// (section 19.6), and an abort acts in the cycle after its request, so a
+// request in t + max(3, d - 3) is the last that acts and the next cycle is
+// the first ignored, which is taken when ignored is set. One that acts ends the run aborted with its replays and drops the enables
 // from the second cycle after the request. One that is ignored leaves the
 // run to end as predicted with nothing logged. test_mode_o can fall in the
 // cycle in which an acting abort would drop the enables, so the ignored
 // case is told by BISECT_STATUS and the error log.
-task automatic tp_abort_in_drain(bisect_outcome_t expected, int offset);
+task automatic tp_abort_in_drain(bisect_outcome_t expected, bit ignored);
   kept_state_t     earlier;
   longint          request_cycle;
   longint          abort_cycle;
   longint          last_tick;
   int              period = 1 << cfg.divider;
-  int              last_acting = period > 6 ? period - 3 : 3;
-  bit              acts = offset <= last_acting;
+  int              offset = (period > 6 ? period - 3 : 3) + int'(ignored);
+  bit              acts = !ignored;
   int unsigned     drops = tp_check.abort_drops;
-  if (offset < 2) tb_error($sformatf("abort offset %0d, the last tick is seen one cycle late", offset));
   read_kept(earlier, !acts);
   start_bisect(SRC_APB, request_cycle);
   tp_watch_start();
@@ -2319,17 +2318,15 @@ task automatic test_bisect_tp_drain_abort();
   bench.tile.reset_latency_min = 1;
   bench.tile.reset_latency_max = 12;
   for (int unsigned divider = 0; divider < 4; divider++) begin
-    int          period = 1 << divider;
-    int          last_acting = period > 6 ? period - 3 : 3;
     session = tp_replay_cfg(LAUNCH_ON_CAPTURE);
     session.divider = 2'(divider);
     fail_at_pattern(session, 8, expected);
-    tp_abort_in_drain(expected, last_acting);
-    tp_abort_in_drain(expected, last_acting + 1);
+    tp_abort_in_drain(expected, 0);
+    tp_abort_in_drain(expected, 1);
     if (divider == 3) tp_watched_run(expected);
     flip_load = -1;
-    tp_abort_in_drain(passing_outcome(), last_acting);
-    tp_abort_in_drain(passing_outcome(), last_acting + 1);
+    tp_abort_in_drain(passing_outcome(), 0);
+    tp_abort_in_drain(passing_outcome(), 1);
   end
 endtask
 
