@@ -573,31 +573,30 @@ module amb_tb_top;
   int             bisect_length;
   replay_record_t replay_log[$];
 
-  // The replay just begun ends the run whatever its verdict: replay 1 when
-  // I = 1, or a search replay with hi - lo = 2
-  function automatic bit replay_ends_run();
+  // Prefixes still open (hi - lo) after the verdicts of search replays 2 to n
+  function automatic int search_width(int replays);
     int lo = 0;
     int hi = int'(cfg.interval_length);
-    if (replay_log.size() <= 1) return cfg.interval_length == 1;
-    for (int r = 1; r < replay_log.size() - 1; r++) begin
+    for (int r = 1; r < replays; r++) begin
       if (replay_log[r].verdict > 0) hi = replay_log[r].prefix;
       else lo = replay_log[r].prefix;
     end
-    return hi - lo == 2;
+    return hi - lo;
+  endfunction
+
+  // The replay just begun ends the run whatever its verdict: replay 1 when
+  // I = 1, or a search replay with hi - lo = 2
+  function automatic bit replay_ends_run();
+    if (replay_log.size() <= 1) return cfg.interval_length == 1;
+    return search_width(replay_log.size() - 1) == 2;
   endfunction
 
   // Whether the replay in progress ends the run, with its own verdict when
   // that is known: replay 1 passing, or a search narrowed to one prefix
   function automatic bit replay_is_last();
-    int lo = 0;
-    int hi = int'(cfg.interval_length);
-    foreach (replay_log[r]) begin
-      if (replay_log[r].verdict < 0) return replay_ends_run();
-      if (r == 0 && replay_log[r].verdict == 0) return 1;
-      if (r > 0 && replay_log[r].verdict > 0) hi = replay_log[r].prefix;
-      else if (r > 0) lo = replay_log[r].prefix;
-    end
-    return hi - lo <= 1;
+    foreach (replay_log[r]) if (replay_log[r].verdict < 0) return replay_ends_run();
+    if (replay_log[0].verdict == 0) return 1;
+    return search_width(replay_log.size()) <= 1;
   endfunction
 
   // Where the model's tick stream stands, for the load number of a logged
